@@ -1,0 +1,28 @@
+# simulator
+SIM_MAIN := poppy
+SIM_TOOL_VERSION := poppy --version
+
+# cocotb loads through the simulator's VPI under the name icarus
+SIM_VPI_NAME := icarus
+
+# $(call sim_cocotb,top,parameters,file lists,seed)
+sim_cocotb = poppy sim $(addprefix -F ,$(abspath $(3))) --top $(1) $(2) \
+  --timescale 1ns/1ps --seed $(4) --threads 1 \
+  -vpi $(sim_vpi_lib)
+sim_vpi_lib = $(eval sim_vpi_lib := $(shell $(COCOTB_CONFIG) --lib-name-path vpi $(SIM_VPI_NAME)))$(sim_vpi_lib)
+
+# synthesis
+SYN_TOOL_VERSION := gatesyn --version
+SYN_STUBS := rtl/macros/blackbox_stubs.sv
+
+# $(call syn_lint,top,parameters,file lists)
+syn_lint = gatesyn lint --top $(1) $(2) --rules chip --no-latches \
+  --ours $(abspath $(SYN_STUBS)) --empty-blackboxes \
+  $(addprefix -F ,$(abspath $(3)))
+
+# router and equivalence checker
+PNR_TOOL_VERSION := laypnr --version
+EQUIV_TOOL_VERSION := eqcheck --version
+PNR := laypnr
+# $(call equiv,job file)
+equiv = eqcheck --config $(1)
