@@ -1,0 +1,178 @@
+`include "abx_assert.svh"
+
+module abx_ram_1r1w #(
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 wr_en_i,
+    input  logic [AddrWidth-1:0] wr_addr_i,
+    input  logic [    Width-1:0] wr_data_i,
+    input  logic                 rd_en_i,
+    input  logic [AddrWidth-1:0] rd_addr_i,
+    output logic [    Width-1:0] rd_data_o
+);
+
+  localparam int unsigned FlopMaxBits = 4096;
+
+  // platform register file shapes, depth and width
+  localparam int unsigned ShapeCount = 3;
+  localparam int unsigned ShapeDepth[ShapeCount] = '{32, 64, 128};
+  localparam int unsigned ShapeWidth[ShapeCount] = '{46, 64, 64};
+
+  // fewest padded bits, then fewest tiles
+  function automatic int unsigned pick_shape(int unsigned depth, int unsigned width);
+    int unsigned best = 0;
+    int unsigned best_bits = '1;
+    int unsigned best_tiles = '1;
+    for (int unsigned s = 0; s < ShapeCount; s++) begin
+      int unsigned rows = (depth + ShapeDepth[s] - 1) / ShapeDepth[s];
+      int unsigned columns = (width + ShapeWidth[s] - 1) / ShapeWidth[s];
+      int unsigned tiles = rows * columns;
+      int unsigned bits = tiles * ShapeDepth[s] * ShapeWidth[s];
+      if (bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+        best = s;
+        best_bits = bits;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
+  if (Depth * Width <= FlopMaxBits) begin : g_flops
+
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : g_macros
+
+    localparam int unsigned Shape = pick_shape(Depth, Width);
+    localparam int unsigned MacroDepth = ShapeDepth[Shape];
+    localparam int unsigned MacroWidth = ShapeWidth[Shape];
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PaddedWidth = Columns * MacroWidth;
+
+    logic [MacroAddrWidth-1:0] wr_addr;
+    logic [MacroAddrWidth-1:0] rd_addr;
+    logic [PaddedWidth-1:0] wr_data;
+    logic [Rows-1:0] row_wr_en;
+    logic [Rows-1:0] row_rd_en;
+    logic [PaddedWidth-1:0] rd_data_row[Rows];
+    logic [PaddedWidth-1:0] rd_data;
+
+    assign wr_addr = MacroAddrWidth'(wr_addr_i);
+    assign rd_addr = MacroAddrWidth'(rd_addr_i);
+    assign wr_data = PaddedWidth'(wr_data_i);
+
+    // row select from the upper address bits
+    if (Rows > 1) begin : g_rows
+      localparam int unsigned RowWidth = AddrWidth - MacroAddrWidth;
+
+      logic [RowWidth-1:0] wr_row;
+      logic [RowWidth-1:0] rd_row;
+      logic [RowWidth-1:0] rd_row_q;
+
+      assign wr_row = wr_addr_i[AddrWidth-1:MacroAddrWidth];
+      assign rd_row = rd_addr_i[AddrWidth-1:MacroAddrWidth];
+
+      for (genvar r = 0; r < Rows; r++) begin : g_select
+        assign row_wr_en[r] = wr_en_i && (wr_row == RowWidth'(r));
+        assign row_rd_en[r] = rd_en_i && (rd_row == RowWidth'(r));
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_data = rd_data_row[rd_row_q];
+    end else begin : g_one_row
+      assign row_wr_en = wr_en_i;
+      assign row_rd_en = rd_en_i;
+      assign rd_data   = rd_data_row[0];
+    end
+
+    // macro tiles
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        logic [MacroWidth-1:0] wr_data_tile;
+        logic [MacroWidth-1:0] rd_data_tile;
+
+        assign wr_data_tile = wr_data[c*MacroWidth+:MacroWidth];
+        assign rd_data_row[r][c*MacroWidth+:MacroWidth] = rd_data_tile;
+
+        if (Shape == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en[r]),
+              .raddr_in (rd_addr),
+              .rdata_out(rd_data_tile),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en[r]),
+              .waddr_in (wr_addr),
+              .wdata_in (wr_data_tile),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end else if (Shape == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en[r]),
+              .raddr_in (rd_addr),
+              .rdata_out(rd_data_tile),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en[r]),
+              .waddr_in (wr_addr),
+              .wdata_in (wr_data_tile),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en[r]),
+              .raddr_in (rd_addr),
+              .rdata_out(rd_data_tile),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en[r]),
+              .waddr_in (wr_addr),
+              .wdata_in (wr_data_tile),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end
+      end
+    end
+
+    assign rd_data_o = rd_data[Width-1:0];
+
+    if (PaddedWidth > Width) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^rd_data[PaddedWidth-1:Width];
+    end
+
+  end
+
+  if (2 ** AddrWidth != Depth) begin : g_range_checks
+    `ABX_ASSERT_NORESET(WriteInRange, !(wr_en_i === 1'b1) || 32'(wr_addr_i) < Depth)
+    `ABX_ASSERT_NORESET(ReadInRange, !(rd_en_i === 1'b1) || 32'(rd_addr_i) < Depth)
+  end
+  `ABX_ASSERT_NORESET(WriteAddressKnown, !(wr_en_i === 1'b1) || !$isunknown(wr_addr_i))
+  `ABX_ASSERT_NORESET(ReadAddressKnown, !(rd_en_i === 1'b1) || !$isunknown(rd_addr_i))
+
+endmodule
