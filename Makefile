@@ -1,0 +1,55 @@
+include tools/tools.mk
+
+VENV ?= build/venv
+PYTHON := $(abspath $(VENV))/bin/python
+
+TOP := abx_top
+DESIGN_LISTS := rtl/abx_top.f
+SIM_MACROS := rtl/abx_macros_sim.f
+
+# shipped builds, each a set of parameter overrides of the top
+-include rtl/builds.mk
+BUILDS ?= default nocache
+BUILD_default ?=
+BUILD_nocache ?= -GCACHE_KB=0
+
+include dv/cocotb.mk
+include dv/tests.mk
+
+.PHONY: all ci lint test elab model clean
+all: ci
+
+# every step runs, so one failure does not hide another
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build $(1), the builds are $(BUILDS)))
+
+# slang's useless-cast is off because a width cast that one parameter set needs
+# is the identity under another
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	$(call check_build,$*)
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(addprefix -F ,$(DESIGN_LISTS) $(SIM_MACROS)) \
+	  --top-module $(TOP) $(BUILD_$*)
+	slang -q -Wextra -Wno-useless-cast -Werror $(addprefix -F ,$(DESIGN_LISTS) $(SIM_MACROS)) \
+	  --top $(TOP) $(BUILD_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+elab-%:
+	$(call check_build,$*)
+	@mkdir -p build/elab/$*
+	cd build/elab/$* && $(call syn_lint,$(TOP),$(BUILD_$*),$(DESIGN_LISTS))
+
+test: $(TEST_RUNS)
+	@$(PYTHON) dv/check_results.py $^
+
+model:
+	bash dv/protocol/run_models.sh
+
+clean:
+	rm -rf build/test build/verilator build/elab build/pycache

@@ -1,0 +1,84 @@
+# cocotb runs: every entry of dv/tests.mk on each of its simulators, in
+# build/test/NAME/SIMULATOR, with a Verilator build per parameter set in
+# build/verilator/
+
+SIMS := $(SIM_MAIN) verilator
+SEED ?= 1
+TEST_TIMEOUT ?= 1200
+VERILATOR_BUILD_JOBS ?= 2
+
+COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
+# each asked once, when first needed
+cocotb_gpi_users = $(eval cocotb_gpi_users := $(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) --pygpi-entry-point))$(cocotb_gpi_users)
+cocotb_lib_dir = $(eval cocotb_lib_dir := $(shell $(COCOTB_CONFIG) --lib-dir))$(cocotb_lib_dir)
+cocotb_share = $(eval cocotb_share := $(shell $(COCOTB_CONFIG) --share))$(cocotb_share)
+
+TEST_NAMES :=
+TEST_RUNS :=
+VERILATOR_BUILDS :=
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# $(call cocotb_env,name)
+cocotb_env = COCOTB_TOPLEVEL=$($(1).top) \
+  COCOTB_TEST_MODULES=$(subst $(space),$(comma),$(strip $($(1).modules))) \
+  COCOTB_RESULTS_FILE=results.xml COCOTB_RANDOM_SEED=$(SEED) \
+  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS='$(cocotb_gpi_users)' \
+  PYTHONPATH=$(subst $(space),:,$(abspath $($(1).path))) \
+  PYTHONPYCACHEPREFIX=$(CURDIR)/build/pycache
+
+# $(call verilator_build,directory,top,parameters,file lists)
+verilator_build = verilator --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
+  --vpi --public-flat-rw --assert --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --top-module $(2) $(3) $(addprefix -F ,$(abspath $(4))) \
+  -Mdir $(1) --prefix Vtop -o Vtop \
+  -LDFLAGS '-Wl,-rpath,$(cocotb_lib_dir) -L$(cocotb_lib_dir) -lcocotbvpi_verilator' \
+  $(cocotb_share)/lib/verilator/verilator.cpp
+
+# $(call cocotb_run,name,simulator): the command, run inside the run folder
+cocotb_run_verilator = $(abspath $($(1).build))/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED)
+cocotb_run_$(SIM_MAIN) = $(call sim_cocotb,$($(1).top),$($(1).params),$($(1).lists),$(SEED))
+
+define cocotb_test
+TEST_NAMES += $(1)
+$(1).top := $(2)
+$(1).lists := $(3) $(SIM_MACROS)
+$(1).modules := $(4)
+$(1).path := $(5)
+$(1).params := $(6)
+$(1).sims := $(filter $(or $(SIM),$(SIMS)),$(or $(7),$(SIMS)))
+$(1).build := build/verilator/$(2)-$(shell printf '%s' '$(6) $(3)' | md5sum | cut -c1-8)
+$(1).runs := $$(foreach sim,$$($(1).sims),build/test/$(1)/$$(sim))
+TEST_RUNS += $$($(1).runs)
+
+$$(foreach sim,$$($(1).sims),$$(eval $$(call cocotb_run_rule,$(1),$$(sim))))
+$$(if $$(filter $$($(1).build),$$(VERILATOR_BUILDS)),,$$(eval $$(call verilator_build_rule,$(1))))
+
+.PHONY: test-$(1)
+test-$(1): $$($(1).runs)
+	@$$(PYTHON) dv/check_results.py $$^
+endef
+
+define cocotb_run_rule
+.PHONY: build/test/$(1)/$(2)
+build/test/$(1)/$(2): $(if $(filter verilator,$(2)),$($(1).build)/.built)
+	@rm -rf $$@ && mkdir -p $$@
+	@cd $$@ && if [ $(2) != verilator ] || [ -x $(abspath $($(1).build))/Vtop ]; then \
+	  env $$(call cocotb_env,$(1)) timeout $(TEST_TIMEOUT) $$(call cocotb_run_$(2),$(1)) > log 2>&1; \
+	  echo $$$$? > exit_code; else echo build > exit_code; fi
+	@$$(PYTHON) dv/check_results.py --run $$@
+endef
+
+# A failed build is reported by the runs that use it, so the other runs go on.
+define verilator_build_rule
+VERILATOR_BUILDS += $($(1).build)
+.PHONY: $($(1).build)/.built
+$($(1).build)/.built:
+	@mkdir -p $($(1).build)
+	@echo "verilator build of $($(1).top) $($(1).params) in $($(1).build)"
+	@$$(call verilator_build,$($(1).build),$($(1).top),$($(1).params),$($(1).lists)) \
+	  > $($(1).build)/build.log 2>&1 || { echo "verilator build failed: $($(1).build)/build.log"; rm -f $($(1).build)/Vtop; }
+endef
