@@ -1,0 +1,284 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+# packed layouts, most significant field first, as declared in abx_pkg
+JOB_CTX = [("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
+           ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
+           ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
+           ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
+           ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
+           ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
+           ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
+           ("invalid", 1), ("bad", 12), ("fetch_error", 1)]
+SLOT_ITEM = [("kind", 2), ("tag", 2), ("slot", 7), ("node", 32), ("degree", 32),
+             ("edge_base", 32), ("seg_edges", 32), ("seg_pos", 32), ("zero_run", 32),
+             ("seg_first", 1), ("seg_last", 1), ("err", 8)]
+STREAM_OPEN = [("tag", 2), ("edge_first", 32), ("edge_end", 32), ("weighted", 1)]
+DESC_REQ = [("addr", 48), ("dest", 8)]
+
+ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
+ERR_NONE, ERR_ROWPTR_BAD, ERR_ABORT = 0, 4, 10
+
+
+def width(layout):
+    return sum(w for _, w in layout)
+
+
+def pack(layout, values):
+    word = 0
+    for name, w in layout:
+        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
+    return word
+
+
+def unpack(layout, word):
+    out = {}
+    shift = width(layout)
+    for name, w in layout:
+        shift -= w
+        out[name] = (word >> shift) & ((1 << w) - 1)
+    return out
+
+
+def expected_items(rowptr, first, count, threshold, tag):
+    """items the walker must hand out for one job, slots left out"""
+    items = []
+    final = rowptr[first + count]
+    if rowptr[first] > final:
+        return [dict(kind=ITEM_JOB_END, node=first, err=ERR_ROWPTR_BAD)], None
+    zero_node, zero_run = None, 0
+    for n in range(first, first + count):
+        lo, hi = rowptr[n], rowptr[n + 1]
+        if hi < lo or hi > final:
+            if zero_run:
+                items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
+            items.append(dict(kind=ITEM_JOB_END, node=n, err=ERR_ROWPTR_BAD))
+            return items, (rowptr[first], final)
+        d = hi - lo
+        if d == 0:
+            if not zero_run:
+                zero_node = n
+            zero_run += 1
+            continue
+        if zero_run:
+            items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
+            zero_run = 0
+        pos = 0
+        while pos < d:
+            seg = min(threshold, d - pos)
+            items.append(dict(kind=ITEM_NODE, node=n, degree=d, edge_base=lo + pos,
+                              seg_edges=seg, seg_pos=pos, seg_first=int(pos == 0),
+                              seg_last=int(pos + seg == d)))
+            pos += seg
+    if zero_run:
+        items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
+    items.append(dict(kind=ITEM_JOB_END, node=0, err=ERR_NONE))
+    return items, (rowptr[first], final)
+
+
+class Walker:
+    def __init__(self, dut, rng, memory, max_latency):
+        self.dut = dut
+        self.rng = rng
+        self.memory = memory
+        self.max_latency = max_latency
+        self.items = []
+        self.opens = []
+        self.held = []
+        self.requests = 0
+
+    def read_word(self, addr):
+        return self.memory.get(addr, 0)
+
+    async def responder(self):
+        dut = self.dut
+        pending = []
+        cycle = 0
+        while True:
+            dut.rp_req_ready_i.value = int(self.rng.random() < 0.7)
+            await ReadOnly()
+            if int(dut.rp_req_valid_o.value) and int(dut.rp_req_ready_i.value):
+                req = unpack(DESC_REQ, int(dut.rp_req_o.value))
+                self.requests += 1
+                due = cycle + self.rng.randint(2, self.max_latency)
+                pending.append([due, req, 0])
+            await RisingEdge(dut.clk_i)
+            cycle += 1
+            dut.rp_rsp_valid_i.value = 0
+            ready = [p for p in pending if p[0] <= cycle]
+            if ready:
+                p = self.rng.choice(ready)
+                addr = p[1]["addr"] + 32 * p[2]
+                data = 0
+                for k in range(8):
+                    data |= self.read_word(addr + 4 * k) << (32 * k)
+                dut.rp_rsp_i.value = (p[1]["dest"] << 258) | (p[2] << 257) | (data << 1)
+                dut.rp_rsp_valid_i.value = 1
+                p[2] += 1
+                if p[2] == 2:
+                    pending.remove(p)
+
+    async def consumer(self):
+        dut = self.dut
+        while True:
+            dut.item_ready_i.value = int(self.rng.random() < 0.8)
+            dut.so_ready_i.value = int(self.rng.random() < 0.8)
+            frees = []
+            for held in list(self.held):
+                held[0] -= 1
+                if held[0] <= 0 and len(frees) < 8:
+                    frees.append(held[1])
+                    self.held.remove(held)
+            valid = 0
+            value = 0
+            for k, slot in enumerate(frees):
+                valid |= 1 << k
+                value |= slot << (7 * k)
+            dut.slot_free_valid_i.value = valid
+            dut.slot_free_i.value = value
+            await ReadOnly()
+            if int(dut.item_valid_o.value) and int(dut.item_ready_i.value):
+                item = unpack(SLOT_ITEM, int(dut.item_o.value))
+                self.items.append(item)
+                self.held.append([self.rng.randint(1, 40), item["slot"]])
+            if int(dut.so_valid_o.value) and int(dut.so_ready_i.value):
+                self.opens.append(unpack(STREAM_OPEN, int(dut.so_o.value)))
+            await RisingEdge(dut.clk_i)
+
+
+async def setup(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    dut.rst_ni.value = 0
+    dut.job_ctx_i.value = 0
+    dut.job_abort_i.value = 0
+    dut.job_start_valid_i.value = 0
+    dut.job_start_tag_i.value = 0
+    dut.split_threshold_i.value = 2048
+    dut.rp_req_ready_i.value = 0
+    dut.rp_rsp_valid_i.value = 0
+    dut.rp_rsp_i.value = 0
+    dut.so_ready_i.value = 0
+    dut.item_ready_i.value = 0
+    dut.slot_free_valid_i.value = 0
+    dut.slot_free_i.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for _ in range(2):
+        await RisingEdge(dut.clk_i)
+
+
+def random_graph(rng, nodes, max_degree, hub_every, bad_at=None):
+    degrees = []
+    for n in range(nodes):
+        r = rng.random()
+        if r < 0.3:
+            degrees.append(0)
+        elif hub_every and n % hub_every == hub_every - 1:
+            degrees.append(rng.randint(100, 400))
+        else:
+            degrees.append(rng.randint(1, max_degree))
+    rowptr = [0]
+    for d in degrees:
+        rowptr.append(rowptr[-1] + d)
+    if bad_at is not None:
+        rowptr[bad_at] = rowptr[bad_at - 1] - 1 if rowptr[bad_at - 1] else rowptr[-1] + 5
+    return rowptr
+
+
+async def run_jobs(dut, seed, jobs, threshold, max_latency):
+    rng = random.Random(seed)
+    await setup(dut)
+    dut.split_threshold_i.value = threshold
+    memory = {}
+    contexts = 0
+    expect = []
+    base = 0x10000
+    for tag, (rowptr, first, count) in enumerate(jobs):
+        job_base = base + 0x100000 * tag + 4 * rng.randint(0, 15)
+        for i, v in enumerate(rowptr):
+            memory[job_base + 4 * i] = v & 0xFFFFFFFF
+        ctx = dict(job_id=tag, node_first=first, node_count=count, rowptr_base=job_base)
+        contexts |= pack(JOB_CTX, ctx) << (width(JOB_CTX) * tag)
+        items, span = expected_items(rowptr, first, count, threshold, tag)
+        expect.append((tag, items, span))
+    dut.job_ctx_i.value = contexts
+    walker = Walker(dut, rng, memory, max_latency)
+    cocotb.start_soon(walker.responder())
+    cocotb.start_soon(walker.consumer())
+    for tag in range(len(jobs)):
+        dut.job_start_tag_i.value = tag
+        dut.job_start_valid_i.value = 1
+        await ReadOnly()
+        while not int(dut.job_start_ready_o.value):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+        await RisingEdge(dut.clk_i)
+        dut.job_start_valid_i.value = 0
+    total = sum(len(e[1]) for e in expect)
+    for cycle in range(200000):
+        await RisingEdge(dut.clk_i)
+        if len(walker.items) == total and not walker.held:
+            break
+    else:
+        for tag, items, span in expect:
+            dut._log.info("job %d expects %d items, last %s", tag, len(items), items[-1])
+        dut._log.info("last items seen: %s", walker.items[-3:])
+        assert False, f"watchdog: {len(walker.items)} of {total} items after 200000 cycles"
+    for _ in range(50):
+        await RisingEdge(dut.clk_i)
+    assert len(walker.items) == total, "items after the last job end"
+
+    got = iter(walker.items)
+    for tag, items, span in expect:
+        for want in items:
+            item = next(got)
+            assert item["tag"] == tag, (item, want)
+            for key, value in want.items():
+                assert item[key] == value, f"job {tag}: {key} {item[key]} != {value} in {item}"
+    opens = {o["tag"]: o for o in walker.opens}
+    for tag, items, span in expect:
+        assert tag in opens, f"no stream open for job {tag}"
+        if span is not None and items[-1]["err"] == ERR_NONE:
+            assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
+    slots = [i["slot"] for i in walker.items]
+    assert all(s < 64 for s in slots)
+    dut._log.info("%d items, %d line requests", total, walker.requests)
+
+
+@cocotb.test()
+async def plain_jobs(dut):
+    rng = random.Random(1)
+    jobs = []
+    for tag in range(4):
+        g = random_graph(rng, 300, 20, 0)
+        first = rng.randint(0, 50)
+        jobs.append((g, first, rng.randint(0, 300 - first)))
+    await run_jobs(dut, 11, jobs, 2048, 60)
+
+
+@cocotb.test()
+async def split_hubs(dut):
+    rng = random.Random(2)
+    jobs = []
+    for tag in range(3):
+        g = random_graph(rng, 200, 12, 7)
+        jobs.append((g, 0, 200))
+    await run_jobs(dut, 12, jobs, 64, 120)
+
+
+@cocotb.test()
+async def degree_zero_run(dut):
+    g = [0] * 3001 + [5]
+    await run_jobs(dut, 13, [(g, 0, 3001), (g, 1000, 0)], 2048, 40)
+
+
+@cocotb.test()
+async def bad_pointer(dut):
+    rng = random.Random(4)
+    g = random_graph(rng, 100, 10, 0, bad_at=57)
+    g2 = random_graph(rng, 100, 10, 0)
+    await run_jobs(dut, 14, [(g, 0, 100), (g2, 3, 90)], 2048, 30)

@@ -1,0 +1,736 @@
+`include "abx_assert.svh"
+
+module abx_csr_walker
+  import abx_pkg::*;
+#(
+    parameter int unsigned DestSlots = DefDestSlots
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input job_ctx_t [NumJobs-1:0] job_ctx_i,
+    input logic     [NumJobs-1:0] job_abort_i,
+
+    input  logic     job_start_valid_i,
+    output logic     job_start_ready_o,
+    input  job_tag_t job_start_tag_i,
+
+    input logic [31:0] split_threshold_i,
+
+    output logic      rp_req_valid_o,
+    input  logic      rp_req_ready_i,
+    output desc_req_t rp_req_o,
+    input  logic      rp_rsp_valid_i,
+    input  desc_rsp_t rp_rsp_i,
+
+    output logic         so_valid_o,
+    input  logic         so_ready_i,
+    output stream_open_t so_o,
+
+    output logic       item_valid_o,
+    input  logic       item_ready_i,
+    output slot_item_t item_o,
+
+    output logic       slot_info_valid_o,
+    output slot_t      slot_info_slot_o,
+    output slot_info_t slot_info_o,
+
+    input logic  [RetireWidth-1:0] slot_free_valid_i,
+    input slot_t [RetireWidth-1:0] slot_free_i,
+
+    output events_t events_o
+);
+
+  localparam int unsigned BufLines = 8;
+  localparam int unsigned BufIdxW = $clog2(BufLines);
+  localparam int unsigned JobQueueDepth = 4;
+  localparam int unsigned WordsPerLine = LineBytes / 4;
+
+  typedef logic [BufIdxW:0] buf_ptr_t;
+  typedef logic [AddrW-7:0] line_addr_t;
+
+  // request side: the final pointer's line, then every line of the pointer range
+  job_tag_t c_tag_q;
+  logic c_failed;
+
+  typedef enum logic [1:0] {
+    REQ_IDLE,
+    REQ_FINAL,
+    REQ_STREAM
+  } req_state_e;
+
+  req_state_e req_state_q, req_state_d;
+  job_tag_t req_tag_q, req_tag_d;
+  line_addr_t req_line_q, req_line_d;
+  line_addr_t req_last_q, req_last_d;
+  logic [31:0] req_count_q, req_count_d;
+  buf_ptr_t req_ptr_q, cons_ptr_q;
+
+  logic cq_push_ready;
+  logic cq_pop_valid;
+  logic cq_pop_ready;
+  job_tag_t cq_tag;
+
+  logic rc_push_valid;
+  logic rc_push_ready;
+  logic rc_pop_valid;
+  logic rc_pop_ready;
+  logic [31:0] rc_count;
+
+  logic buf_room;
+  logic req_fire;
+  logic reads_none;
+  job_ctx_t start_ctx;
+  job_ctx_t req_ctx;
+  addr_t first_ptr_addr;
+  addr_t final_ptr_addr;
+
+  assign start_ctx = job_ctx_i[job_start_tag_i];
+  assign req_ctx = job_ctx_i[req_tag_q];
+  assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
+  assign job_start_ready_o = (req_state_q == REQ_IDLE) && cq_push_ready && rc_push_ready;
+
+  assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
+  assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
+  assign final_ptr_addr = first_ptr_addr + AddrW'({start_ctx.node_count, 2'b00});
+
+  // a job that failed or was aborted in the consumer reads no further pointers
+  logic req_stop;
+  assign req_stop = job_abort_i[req_tag_q] || (c_failed && c_tag_q == req_tag_q);
+  assign rp_req_valid_o = (req_state_q != REQ_IDLE) && buf_room && !req_stop;
+  assign rp_req_o.addr = {req_line_q, 6'b0};
+  assign rp_req_o.dest = DescDestW'(req_ptr_q[BufIdxW-1:0]);
+  assign req_fire = rp_req_valid_o && rp_req_ready_i;
+
+  always_comb begin
+    req_state_d = req_state_q;
+    req_tag_d = req_tag_q;
+    req_line_d = req_line_q;
+    req_last_d = req_last_q;
+    req_count_d = req_count_q;
+    rc_push_valid = 1'b0;
+
+    unique case (req_state_q)
+      REQ_IDLE: begin
+        if (job_start_valid_i && job_start_ready_o) begin
+          req_tag_d   = job_start_tag_i;
+          req_count_d = '0;
+          req_line_d  = final_ptr_addr[AddrW-1:6];
+          req_last_d  = final_ptr_addr[AddrW-1:6];
+          if (!reads_none) begin
+            req_state_d = REQ_FINAL;
+          end
+        end
+      end
+      REQ_FINAL: begin
+        if (req_stop) begin
+          req_state_d = REQ_IDLE;
+        end else if (req_fire) begin
+          req_count_d = req_count_q + 32'd1;
+          req_line_d  = first_ptr_of(req_ctx);
+          req_state_d = REQ_STREAM;
+        end
+      end
+      REQ_STREAM: begin
+        if (req_stop) begin
+          req_state_d = REQ_IDLE;
+        end else if (req_fire) begin
+          req_count_d = req_count_q + 32'd1;
+          req_line_d  = req_line_q + line_addr_t'(1);
+          if (req_line_q == req_last_q) begin
+            req_state_d = REQ_IDLE;
+          end
+        end
+      end
+      default: req_state_d = REQ_IDLE;
+    endcase
+
+    // the consumer learns how many lines the job took when the request side lets go of it
+    if (req_state_q != REQ_IDLE && req_state_d == REQ_IDLE) begin
+      rc_push_valid = 1'b1;
+    end
+  end
+
+  function automatic line_addr_t first_ptr_of(input job_ctx_t ctx);
+    addr_t a;
+    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00});
+    return a[AddrW-1:6];
+  endfunction
+
+  logic [$clog2(JobQueueDepth+1)-1:0] unused_cq_count;
+  logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
+  logic [5:0] unused_split;
+  assign unused_split = split_threshold_i[5:0];
+
+  // a job without reads still reports a count of zero
+  logic start_no_reads;
+  assign start_no_reads = job_start_valid_i && job_start_ready_o && reads_none;
+
+  abx_fifo #(
+      .Width(JobTagW),
+      .Depth(JobQueueDepth)
+  ) u_cons_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(job_start_valid_i && job_start_ready_o),
+      .push_ready_o(cq_push_ready),
+      .push_data_i (job_start_tag_i),
+      .pop_valid_o (cq_pop_valid),
+      .pop_ready_i (cq_pop_ready),
+      .pop_data_o  (cq_tag),
+      .count_o     (unused_cq_count)
+  );
+
+  abx_fifo #(
+      .Width(32),
+      .Depth(JobQueueDepth)
+  ) u_req_counts (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rc_push_valid || start_no_reads),
+      .push_ready_o(rc_push_ready),
+      .push_data_i (start_no_reads ? 32'd0 : req_count_d),
+      .pop_valid_o (rc_pop_valid),
+      .pop_ready_i (rc_pop_ready),
+      .pop_data_o  (rc_count),
+      .count_o     (unused_rc_count)
+  );
+
+  // req_count_d is the final count on the cycle the request side goes idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_state_q <= REQ_IDLE;
+      req_tag_q   <= '0;
+      req_line_q  <= '0;
+      req_last_q  <= '0;
+      req_count_q <= '0;
+      req_ptr_q   <= '0;
+    end else begin
+      req_state_q <= req_state_d;
+      req_tag_q   <= req_tag_d;
+      req_line_q  <= req_line_d;
+      req_count_q <= req_count_d;
+      req_last_q  <= req_last_d;
+      if (req_fire) begin
+        req_ptr_q <= req_ptr_q + buf_ptr_t'(1);
+      end
+    end
+  end
+
+  // line buffer, filled out of order by line and in order by beat
+  logic [BufLines-1:0][1:0][DescDataW-1:0] buf_data_q;
+  logic [BufLines-1:0][1:0] buf_valid_q;
+  logic [BufLines-1:0] buf_err_q;
+  logic [BufIdxW-1:0] rsp_slot;
+  logic cons_pop;
+  logic [BufIdxW-1:0] cons_slot;
+
+  assign rsp_slot  = rp_rsp_i.dest[BufIdxW-1:0];
+  assign cons_slot = cons_ptr_q[BufIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= '0;
+      buf_err_q   <= '0;
+      cons_ptr_q  <= '0;
+    end else begin
+      if (cons_pop) begin
+        buf_valid_q[cons_slot] <= 2'b00;
+        buf_err_q[cons_slot] <= 1'b0;
+        cons_ptr_q <= cons_ptr_q + buf_ptr_t'(1);
+      end
+      if (rp_rsp_valid_i) begin
+        buf_valid_q[rsp_slot][rp_rsp_i.beat] <= 1'b1;
+        if (rp_rsp_i.err) begin
+          buf_err_q[rsp_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rp_rsp_valid_i) begin
+      buf_data_q[rsp_slot][rp_rsp_i.beat] <= rp_rsp_i.data;
+    end
+  end
+
+  // slot pool
+  logic [DestSlots-1:0] slot_free_q;
+  logic slot_take;
+  logic slot_any;
+  slot_t slot_next;
+
+  always_comb begin
+    slot_any  = 1'b0;
+    slot_next = '0;
+    for (int s = DestSlots - 1; s >= 0; s--) begin
+      if (slot_free_q[s]) begin
+        slot_any  = 1'b1;
+        slot_next = slot_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+    end else begin
+      for (int r = 0; r < RetireWidth; r++) begin
+        if (slot_free_valid_i[r]) begin
+          slot_free_q[slot_free_i[r][$clog2(DestSlots)-1:0]] <= 1'b1;
+        end
+      end
+      if (slot_take) begin
+        slot_free_q[slot_next[$clog2(DestSlots)-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // consumer: walks the pointers of one job at a time
+  typedef enum logic [2:0] {
+    C_IDLE,
+    C_FINAL,
+    C_FIRST,
+    C_WALK,
+    C_END,
+    C_DRAIN
+  } cons_state_e;
+
+  cons_state_e c_state_q, c_state_d;
+  job_tag_t c_tag_d;
+  logic [3:0] c_word_q, c_word_d;
+  logic [31:0] c_final_q, c_final_d;
+  logic [31:0] c_prev_q, c_prev_d;
+  node_t c_node_q, c_node_d;
+  logic [31:0] c_left_q, c_left_d;
+  logic [31:0] c_lines_q, c_lines_d;
+  logic c_so_sent_q, c_so_sent_d;
+  logic c_seg_q, c_seg_d;
+  logic [31:0] c_seg_pos_q, c_seg_pos_d;
+  logic c_zero_q, c_zero_d;
+  node_t c_zero_node_q, c_zero_node_d;
+  logic [31:0] c_zero_run_q, c_zero_run_d;
+  err_e c_err_q, c_err_d;
+  node_t c_err_node_q, c_err_node_d;
+
+  job_ctx_t c_ctx;
+  logic line_ready;
+  logic line_err;
+  logic [31:0] word_value;
+  logic [31:0] threshold;
+  logic [31:0] degree;
+  logic c_abort;
+  logic last_word;
+
+  logic item_load;
+  slot_item_t item_d;
+  logic so_load;
+  stream_open_t so_d;
+
+  assign c_ctx = job_ctx_i[c_tag_q];
+  assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN) && (c_err_q != ERR_NONE);
+  assign c_abort = job_abort_i[c_tag_q];
+  assign line_ready = &buf_valid_q[cons_slot];
+  assign line_err = buf_err_q[cons_slot];
+  assign word_value = buf_data_q[cons_slot][c_word_q[3]][c_word_q[2:0]*32+:32];
+  assign threshold = (split_threshold_i[31:6] == '0) ? 32'd64 : {split_threshold_i[31:6], 6'b0};
+  assign degree = word_value - c_prev_q;
+  assign last_word = (c_word_q == 4'(WordsPerLine - 1));
+
+  logic item_busy;
+  logic so_busy;
+  assign item_busy = item_valid_o && !item_ready_i;
+  assign so_busy   = so_valid_o && !so_ready_i;
+
+  always_comb begin
+    c_state_d = c_state_q;
+    c_tag_d = c_tag_q;
+    c_word_d = c_word_q;
+    c_final_d = c_final_q;
+    c_prev_d = c_prev_q;
+    c_node_d = c_node_q;
+    c_left_d = c_left_q;
+    c_lines_d = c_lines_q;
+    c_so_sent_d = c_so_sent_q;
+    c_seg_d = c_seg_q;
+    c_seg_pos_d = c_seg_pos_q;
+    c_zero_d = c_zero_q;
+    c_zero_node_d = c_zero_node_q;
+    c_zero_run_d = c_zero_run_q;
+    c_err_d = c_err_q;
+    c_err_node_d = c_err_node_q;
+    cq_pop_ready = 1'b0;
+    rc_pop_ready = 1'b0;
+    cons_pop = 1'b0;
+    slot_take = 1'b0;
+    item_load = 1'b0;
+    item_d = '0;
+    so_load = 1'b0;
+    so_d = '0;
+
+    unique case (c_state_q)
+      C_IDLE: begin
+        if (cq_pop_valid) begin
+          cq_pop_ready = 1'b1;
+          c_tag_d = cq_tag;
+          c_lines_d = '0;
+          c_so_sent_d = 1'b0;
+          c_seg_d = 1'b0;
+          c_zero_d = 1'b0;
+          c_err_d = ERR_NONE;
+          c_err_node_d = '0;
+          c_node_d = job_ctx_i[cq_tag].node_first;
+          c_left_d = job_ctx_i[cq_tag].node_count;
+          c_word_d = 4'(final_word_of(job_ctx_i[cq_tag]));
+          if (job_ctx_i[cq_tag].invalid || job_ctx_i[cq_tag].fetch_error
+              || job_ctx_i[cq_tag].node_count == '0) begin
+            c_state_d = C_END;
+          end else begin
+            c_state_d = C_FINAL;
+          end
+        end
+      end
+
+      C_FINAL: begin
+        if (c_abort) begin
+          c_err_d = ERR_ABORT;
+          c_err_node_d = c_node_q;
+          c_state_d = C_END;
+        end else if (line_ready) begin
+          cons_pop  = 1'b1;
+          c_lines_d = c_lines_q + 32'd1;
+          c_final_d = word_value;
+          c_word_d  = 4'(first_word_of(c_ctx));
+          if (line_err) begin
+            c_err_d = ERR_ROWPTR_READ;
+            c_err_node_d = c_node_q;
+            c_state_d = C_END;
+          end else begin
+            c_state_d = C_FIRST;
+          end
+        end
+      end
+
+      C_FIRST: begin
+        if (c_abort) begin
+          c_err_d = ERR_ABORT;
+          c_err_node_d = c_node_q;
+          c_state_d = C_END;
+        end else if (line_ready && !so_busy) begin
+          c_word_d = c_word_q + 4'd1;
+          c_prev_d = word_value;
+          if (last_word) begin
+            cons_pop  = 1'b1;
+            c_lines_d = c_lines_q + 32'd1;
+          end
+          if (line_err) begin
+            c_err_d = ERR_ROWPTR_READ;
+            c_err_node_d = c_node_q;
+            c_state_d = C_END;
+          end else if (word_value > c_final_q) begin
+            c_err_d = ERR_ROWPTR_BAD;
+            c_err_node_d = c_node_q;
+            c_state_d = C_END;
+          end else begin
+            so_load = 1'b1;
+            so_d.tag = c_tag_q;
+            so_d.edge_first = word_value;
+            so_d.edge_end = c_final_q;
+            so_d.weighted = (c_ctx.op == OP_WSUM);
+            c_so_sent_d = 1'b1;
+            c_state_d = C_WALK;
+          end
+        end
+      end
+
+      C_WALK: begin
+        if (c_abort) begin
+          c_err_d = ERR_ABORT;
+          c_err_node_d = c_node_q;
+          c_state_d = C_END;
+        end else if (c_seg_q) begin
+          // the rest of a hub, one segment per cycle
+          if (!item_busy && slot_any) begin
+            slot_take = 1'b1;
+            item_load = 1'b1;
+            item_d.kind = ITEM_NODE;
+            item_d.tag = c_tag_q;
+            item_d.slot = slot_next;
+            item_d.node = c_node_q;
+            item_d.degree = degree;
+            item_d.edge_base = c_prev_q + c_seg_pos_q;
+            item_d.seg_pos = c_seg_pos_q;
+            item_d.seg_first = 1'b0;
+            if (degree - c_seg_pos_q > threshold) begin
+              item_d.seg_edges = threshold;
+              item_d.seg_last = 1'b0;
+              c_seg_pos_d = c_seg_pos_q + threshold;
+            end else begin
+              item_d.seg_edges = degree - c_seg_pos_q;
+              item_d.seg_last = 1'b1;
+              c_seg_d = 1'b0;
+              c_seg_pos_d = '0;
+              c_prev_d = word_value;
+              c_node_d = c_node_q + 32'd1;
+              c_left_d = c_left_q - 32'd1;
+              c_word_d = c_word_q + 4'd1;
+              if (last_word || c_left_q == 32'd1) begin
+                cons_pop  = 1'b1;
+                c_lines_d = c_lines_q + 32'd1;
+              end
+              if (c_left_q == 32'd1) begin
+                c_state_d = C_END;
+              end
+            end
+          end
+        end else if (c_left_q == '0) begin
+          c_state_d = C_END;
+        end else if (line_ready && line_err) begin
+          c_err_d = ERR_ROWPTR_READ;
+          c_err_node_d = c_node_q;
+          c_state_d = C_END;
+        end else if (line_ready && (word_value < c_prev_q || word_value > c_final_q)) begin
+          c_err_d = ERR_ROWPTR_BAD;
+          c_err_node_d = c_node_q;
+          c_state_d = C_END;
+        end else if (line_ready && degree == '0) begin
+          // degree-0 nodes join the open run
+          c_zero_d = 1'b1;
+          if (!c_zero_q) begin
+            c_zero_node_d = c_node_q;
+            c_zero_run_d  = 32'd1;
+          end else begin
+            c_zero_run_d = c_zero_run_q + 32'd1;
+          end
+          c_node_d = c_node_q + 32'd1;
+          c_left_d = c_left_q - 32'd1;
+          c_word_d = c_word_q + 4'd1;
+          if (last_word || c_left_q == 32'd1) begin
+            cons_pop  = 1'b1;
+            c_lines_d = c_lines_q + 32'd1;
+          end
+          if (c_left_q == 32'd1) begin
+            c_state_d = C_END;
+          end
+        end else if (line_ready && c_zero_q) begin
+          // close the run before the next node
+          if (!item_busy && slot_any) begin
+            slot_take = 1'b1;
+            item_load = 1'b1;
+            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
+            c_zero_d = 1'b0;
+          end
+        end else if (line_ready) begin
+          if (!item_busy && slot_any) begin
+            slot_take = 1'b1;
+            item_load = 1'b1;
+            item_d.kind = ITEM_NODE;
+            item_d.tag = c_tag_q;
+            item_d.slot = slot_next;
+            item_d.node = c_node_q;
+            item_d.degree = degree;
+            item_d.edge_base = c_prev_q;
+            item_d.seg_pos = '0;
+            item_d.seg_first = 1'b1;
+            if (degree > threshold) begin
+              item_d.seg_edges = threshold;
+              item_d.seg_last = 1'b0;
+              c_seg_d = 1'b1;
+              c_seg_pos_d = threshold;
+            end else begin
+              item_d.seg_edges = degree;
+              item_d.seg_last = 1'b1;
+              c_prev_d = word_value;
+              c_node_d = c_node_q + 32'd1;
+              c_left_d = c_left_q - 32'd1;
+              c_word_d = c_word_q + 4'd1;
+              if (last_word || c_left_q == 32'd1) begin
+                cons_pop  = 1'b1;
+                c_lines_d = c_lines_q + 32'd1;
+              end
+              if (c_left_q == 32'd1) begin
+                c_state_d = C_END;
+              end
+            end
+          end
+        end
+      end
+
+      C_END: begin
+        // an open run of degree-0 nodes goes out first, then the stream open if none was sent,
+        // then the job end
+        if (c_zero_q) begin
+          if (!item_busy && slot_any) begin
+            slot_take = 1'b1;
+            item_load = 1'b1;
+            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
+            c_zero_d = 1'b0;
+          end
+        end else if (!c_so_sent_q) begin
+          if (!so_busy) begin
+            so_load = 1'b1;
+            so_d.tag = c_tag_q;
+            so_d.edge_first = '0;
+            so_d.edge_end = '0;
+            so_d.weighted = 1'b0;
+            c_so_sent_d = 1'b1;
+          end
+        end else if (!item_busy && slot_any) begin
+          slot_take = 1'b1;
+          item_load = 1'b1;
+          item_d.kind = ITEM_JOB_END;
+          item_d.tag = c_tag_q;
+          item_d.slot = slot_next;
+          item_d.node = c_err_node_q;
+          item_d.err = c_err_q;
+          item_d.seg_first = 1'b1;
+          item_d.seg_last = 1'b1;
+          c_state_d = C_DRAIN;
+        end
+      end
+
+      C_DRAIN: begin
+        // lines requested but not walked are taken back once the request side is done
+        if (rc_pop_valid) begin
+          if (c_lines_q == rc_count) begin
+            rc_pop_ready = 1'b1;
+            c_state_d = C_IDLE;
+          end else if (line_ready) begin
+            cons_pop  = 1'b1;
+            c_lines_d = c_lines_q + 32'd1;
+          end
+        end
+      end
+
+      default: c_state_d = C_IDLE;
+    endcase
+  end
+
+  function automatic logic [3:0] first_word_of(input job_ctx_t ctx);
+    addr_t a;
+    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00});
+    return a[5:2];
+  endfunction
+
+  function automatic logic [3:0] final_word_of(input job_ctx_t ctx);
+    addr_t a;
+    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00}) + AddrW'({ctx.node_count, 2'b00});
+    return a[5:2];
+  endfunction
+
+  function automatic slot_item_t zero_item(input job_tag_t tag, input slot_t slot,
+                                           input node_t node, input logic [31:0] run);
+    slot_item_t it;
+    it = '0;
+    it.kind = ITEM_ZERO;
+    it.tag = tag;
+    it.slot = slot;
+    it.node = node;
+    it.zero_run = run;
+    it.seg_first = 1'b1;
+    it.seg_last = 1'b1;
+    return it;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_state_q <= C_IDLE;
+      c_tag_q <= '0;
+      c_word_q <= '0;
+      c_final_q <= '0;
+      c_prev_q <= '0;
+      c_node_q <= '0;
+      c_left_q <= '0;
+      c_lines_q <= '0;
+      c_so_sent_q <= 1'b0;
+      c_seg_q <= 1'b0;
+      c_seg_pos_q <= '0;
+      c_zero_q <= 1'b0;
+      c_zero_node_q <= '0;
+      c_zero_run_q <= '0;
+      c_err_q <= ERR_NONE;
+      c_err_node_q <= '0;
+    end else begin
+      c_state_q <= c_state_d;
+      c_tag_q <= c_tag_d;
+      c_word_q <= c_word_d;
+      c_final_q <= c_final_d;
+      c_prev_q <= c_prev_d;
+      c_node_q <= c_node_d;
+      c_left_q <= c_left_d;
+      c_lines_q <= c_lines_d;
+      c_so_sent_q <= c_so_sent_d;
+      c_seg_q <= c_seg_d;
+      c_seg_pos_q <= c_seg_pos_d;
+      c_zero_q <= c_zero_d;
+      c_zero_node_q <= c_zero_node_d;
+      c_zero_run_q <= c_zero_run_d;
+      c_err_q <= c_err_d;
+      c_err_node_q <= c_err_node_d;
+    end
+  end
+
+  // output registers
+  slot_item_t item_q;
+  logic item_valid_q;
+  stream_open_t so_q;
+  logic so_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+      item_q <= '0;
+      so_valid_q <= 1'b0;
+      so_q <= '0;
+    end else begin
+      if (item_load) begin
+        item_valid_q <= 1'b1;
+        item_q <= item_d;
+      end else if (item_ready_i) begin
+        item_valid_q <= 1'b0;
+      end
+      if (so_load) begin
+        so_valid_q <= 1'b1;
+        so_q <= so_d;
+      end else if (so_ready_i) begin
+        so_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign item_valid_o = item_valid_q;
+  assign item_o = item_q;
+  assign so_valid_o = so_valid_q;
+  assign so_o = so_q;
+
+  // the slot table entry is written as the slot is handed out
+  assign slot_info_valid_o = item_load;
+  assign slot_info_slot_o = item_d.slot;
+  always_comb begin
+    slot_info_o = '0;
+    slot_info_o.kind = item_d.kind;
+    slot_info_o.tag = item_d.tag;
+    slot_info_o.node = item_d.node;
+    slot_info_o.degree = item_d.degree;
+    slot_info_o.zero_run = item_d.zero_run;
+    slot_info_o.seg_first = item_d.seg_first;
+    slot_info_o.seg_last = item_d.seg_last;
+    slot_info_o.err = item_d.err;
+  end
+
+  assign events_o = '0;
+
+  // checks
+  `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
+  `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
+  `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
+  `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
+  `ABX_ASSERT_NEVER(take_used_slot, slot_take && !slot_free_q[slot_next[$clog2(DestSlots)-1:0]])
+  `ABX_ASSERT_NEVER(free_unused_slot, slot_free_valid_i[0] && slot_free_q[slot_free_i[0][$clog2
+                    (DestSlots)-1:0]])
+  `ABX_ASSERT_NEVER(pop_unready_line, cons_pop && !line_ready)
+  `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
+  `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
+  `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
+
+endmodule
