@@ -1,0 +1,343 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+CLOCK_NS = 2.5
+
+# packed layouts from abx_pkg, most significant field first
+JOB_CTX = [
+    ("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
+    ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
+    ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
+    ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
+    ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
+    ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
+    ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
+    ("invalid", 1), ("bad", 12), ("fetch_error", 1),
+]
+CPL_DONE = [
+    ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
+    ("err_edge", 32), ("rows_written", 32),
+]
+DESC_REQ = [("addr", 48), ("dest", 8)]
+DESC_RSP = [("dest", 8), ("beat", 1), ("data", 256), ("err", 1)]
+
+
+def width(layout):
+    return sum(w for _, w in layout)
+
+
+def unpack(layout, value):
+    out = {}
+    shift = width(layout)
+    for name, w in layout:
+        shift -= w
+        out[name] = (value >> shift) & ((1 << w) - 1)
+    return out
+
+
+def pack(layout, fields):
+    value = 0
+    for name, w in layout:
+        value = (value << w) | (fields.get(name, 0) & ((1 << w) - 1))
+    return value
+
+
+# register map of the contract
+REG = dict(
+    ID=0x000, VERSION=0x004, CTRL=0x008, STATUS=0x00C, SPLIT=0x010, ABORT=0x014,
+    IRQ_STATUS=0x018, IRQ_ENABLE=0x01C, ERR_INFO=0x020, ERR_RING_INDEX=0x024,
+    ERR_NODE=0x028, ERR_EDGE=0x02C, CPL_BASE_LO=0x030, CPL_BASE_HI=0x034,
+    CPL_SIZE=0x038, CPL_PROD=0x03C, CPL_CONS=0x040, CPL_ERR=0x044,
+)
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_CTRL, RING_TAIL, RING_HEAD = range(0, 0x18, 4)
+
+
+def ring_reg(ring, offset):
+    return 0x100 + 0x20 * ring + offset
+
+
+def counter_reg(index, high):
+    return 0x200 + 8 * index + (4 if high else 0)
+
+
+class Bench:
+    """Drives every input of abx_cmd on falling edges and samples on ReadOnly."""
+
+    def __init__(self, dut, seed, lite_pause=0.3, desc_pause=0.3):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.lite_pause = lite_pause
+        self.desc_pause = desc_pause
+        self.memory = {}
+        self.fetch_errors = set()
+        self.requests = []
+        self.pending_beats = []
+        self.counters = {}
+        self.starts = []
+        self.start_ready_rate = 0.7
+        self.auto_complete = True
+        self.done_queue = []
+        self.in_flight = []
+        self.done_override = {}
+        self.clear_pulses = 0
+        self.inval_pulses = 0
+        self.cycle = 0
+        self.ctx_width = width(JOB_CTX)
+
+    async def start(self):
+        dut = self.dut
+        for name in [
+            "s_axil_awaddr_i", "s_axil_awprot_i", "s_axil_awvalid_i", "s_axil_wdata_i",
+            "s_axil_wstrb_i", "s_axil_wvalid_i", "s_axil_bready_i", "s_axil_araddr_i",
+            "s_axil_arprot_i", "s_axil_arvalid_i", "s_axil_rready_i", "desc_req_ready_i",
+            "desc_rsp_valid_i", "desc_rsp_i", "job_start_ready_i", "port1_active_i",
+            "inval_done_i", "cpl_done_valid_i", "cpl_done_i", "cnt_rd_data_i",
+        ]:
+            getattr(dut, name).value = 0
+        dut.inval_done_i.value = 1
+        dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        # no ready output while in reset
+        for name in ["s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o",
+                     "s_axil_bvalid_o", "s_axil_rvalid_o", "desc_req_valid_o",
+                     "job_start_valid_o"]:
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self._loop())
+
+    async def _loop(self):
+        dut = self.dut
+        rng = self.rng
+        counter_index = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+
+            # counter read port, one cycle of latency
+            dut.cnt_rd_data_i.value = self.counters.get(counter_index, 0)
+
+            # descriptor port
+            dut.desc_req_ready_i.value = int(rng.random() >= self.desc_pause)
+            dut.desc_rsp_valid_i.value = 0
+            ready_beats = [b for b in self.pending_beats if b[0] <= self.cycle]
+            if ready_beats:
+                beat = rng.choice(ready_beats)
+                # the two beats of one request stay in order
+                first = [b for b in self.pending_beats if b[2] == beat[2]][0]
+                self.pending_beats.remove(first)
+                _, dest, _, index, data, err = first
+                dut.desc_rsp_valid_i.value = 1
+                dut.desc_rsp_i.value = pack(
+                    DESC_RSP, dict(dest=dest, beat=index, data=data, err=err))
+
+            # job start
+            dut.job_start_ready_i.value = int(rng.random() < self.start_ready_rate)
+
+            # completions in dispatch order
+            dut.cpl_done_valid_i.value = 0
+            if self.done_queue and self.done_queue[0][0] <= self.cycle:
+                _, tag = self.done_queue.pop(0)
+                fields = dict(tag=tag, record_ok=1, status=0, err=0)
+                job_id = [j for j in self.in_flight if j["tag"] == tag][0]["ctx"]["job_id"]
+                fields.update(self.done_override.pop(job_id, {}))
+                dut.cpl_done_valid_i.value = 1
+                dut.cpl_done_i.value = pack(CPL_DONE, fields)
+                self.in_flight = [j for j in self.in_flight if j["tag"] != tag]
+
+            await ReadOnly()
+            counter_index = int(dut.cnt_rd_idx_o.value)
+            if int(dut.cnt_clear_o.value):
+                self.clear_pulses += 1
+            if int(dut.inval_req_o.value):
+                self.inval_pulses += 1
+            if int(dut.desc_req_valid_o.value) and int(dut.desc_req_ready_i.value):
+                req = unpack(DESC_REQ, int(dut.desc_req_o.value))
+                self.requests.append(req)
+                line = self.memory.get(req["addr"], bytes(64))
+                err = int(req["addr"] in self.fetch_errors)
+                tag = len(self.requests)
+                due = self.cycle + rng.randint(2, 40)
+                for index in range(2):
+                    data = int.from_bytes(line[32 * index:32 * index + 32], "little")
+                    self.pending_beats.append((due + index, req["dest"], tag, index, data, err))
+            if int(dut.job_start_valid_o.value) and int(dut.job_start_ready_i.value):
+                tag = int(dut.job_start_tag_o.value)
+                ctx = self.ctx(tag)
+                job = dict(tag=tag, ctx=ctx, cycle=self.cycle,
+                           busy_ring=[j["ctx"]["ring"] for j in self.in_flight])
+                self.starts.append(job)
+                self.in_flight.append(job)
+                if self.auto_complete:
+                    last = self.done_queue[-1][0] if self.done_queue else self.cycle
+                    self.done_queue.append((max(last, self.cycle) + rng.randint(3, 30), tag))
+
+    def ctx(self, tag):
+        flat = int(self.dut.job_ctx_o.value)
+        return unpack(JOB_CTX, (flat >> (tag * self.ctx_width)) & ((1 << self.ctx_width) - 1))
+
+    # register port
+    async def _pause(self):
+        while self.rng.random() < self.lite_pause:
+            await FallingEdge(self.dut.clk_i)
+
+    async def _send(self, valid, ready, values):
+        dut = self.dut
+        await self._pause()
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        getattr(dut, valid).value = 1
+        while True:
+            await ReadOnly()
+            fire = int(getattr(dut, ready).value)
+            await FallingEdge(dut.clk_i)
+            if fire:
+                getattr(dut, valid).value = 0
+                return
+
+    async def _receive(self, valid, ready, data):
+        dut = self.dut
+        while True:
+            getattr(dut, ready).value = int(self.rng.random() >= self.lite_pause)
+            await ReadOnly()
+            if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
+                value = int(getattr(dut, data).value)
+                await FallingEdge(dut.clk_i)
+                getattr(dut, ready).value = 0
+                return value
+            await FallingEdge(dut.clk_i)
+
+    async def write(self, addr, data, strb=0xF):
+        await FallingEdge(self.dut.clk_i)
+        aw = cocotb.start_soon(self._send("s_axil_awvalid_i", "s_axil_awready_o",
+                                          {"s_axil_awaddr_i": addr}))
+        w = cocotb.start_soon(self._send("s_axil_wvalid_i", "s_axil_wready_o",
+                                         {"s_axil_wdata_i": data, "s_axil_wstrb_i": strb}))
+        resp = await self._receive("s_axil_bvalid_o", "s_axil_bready_i", "s_axil_bresp_o")
+        await aw
+        await w
+        assert resp == 0
+
+    async def read(self, addr):
+        await FallingEdge(self.dut.clk_i)
+        await self._send("s_axil_arvalid_i", "s_axil_arready_o", {"s_axil_araddr_i": addr})
+        return await self._receive("s_axil_rvalid_o", "s_axil_rready_i", "s_axil_rdata_o")
+
+    async def wait_until(self, predicate, limit=5000):
+        for _ in range(limit):
+            if predicate():
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError("timed out")
+
+
+# descriptor encoding and the descriptor check of the contract
+ELEM = {0: 4, 1: 2, 2: 1}
+OUT_ELEM = {0: 4, 1: 2, 2: 4}
+BAD = dict(ROW_LEN=0, OP=1, IN_FMT=2, OUT_FMT=3, FEAT_ALIGN=4, FEAT_FIT=5, FEAT_STRIDE=6,
+           OUT_STRIDE=7, OUT_ALIGN=8, STREAM_ALIGN=9, WFRAC=10, RESERVED=11)
+
+
+def default_desc(**kw):
+    d = dict(job_id=0x1234, op=0, in_fmt=0, out_fmt=0, relu=0, bypass=1, irq_en=1,
+             invalidate=0, fence=0, int8_scale=0x3F800000, node_first=10, node_count=20,
+             rowptr_base=0x1000_0000, row_len=100, wfrac=0, col_base=0x2000_0000,
+             feat_stride=512, weight_base=0x3000_0000, out_stride=512,
+             feat_base=0x4000_0000, feat_rows=1000, feat_lines=8000,
+             out_base=0x5000_0000, rsvd=0)
+    d.update(kw)
+    return d
+
+
+def encode_desc(d):
+    w = [0] * 16
+    w[0] = ((d["job_id"] & 0xFFFF) | (d["op"] << 16) | (d["in_fmt"] << 20) | (d["out_fmt"] << 24)
+            | (d["relu"] << 26) | (d["bypass"] << 27) | (d["irq_en"] << 28)
+            | (d["invalidate"] << 29) | (d["fence"] << 30))
+    w[1] = d["int8_scale"]
+    w[2] = d["node_first"]
+    w[3] = d["node_count"]
+    w[4] = d["rowptr_base"] & 0xFFFFFFFF
+    w[5] = (d["rowptr_base"] >> 32) | (d["row_len"] << 16) | (d["wfrac"] << 28)
+    w[6] = d["col_base"] & 0xFFFFFFFF
+    w[7] = (d["col_base"] >> 32) | (d["feat_stride"] << 16)
+    w[8] = d["weight_base"] & 0xFFFFFFFF
+    w[9] = (d["weight_base"] >> 32) | (d["out_stride"] << 16)
+    w[10] = d["feat_base"] & 0xFFFFFFFF
+    w[11] = d["feat_base"] >> 32
+    w[12] = d["feat_rows"]
+    w[13] = d["feat_lines"]
+    w[14] = d["out_base"] & 0xFFFFFFFF
+    w[15] = d["out_base"] >> 32
+    if d["rsvd"]:
+        w[0] |= 1 << 31
+    return b"".join(x.to_bytes(4, "little") for x in w)
+
+
+def expected_bad(d):
+    bad = 0
+    elem = ELEM.get(d["in_fmt"], 1)
+    oelem = OUT_ELEM.get(d["out_fmt"], 4)
+    row_bytes = d["row_len"] * elem
+    out_row_bytes = d["row_len"] * oelem
+    if not 1 <= d["row_len"] <= 1024:
+        bad |= 1 << BAD["ROW_LEN"]
+    if d["op"] > 4:
+        bad |= 1 << BAD["OP"]
+    if d["in_fmt"] > 2:
+        bad |= 1 << BAD["IN_FMT"]
+    int32_ok = d["in_fmt"] == 2 and d["op"] in (0, 1, 3, 4)
+    if d["out_fmt"] > 2 or (d["out_fmt"] == 2 and not int32_ok):
+        bad |= 1 << BAD["OUT_FMT"]
+    if d["feat_base"] % 64:
+        bad |= 1 << BAD["FEAT_ALIGN"]
+    if d["feat_rows"] < 1 or (d["feat_rows"] - 1) * d["feat_stride"] + row_bytes > d["feat_lines"] * 64:
+        bad |= 1 << BAD["FEAT_FIT"]
+    if d["feat_stride"] % elem or d["feat_stride"] < row_bytes:
+        bad |= 1 << BAD["FEAT_STRIDE"]
+    if d["out_stride"] % oelem or d["out_stride"] < out_row_bytes:
+        bad |= 1 << BAD["OUT_STRIDE"]
+    if d["out_base"] % oelem:
+        bad |= 1 << BAD["OUT_ALIGN"]
+    if d["rowptr_base"] % 4 or d["col_base"] % 4 or (d["op"] == 1 and d["weight_base"] % 4):
+        bad |= 1 << BAD["STREAM_ALIGN"]
+    if d["wfrac"] and not (d["in_fmt"] == 2 and d["op"] == 1):
+        bad |= 1 << BAD["WFRAC"]
+    if d["rsvd"]:
+        bad |= 1 << BAD["RESERVED"]
+    return bad
+
+
+def expected_ctx(d, ring, ring_index, cpl_index):
+    """Decoded and derived context fields, from the contract and the architecture."""
+    bad = expected_bad(d)
+    elem = ELEM.get(d["in_fmt"], 1)
+    oelem = OUT_ELEM.get(d["out_fmt"], 4)
+    r = d["row_len"]
+    chunks = -(-r // 64)
+    short = r <= 32
+    slot = 8 if r <= 8 else 16 if r <= 16 else 32 if r <= 32 else 0
+    if short or chunks == 1:
+        partials = 8
+    elif chunks <= 3:
+        partials = 4
+    elif chunks <= 7:
+        partials = 2
+    else:
+        partials = 1
+    return dict(
+        job_id=d["job_id"], ring=ring, ring_index=ring_index, cpl_index=cpl_index, op=d["op"],
+        in_fmt=d["in_fmt"], out_fmt=d["out_fmt"], relu=d["relu"], bypass=d["bypass"],
+        irq_en=d["irq_en"], int8_scale=d["int8_scale"], wfrac=d["wfrac"],
+        node_first=d["node_first"], node_count=d["node_count"],
+        rowptr_base=d["rowptr_base"], col_base=d["col_base"], weight_base=d["weight_base"],
+        feat_base=d["feat_base"], feat_rows=d["feat_rows"], feat_stride=d["feat_stride"],
+        row_len=r, row_bytes=r * elem, elem_shift={4: 2, 2: 1, 1: 0}[elem], chunks=chunks,
+        row_slot=slot, rows_per_group=64 // slot if short else 1, partials=partials,
+        out_base=d["out_base"], out_stride=d["out_stride"], out_row_bytes=r * oelem,
+        invalid=int(bad != 0), bad=bad, fetch_error=0,
+    )

@@ -1,0 +1,723 @@
+`include "abx_assert.svh"
+
+module abx_cmd
+  import abx_pkg::*;
+#(
+    parameter int unsigned FeatPorts = DefFeatPorts,
+    parameter int unsigned CacheKb   = DefCacheKb
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register port
+    input  logic [LiteAddrW-1:0] s_axil_awaddr_i,
+    input  logic [          2:0] s_axil_awprot_i,
+    input  logic                 s_axil_awvalid_i,
+    output logic                 s_axil_awready_o,
+    input  logic [LiteDataW-1:0] s_axil_wdata_i,
+    input  logic [          3:0] s_axil_wstrb_i,
+    input  logic                 s_axil_wvalid_i,
+    output logic                 s_axil_wready_o,
+    output logic [          1:0] s_axil_bresp_o,
+    output logic                 s_axil_bvalid_o,
+    input  logic                 s_axil_bready_i,
+    input  logic [LiteAddrW-1:0] s_axil_araddr_i,
+    input  logic [          2:0] s_axil_arprot_i,
+    input  logic                 s_axil_arvalid_i,
+    output logic                 s_axil_arready_o,
+    output logic [LiteDataW-1:0] s_axil_rdata_o,
+    output logic [          1:0] s_axil_rresp_o,
+    output logic                 s_axil_rvalid_o,
+    input  logic                 s_axil_rready_i,
+
+    // descriptor fetch, client 0 of the descriptor port
+    output logic      desc_req_valid_o,
+    input  logic      desc_req_ready_i,
+    output desc_req_t desc_req_o,
+    input  logic      desc_rsp_valid_i,
+    input  desc_rsp_t desc_rsp_i,
+
+    // jobs
+    output job_ctx_t [NumJobs-1:0] job_ctx_o,
+    output logic     [NumJobs-1:0] job_abort_o,
+    output logic                   job_start_valid_o,
+    input  logic                   job_start_ready_i,
+    output job_tag_t               job_start_tag_o,
+
+    // settings
+    output logic [31:0] split_threshold_o,
+    output logic        port1_enable_o,
+    input  logic        port1_active_i,
+    output logic        inval_req_o,
+    input  logic        inval_done_i,
+
+    // completion ring
+    output addr_t           cpl_base_o,
+    output logic      [4:0] cpl_size_log2_o,
+    input  logic            cpl_done_valid_i,
+    input  cpl_done_t       cpl_done_i,
+
+    // counters
+    output logic [CounterIdxW-1:0] cnt_rd_idx_o,
+    input  logic [           63:0] cnt_rd_data_i,
+    output logic                   cnt_clear_o,
+
+    output events_t events_o,
+    output logic    irq_o
+);
+
+  localparam int unsigned RingSlots = 4;
+  localparam int unsigned RingSlotW = $clog2(RingSlots);
+  localparam bit HasCache = CacheKb > 0;
+
+  typedef enum logic [1:0] {
+    INV_IDLE  = 2'd0,
+    INV_DRAIN = 2'd1,
+    INV_WAIT  = 2'd2
+  } inval_state_e;
+
+  // register access
+  logic wr_en;
+  logic [LiteAddrW-1:0] wr_addr;
+  logic [LiteDataW-1:0] wr_data;
+  logic [LiteDataW-1:0] wr_mask;
+  logic [LiteAddrW-1:0] rd_addr;
+  logic rd_capture;
+  logic [LiteDataW-1:0] rd_data;
+  logic [LiteDataW-1:0] wr_cur;
+  logic [LiteDataW-1:0] wr_word;
+  logic [LiteDataW-1:0] wr_ones;
+  logic wr_global;
+  logic [NumRings-1:0] wr_ring;
+
+  // control and status registers
+  logic port1_enable_q;
+  logic inval_reg_q;
+  logic [31:6] split_q;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic irq_q;
+  logic err_valid_q;
+  logic [1:0] err_ring_q;
+  status_e err_status_q;
+  err_e err_code_q;
+  logic [15:0] err_job_q;
+  logic [15:0] err_ring_index_q;
+  node_t err_node_q;
+  edge_idx_t err_edge_q;
+  logic [31:6] cpl_base_lo_q;
+  logic [15:0] cpl_base_hi_q;
+  logic [4:0] cpl_size_q;
+  logic [15:0] cpl_prod_q;
+  logic [15:0] cpl_cons_q;
+  logic [15:0] cpl_alloc_q;
+  logic cpl_err_valid_q;
+  logic [1:0] cpl_err_ring_q;
+  logic [15:0] cpl_err_job_q;
+  logic [NumCounters-1:0][31:0] hi_latch_q;
+  logic cnt_clear_q;
+  logic [15:0] cpl_mask;
+  logic cpl_size_ok;
+  logic cpl_room;
+
+  // rings
+  logic [NumRings-1:0][31:0] ring_base_lo;
+  logic [NumRings-1:0][15:0] ring_base_hi;
+  logic [NumRings-1:0][4:0] ring_size;
+  logic [NumRings-1:0] ring_enable;
+  logic [NumRings-1:0][1:0] ring_prio;
+  logic [NumRings-1:0][15:0] ring_tail;
+  logic [NumRings-1:0][15:0] ring_head;
+  logic [NumRings-1:0] ring_work;
+  logic [NumRings-1:0] fetch_want;
+  logic [NumRings-1:0] fetch_grant;
+  addr_t [NumRings-1:0] fetch_addr;
+  logic [NumRings-1:0][RingSlotW-1:0] fetch_slot;
+  logic [NumRings-1:0] rsp_valid;
+  logic [NumRings-1:0] head_ready;
+  logic [NumRings-1:0] head_err;
+  logic [NumRings-1:0] head_fence;
+  logic [NumRings-1:0] head_inval;
+  logic [NumRings-1:0] head_bypass;
+  logic [NumRings-1:0] ring_dispatch;
+  logic [NumRings-1:0][DescDataW*2-1:0] ring_desc;
+  logic [NumRings-1:0] ring_abort;
+
+  // fetch request
+  logic req_valid_q;
+  desc_req_t req_q;
+  logic [1:0] fetch_last_q;
+  logic fetch_load;
+  logic fetch_any;
+  logic [1:0] fetch_pick;
+
+  // tags and dispatch
+  logic [NumJobs-1:0] in_use_q;
+  logic [NumJobs-1:0][1:0] tag_ring_q;
+  logic [NumJobs-1:0] tag_cache_q;
+  logic [NumJobs-1:0] tag_abort_q;
+  job_ctx_t [NumJobs-1:0] job_ctx_q;
+  logic [NumRings-1:0][2:0] ring_busy_q;
+  logic [3:0][1:0] rr_last_q;
+  logic [NumRings-1:0] eligible;
+  logic any_eligible;
+  logic [1:0] top_prio;
+  logic [1:0] pick;
+  logic tag_free;
+  job_tag_t free_tag;
+  logic dispatch_go;
+
+  logic busy_q;
+  logic sel_valid_q;
+  logic start_valid_q;
+  logic [1:0] disp_ring_q;
+  job_tag_t disp_tag_q;
+  logic disp_err_q;
+  logic [15:0] disp_index_q;
+  logic [15:0] disp_cpl_q;
+  logic check_valid;
+  job_ctx_t check_ctx;
+
+  // invalidate
+  inval_state_e inval_state_q;
+  logic [NumRings-1:0] inval_rings_q;
+  logic inval_from_reg_q;
+  logic [NumRings-1:0] inval_granted_q;
+  logic [NumRings-1:0] ring_inval_req;
+  logic inval_block;
+  logic inval_req_q;
+
+  // protection bits and the rows count carry nothing this unit uses
+  logic unused_inputs;
+
+  // completion
+  job_tag_t done_tag;
+  // only the record-related fields of the finished job are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t done_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumRings-1:0] abort_mask;
+
+  abx_cmd_lite u_lite (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .wr_en_o         (wr_en),
+      .wr_addr_o       (wr_addr),
+      .wr_data_o       (wr_data),
+      .wr_mask_o       (wr_mask),
+      .rd_addr_o       (rd_addr),
+      .rd_capture_o    (rd_capture),
+      .rd_data_i       (rd_data)
+  );
+
+  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, cpl_done_i.rows_written, wr_ones[31:4]};
+
+  // address decode
+  assign wr_global = wr_en && wr_addr[LiteAddrW-1:8] == '0;
+  for (genvar r = 0; r < NumRings; r++) begin : g_ring_sel
+    assign wr_ring[r] = wr_en && wr_addr[LiteAddrW-1:7] == RegRingBase[LiteAddrW-1:7]
+        && wr_addr[6:5] == 2'(r);
+  end
+
+  // current value of a written register, for byte strobes
+  always_comb begin
+    unique case (wr_addr)
+      RegCtrl: wr_cur = {31'b0, port1_enable_q};
+      RegSplit: wr_cur = {split_q, 6'b0};
+      RegIrqEnable: wr_cur = {28'b0, irq_enable_q};
+      RegCplBaseLo: wr_cur = {cpl_base_lo_q, 6'b0};
+      RegCplBaseHi: wr_cur = {16'b0, cpl_base_hi_q};
+      RegCplSize: wr_cur = {27'b0, cpl_size_q};
+      RegCplCons: wr_cur = {16'b0, cpl_cons_q};
+      default: wr_cur = '0;
+    endcase
+  end
+
+  assign wr_word = (wr_cur & ~wr_mask) | (wr_data & wr_mask);
+  assign wr_ones = wr_data & wr_mask;
+  assign abort_mask = (wr_global && wr_addr == RegAbort) ? wr_ones[NumRings-1:0] : '0;
+
+  assign cpl_size_ok = cpl_size_q != '0 && cpl_size_q <= 5'd16;
+  assign cpl_mask = cpl_size_ok ? 16'(~(17'h1ffff << cpl_size_q)) : 16'h0000;
+  assign cpl_room = cpl_size_ok && ((cpl_alloc_q - cpl_cons_q) & cpl_mask) != cpl_mask;
+
+  // rings
+  for (genvar r = 0; r < NumRings; r++) begin : g_ring
+    assign ring_abort[r] = abort_mask[r];
+
+    abx_cmd_ring #(
+        .Slots(RingSlots)
+    ) u_ring (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .wr_en_i      (wr_ring[r]),
+        .wr_off_i     (wr_addr[4:0]),
+        .wr_data_i    (wr_data),
+        .wr_mask_i    (wr_mask),
+        .abort_i      (ring_abort[r]),
+        .base_lo_o    (ring_base_lo[r]),
+        .base_hi_o    (ring_base_hi[r]),
+        .size_o       (ring_size[r]),
+        .enable_o     (ring_enable[r]),
+        .prio_o       (ring_prio[r]),
+        .tail_o       (ring_tail[r]),
+        .head_o       (ring_head[r]),
+        .work_o       (ring_work[r]),
+        .fetch_want_o (fetch_want[r]),
+        .fetch_grant_i(fetch_grant[r]),
+        .fetch_addr_o (fetch_addr[r]),
+        .fetch_slot_o (fetch_slot[r]),
+        .rsp_valid_i  (rsp_valid[r]),
+        .rsp_slot_i   (desc_rsp_i.dest[RingSlotW-1:0]),
+        .rsp_beat_i   (desc_rsp_i.beat),
+        .rsp_data_i   (desc_rsp_i.data),
+        .rsp_err_i    (desc_rsp_i.err),
+        .head_ready_o (head_ready[r]),
+        .head_err_o   (head_err[r]),
+        .head_fence_o (head_fence[r]),
+        .head_inval_o (head_inval[r]),
+        .head_bypass_o(head_bypass[r]),
+        .dispatch_i   (ring_dispatch[r]),
+        .desc_o       (ring_desc[r])
+    );
+
+    assign rsp_valid[r] = desc_rsp_valid_i && desc_rsp_i.dest[RingSlotW+:2] == 2'(r);
+  end
+
+  // descriptor read-ahead, rotating over the rings
+  always_comb begin
+    fetch_any  = 1'b0;
+    fetch_pick = fetch_last_q;
+    for (int k = 1; k <= NumRings; k++) begin
+      if (!fetch_any && fetch_want[2'(fetch_last_q+2'(k))]) begin
+        fetch_any  = 1'b1;
+        fetch_pick = 2'(fetch_last_q + 2'(k));
+      end
+    end
+  end
+
+  assign fetch_load = fetch_any && (!req_valid_q || desc_req_ready_i);
+  always_comb begin
+    fetch_grant = '0;
+    fetch_grant[fetch_pick] = fetch_load;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q  <= 1'b0;
+      req_q        <= '0;
+      fetch_last_q <= '0;
+    end else begin
+      if (fetch_load) begin
+        req_valid_q  <= 1'b1;
+        req_q.addr   <= fetch_addr[fetch_pick];
+        req_q.dest   <= DescDestW'({fetch_pick, fetch_slot[fetch_pick]});
+        fetch_last_q <= fetch_pick;
+      end else if (desc_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign desc_req_valid_o = req_valid_q;
+  assign desc_req_o = req_q;
+
+  // dispatch selection: highest priority, rotating within a priority level
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      eligible[r] = head_ready[r] && (head_err[r]
+          || (((!head_fence[r] && !head_inval[r]) || ring_busy_q[r] == '0)
+              && (!head_inval[r] || inval_granted_q[r])
+              && (!inval_block || head_bypass[r] || head_inval[r])));
+    end
+  end
+
+  always_comb begin
+    any_eligible = |eligible;
+    top_prio = '0;
+    for (int r = 0; r < NumRings; r++) begin
+      if (eligible[r] && ring_prio[r] > top_prio) begin
+        top_prio = ring_prio[r];
+      end
+    end
+    pick = rr_last_q[top_prio];
+    for (int k = NumRings; k >= 1; k--) begin
+      if (eligible[2'(rr_last_q[top_prio] + 2'(k))]
+          && ring_prio[2'(rr_last_q[top_prio] + 2'(k))] == top_prio) begin
+        pick = 2'(rr_last_q[top_prio] + 2'(k));
+      end
+    end
+  end
+
+  always_comb begin
+    tag_free = 1'b0;
+    free_tag = '0;
+    for (int t = NumJobs - 1; t >= 0; t--) begin
+      if (!in_use_q[t]) begin
+        tag_free = 1'b1;
+        free_tag = job_tag_t'(t);
+      end
+    end
+  end
+
+  // a register write takes the cycle, so aborts and ring writes never meet a dispatch
+  assign dispatch_go = any_eligible && tag_free && cpl_room && !busy_q && !wr_en;
+
+  always_comb begin
+    ring_dispatch = '0;
+    ring_dispatch[pick] = dispatch_go;
+  end
+
+  abx_cmd_check u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (sel_valid_q),
+      .desc_i       (ring_desc[disp_ring_q]),
+      .fetch_error_i(disp_err_q),
+      .ring_i       (disp_ring_q),
+      .ring_index_i (disp_index_q),
+      .cpl_index_i  (disp_cpl_q),
+      .out_valid_o  (check_valid),
+      .ctx_o        (check_ctx)
+  );
+
+  assign done_tag = cpl_done_i.tag;
+  assign done_ctx = job_ctx_q[done_tag];
+
+  // dispatch, tags and job contexts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= 1'b0;
+      sel_valid_q   <= 1'b0;
+      start_valid_q <= 1'b0;
+      disp_ring_q   <= '0;
+      disp_tag_q    <= '0;
+      disp_err_q    <= 1'b0;
+      disp_index_q  <= '0;
+      disp_cpl_q    <= '0;
+      in_use_q      <= '0;
+      tag_ring_q    <= '0;
+      tag_cache_q   <= '0;
+      tag_abort_q   <= '0;
+      job_ctx_q     <= '0;
+      ring_busy_q   <= '0;
+      rr_last_q     <= '{default: 2'(NumRings - 1)};
+      cpl_alloc_q   <= '0;
+    end else begin
+      sel_valid_q <= dispatch_go;
+
+      if (dispatch_go) begin
+        busy_q <= 1'b1;
+        disp_ring_q <= pick;
+        disp_tag_q <= free_tag;
+        disp_err_q <= head_err[pick];
+        disp_index_q <= ring_head[pick];
+        disp_cpl_q <= cpl_alloc_q & cpl_mask;
+        cpl_alloc_q <= (cpl_alloc_q + 16'd1) & cpl_mask;
+        rr_last_q[top_prio] <= pick;
+      end
+
+      if (check_valid) begin
+        job_ctx_q[disp_tag_q] <= check_ctx;
+        start_valid_q <= 1'b1;
+      end else if (job_start_ready_i) begin
+        start_valid_q <= 1'b0;
+      end
+      if (start_valid_q && job_start_ready_i) begin
+        busy_q <= 1'b0;
+      end
+
+      // per-tag state; the free of a completed tag and a new dispatch never name one tag
+      for (int t = 0; t < NumJobs; t++) begin
+        if (dispatch_go && free_tag == job_tag_t'(t)) begin
+          in_use_q[t]    <= 1'b1;
+          tag_ring_q[t]  <= pick;
+          tag_cache_q[t] <= !head_bypass[pick] && !head_err[pick];
+          tag_abort_q[t] <= 1'b0;
+        end else if (cpl_done_valid_i && done_tag == job_tag_t'(t)) begin
+          in_use_q[t]    <= 1'b0;
+          tag_cache_q[t] <= 1'b0;
+          tag_abort_q[t] <= 1'b0;
+        end else if (in_use_q[t] && abort_mask[tag_ring_q[t]]) begin
+          tag_abort_q[t] <= 1'b1;
+        end
+      end
+
+      for (int r = 0; r < NumRings; r++) begin
+        ring_busy_q[r] <= ring_busy_q[r]
+            + 3'(dispatch_go && pick == 2'(r))
+            - 3'(cpl_done_valid_i && tag_ring_q[done_tag] == 2'(r));
+      end
+    end
+  end
+
+  assign job_ctx_o = job_ctx_q;
+  assign job_abort_o = tag_abort_q;
+  assign job_start_valid_o = start_valid_q;
+  assign job_start_tag_o = disp_tag_q;
+
+  // cache invalidate: hold cache jobs, wait for none in flight, then ask the cache
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      ring_inval_req[r] = head_ready[r] && head_inval[r] && ring_busy_q[r] == '0
+          && !inval_granted_q[r];
+    end
+  end
+
+  assign inval_block = inval_state_q != INV_IDLE || inval_reg_q || |ring_inval_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_state_q    <= INV_IDLE;
+      inval_rings_q    <= '0;
+      inval_from_reg_q <= 1'b0;
+      inval_granted_q  <= '0;
+      inval_req_q      <= 1'b0;
+    end else begin
+      inval_req_q <= 1'b0;
+      unique case (inval_state_q)
+        INV_IDLE: begin
+          if (inval_reg_q || |ring_inval_req) begin
+            inval_rings_q    <= ring_inval_req;
+            inval_from_reg_q <= inval_reg_q;
+            inval_state_q    <= INV_DRAIN;
+          end
+        end
+        INV_DRAIN: begin
+          if ((in_use_q & tag_cache_q) == '0) begin
+            inval_req_q   <= HasCache;
+            inval_state_q <= INV_WAIT;
+          end
+        end
+        INV_WAIT: begin
+          if (inval_done_i || !HasCache) begin
+            inval_granted_q <= inval_granted_q | inval_rings_q;
+            inval_state_q   <= INV_IDLE;
+          end
+        end
+        default: inval_state_q <= INV_IDLE;
+      endcase
+      for (int r = 0; r < NumRings; r++) begin
+        if (ring_dispatch[r] || !ring_enable[r]) begin
+          inval_granted_q[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign inval_req_o = inval_req_q;
+
+  // registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port1_enable_q   <= FeatPorts > 1;
+      inval_reg_q      <= 1'b0;
+      split_q          <= 26'(DefSplitThreshold >> 6);
+      irq_status_q     <= '0;
+      irq_enable_q     <= '0;
+      irq_q            <= 1'b0;
+      err_valid_q      <= 1'b0;
+      err_ring_q       <= '0;
+      err_status_q     <= STATUS_OK;
+      err_code_q       <= ERR_NONE;
+      err_job_q        <= '0;
+      err_ring_index_q <= '0;
+      err_node_q       <= '0;
+      err_edge_q       <= '0;
+      cpl_base_lo_q    <= '0;
+      cpl_base_hi_q    <= '0;
+      cpl_size_q       <= '0;
+      cpl_prod_q       <= '0;
+      cpl_cons_q       <= '0;
+      cpl_err_valid_q  <= 1'b0;
+      cpl_err_ring_q   <= '0;
+      cpl_err_job_q    <= '0;
+      hi_latch_q       <= '0;
+      cnt_clear_q      <= 1'b0;
+    end else begin
+      cnt_clear_q <= 1'b0;
+
+      // software writes
+      if (wr_global) begin
+        unique case (wr_addr)
+          RegCtrl: begin
+            if (FeatPorts > 1) begin
+              port1_enable_q <= wr_word[0];
+            end
+            if (wr_ones[1]) begin
+              inval_reg_q <= 1'b1;
+            end
+            cnt_clear_q <= wr_ones[2];
+          end
+          RegSplit: split_q <= wr_word[31:6];
+          RegIrqStatus: irq_status_q <= irq_status_q & ~wr_ones[IrqBits-1:0];
+          RegIrqEnable: irq_enable_q <= wr_word[IrqBits-1:0];
+          RegErrInfo: begin
+            if (wr_ones[0]) begin
+              err_valid_q <= 1'b0;
+            end
+          end
+          RegCplBaseLo: cpl_base_lo_q <= wr_word[31:6];
+          RegCplBaseHi: cpl_base_hi_q <= wr_word[15:0];
+          RegCplSize: cpl_size_q <= wr_word[4:0];
+          RegCplCons: cpl_cons_q <= wr_word[15:0];
+          RegCplErr: begin
+            if (wr_ones[0]) begin
+              cpl_err_valid_q <= 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      if (inval_state_q == INV_WAIT && (inval_done_i || !HasCache) && inval_from_reg_q) begin
+        inval_reg_q <= 1'b0;
+      end
+
+      // completions; a status set here wins over a clear in the same cycle
+      if (cpl_done_valid_i) begin
+        if (cpl_done_i.record_ok) begin
+          cpl_prod_q <= (done_ctx.cpl_index + 16'd1) & cpl_mask;
+          if (done_ctx.irq_en) begin
+            irq_status_q[IrqDone] <= 1'b1;
+          end
+          if (cpl_done_i.status != STATUS_OK) begin
+            irq_status_q[IrqError] <= 1'b1;
+            if (!err_valid_q || (wr_global && wr_addr == RegErrInfo && wr_ones[0])) begin
+              err_valid_q      <= 1'b1;
+              err_ring_q       <= done_ctx.ring;
+              err_status_q     <= cpl_done_i.status;
+              err_code_q       <= cpl_done_i.err;
+              err_job_q        <= done_ctx.job_id;
+              err_ring_index_q <= done_ctx.ring_index;
+              err_node_q       <= cpl_done_i.err_node;
+              err_edge_q       <= cpl_done_i.err_edge;
+            end
+          end
+          if (done_ctx.fetch_error) begin
+            irq_status_q[IrqFetchErr] <= 1'b1;
+          end
+        end else begin
+          irq_status_q[IrqCplWriteErr] <= 1'b1;
+          if (!cpl_err_valid_q || (wr_global && wr_addr == RegCplErr && wr_ones[0])) begin
+            cpl_err_valid_q <= 1'b1;
+            cpl_err_ring_q  <= done_ctx.ring;
+            cpl_err_job_q   <= done_ctx.job_id;
+          end
+        end
+      end
+
+      irq_q <= |(irq_status_q & irq_enable_q);
+
+      // reading a counter's low word latches its high word
+      if (rd_capture && rd_addr[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8] && !rd_addr[2]
+          && rd_addr[7:3] < CounterIdxW'(NumCounters)) begin
+        hi_latch_q[rd_addr[7:3]] <= cnt_rd_data_i[63:32];
+      end
+    end
+  end
+
+  assign irq_o = irq_q;
+  assign port1_enable_o = port1_enable_q;
+  assign split_threshold_o = (split_q == '0) ? 32'd64 : {split_q, 6'b0};
+  assign cpl_base_o = {cpl_base_hi_q, cpl_base_lo_q, 6'b0};
+  assign cpl_size_log2_o = cpl_size_q;
+  assign cnt_rd_idx_o = rd_addr[7:3];
+  assign cnt_clear_o = cnt_clear_q;
+
+  always_comb begin
+    events_o = '0;
+    events_o.active = in_use_q != '0;
+  end
+
+  // read data
+  always_comb begin
+    logic [1:0] r;
+    logic [3:0] aborting;
+    logic [2:0] jobs;
+    logic idle;
+
+    r = rd_addr[6:5];
+    aborting = '0;
+    jobs = '0;
+    for (int t = 0; t < NumJobs; t++) begin
+      if (in_use_q[t] && tag_abort_q[t]) begin
+        aborting[tag_ring_q[t]] = 1'b1;
+      end
+      jobs = jobs + 3'(in_use_q[t]);
+    end
+    idle = in_use_q == '0 && !busy_q && ring_work == '0 && inval_state_q == INV_IDLE
+        && !inval_reg_q;
+
+    rd_data = '0;
+    if (rd_addr[LiteAddrW-1:8] == '0) begin
+      unique case (rd_addr)
+        RegId: rd_data = IdValue;
+        RegVersion: rd_data = VersionValue;
+        RegCtrl:
+        rd_data = {
+          30'b0, inval_reg_q || (inval_state_q != INV_IDLE && inval_from_reg_q), port1_enable_q
+        };
+        RegStatus:
+        rd_data = {24'b0, 1'b0, jobs, 1'b0, inval_state_q != INV_IDLE, idle, port1_active_i};
+        RegSplit: rd_data = {split_q, 6'b0};
+        RegAbort: rd_data = {28'b0, aborting};
+        RegIrqStatus: rd_data = {28'b0, irq_status_q};
+        RegIrqEnable: rd_data = {28'b0, irq_enable_q};
+        RegErrInfo: rd_data = {err_job_q, err_code_q, err_status_q, 1'b0, err_ring_q, err_valid_q};
+        RegErrRingIndex: rd_data = {16'b0, err_ring_index_q};
+        RegErrNode: rd_data = err_node_q;
+        RegErrEdge: rd_data = err_edge_q;
+        RegCplBaseLo: rd_data = {cpl_base_lo_q, 6'b0};
+        RegCplBaseHi: rd_data = {16'b0, cpl_base_hi_q};
+        RegCplSize: rd_data = {27'b0, cpl_size_q};
+        RegCplProd: rd_data = {16'b0, cpl_prod_q};
+        RegCplCons: rd_data = {16'b0, cpl_cons_q};
+        RegCplErr: rd_data = {cpl_err_job_q, 13'b0, cpl_err_ring_q, cpl_err_valid_q};
+        default: rd_data = '0;
+      endcase
+    end else if (rd_addr[LiteAddrW-1:7] == RegRingBase[LiteAddrW-1:7]) begin
+      unique case (rd_addr[4:0])
+        RingBaseLo[4:0]: rd_data = ring_base_lo[r];
+        RingBaseHi[4:0]: rd_data = {16'b0, ring_base_hi[r]};
+        RingSize[4:0]: rd_data = {27'b0, ring_size[r]};
+        RingCtrl[4:0]: rd_data = {26'b0, ring_prio[r], 3'b0, ring_enable[r]};
+        RingTail[4:0]: rd_data = {16'b0, ring_tail[r]};
+        RingHead[4:0]: rd_data = {16'b0, ring_head[r]};
+        default: rd_data = '0;
+      endcase
+    end else if (rd_addr[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8]
+                 && rd_addr[7:3] < CounterIdxW'(NumCounters)) begin
+      rd_data = rd_addr[2] ? hi_latch_q[rd_addr[7:3]] : cnt_rd_data_i[31:0];
+    end
+  end
+
+  `ABX_ASSERT_HANDSHAKE(DescReqHeld, desc_req_valid_o, desc_req_ready_i, desc_req_o)
+  `ABX_ASSERT_HANDSHAKE(JobStartHeld, job_start_valid_o, job_start_ready_i, job_start_tag_o)
+  `ABX_ASSERT_NEVER(DoneForFreeTag, cpl_done_valid_i && !in_use_q[done_tag])
+  `ABX_ASSERT_NEVER(DispatchWithoutTag, dispatch_go && !tag_free)
+  `ABX_ASSERT_NEVER(DoneMeetsDispatch, dispatch_go && cpl_done_valid_i && free_tag == done_tag)
+  `ABX_ASSERT_NEVER(RspDestUnknown,
+                    desc_rsp_valid_i && desc_rsp_i.dest[DescDestW-1:RingSlotW+2] != '0)
+  `ABX_ASSERT_NEVER(CheckWhileIdle, check_valid && !busy_q)
+  `ABX_ASSERT_NEVER(AbortOfFreeTag, |(job_abort_o & ~in_use_q))
+  `ABX_ASSERT_KNOWN(IrqKnown, irq_o)
+
+endmodule
