@@ -387,6 +387,7 @@ package abx_pkg;
 
   // event strobes for the counters
   typedef struct packed {
+    logic active;
     logic [2:0] edges;
     logic [3:0] rows;
     logic tree_busy;
@@ -422,7 +423,7 @@ package abx_pkg;
   localparam logic [LiteAddrW-1:0] RegIrqStatus = 12'h018;
   localparam logic [LiteAddrW-1:0] RegIrqEnable = 12'h01C;
   localparam logic [LiteAddrW-1:0] RegErrInfo = 12'h020;
-  localparam logic [LiteAddrW-1:0] RegErrJob = 12'h024;
+  localparam logic [LiteAddrW-1:0] RegErrRingIndex = 12'h024;
   localparam logic [LiteAddrW-1:0] RegErrNode = 12'h028;
   localparam logic [LiteAddrW-1:0] RegErrEdge = 12'h02C;
   localparam logic [LiteAddrW-1:0] RegCplBaseLo = 12'h030;

@@ -1,0 +1,566 @@
+=============================
+Abbeyleix-GNN Architecture
+=============================
+
+The engine is split into an access side and an execute side. The command
+processor, CSR walker, index streamer and gather issue walk the graph and
+issue feature reads well ahead of use. The neighbor reorder, unpack,
+reduction, normalization and writeback consume the returned lines strictly in
+CSR order. The two sides meet in the reorder buffer, which every read
+reserves an entry in before it is issued. Everything after the reorder buffer
+is in order, so jobs, nodes and errors are resolved at in-order points and
+the arithmetic is deterministic whatever the memory latency.
+
+What the block does at its ports and registers is defined in the
+Abbeyleix-GNN Interface Specification. This document describes how the
+design does it.
+
+Clock, reset and build
+======================
+
+The design has one clock, ``clk_i``, at 400 MHz on ASAP7 (2.5 ns at the slow
+corner), and one active-low reset, ``rst_ni``, asserted asynchronously and
+released through the two-flop synchronizer wrapper ``abx_rst_sync``. Every
+unit receives the synchronized reset. Control state is reset, array contents
+are not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 20 40
+
+   * - Parameter
+     - Default
+     - Tested ends
+     - Sizes derived from it
+   * - ``DEST_SLOTS``
+     - 64
+     - 16, 128
+     - slot pool, slot table
+   * - ``CACHE_KB``
+     - 128
+     - 0, 32, 128
+     - cache sets per bank (0 removes the cache)
+   * - ``FEAT_OUTSTANDING``
+     - 192
+     - 32, 256
+     - IDs per feature port, reorder entries
+   * - ``FEAT_PORTS``
+     - 2
+     - 1, 2
+     - feature read managers, reorder entries
+
+The reorder buffer has ``ROB_ENTRIES`` entries, the power of two at or above
+``2 * FEAT_PORTS * FEAT_OUTSTANDING`` and at least 256 (1,024 by default).
+Fixed sizes are four job contexts, four descriptor rings, 64 MSHRs (8 per
+cache bank) of 8 targets each, 64 reads outstanding on the descriptor port,
+64 index-buffer lines per stream and 64 accumulator words.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 24 43 28
+
+   * - No.
+     - Module
+     - Job
+     - Sustained rate
+   * - 1
+     - ``abx_cmd``
+     - register port, descriptor rings, dispatch, job contexts, abort,
+       completion publishing, error registers, interrupt
+     - one dispatch per descriptor round trip
+   * - 2
+     - ``abx_csr_walker``
+     - row pointers, row-pointer checks, destination slots, hub segments
+     - one slot per cycle
+   * - 3
+     - ``abx_index_streamer``
+     - tagged sequential prefetch of column indices and weights
+     - four edges per cycle
+   * - 4
+     - ``abx_gather_issue``
+     - row address, bounds check, line split, reorder allocation, port choice
+     - four line requests per cycle
+   * - 5
+     - ``abx_feature_cache``
+     - 8 banks, 8 ways, non-blocking, MSHR merging, invalidate
+     - four lookups per cycle
+   * - 6
+     - ``abx_axi_rd_mgr``
+     - AXI read manager (three instances), ID allocation and return routing
+     - one AR and one R beat per cycle per port
+   * - 7
+     - ``abx_neighbor_reorder``
+     - reorder buffer, slot table, in-order retire
+     - 8 entries and 128 useful bytes per cycle
+   * - 8
+     - ``abx_unpack``
+     - byte alignment, format conversion, lane groups
+     - one 64-lane group per cycle
+   * - 9
+     - ``abx_reduce``
+     - weight multiply, pairing tree, partial accumulators
+     - one 64-lane group per cycle
+   * - 10
+     - ``abx_norm_pack``
+     - partial combine, mean, INT8 scale, ReLU, output conversion
+     - 64 lanes per cycle
+   * - 11
+     - ``abx_writeback``
+     - write combining, output write manager, completion records, counters
+     - one 64-byte beat per cycle
+
+Shared types and enums (descriptor, job context, slot item, edge beat,
+reorder entry, lane group, node result, output piece, op, formats, status,
+error codes, counter indices, register offsets) come from ``abx_pkg``. Every
+unit stream is valid/ready except the AXI R channels and the returns written
+into the reorder buffer, which are always accepted.
+
+Channels
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 20 30
+
+   * - Channel
+     - From, to
+     - Payload
+     - Flow control
+   * - ``job_ctx``, ``job_abort``
+     - command processor, all units
+     - ``job_ctx_t`` (536 bits) per tag
+     - level, stable while the tag is in use
+   * - ``job_start``
+     - command processor, walker
+     - job tag
+     - valid/ready
+   * - ``desc_req`` (4 clients)
+     - command processor, walker, streamer (index, weight), descriptor port
+     - ``desc_req_t``, one line
+     - valid/ready per client
+   * - ``desc_rsp``
+     - descriptor port, clients
+     - ``desc_rsp_t``, one 256-bit beat
+     - valid only, space reserved before the request
+   * - ``so``
+     - walker, streamer
+     - ``stream_open_t``, a job's edge range
+     - valid/ready, once per job
+   * - ``item``
+     - walker, streamer
+     - ``slot_item_t``, node, segment, degree-0 run or job end
+     - valid/ready
+   * - ``slot_info``
+     - walker, reorder
+     - ``slot_info_t`` for one slot
+     - valid only, written when the slot is handed out
+   * - ``slot_free`` (8)
+     - reorder, walker
+     - slots whose last entry retired
+     - valid only
+   * - ``edge``
+     - streamer, gather issue
+     - ``edge_beat_t``, up to 4 edges of one slot
+     - valid/ready
+   * - ``alloc`` (4)
+     - gather issue, reorder
+     - ``rob_meta_t`` (142 bits) per entry
+     - valid only, gated by gather's free count
+   * - ``retired_count``
+     - reorder, gather issue
+     - entries retired this cycle
+     - every cycle
+   * - ``bypass_req`` (2)
+     - gather issue, feature port p
+     - ``feat_req_t``, line and reorder entry
+     - valid/ready
+   * - ``cache_req`` (4)
+     - gather issue, cache
+     - ``line_req_t``
+     - valid/ready per lane
+   * - ``fill_req``, ``fill_rsp`` (2)
+     - cache, feature port p
+     - ``feat_req_t``, ``feat_rsp_t``
+     - valid/ready, valid only
+   * - ``port_wr`` (2)
+     - feature port p, reorder
+     - ``rob_write_t``, entry and line
+     - valid only
+   * - ``cache_wr`` (8)
+     - cache bank b, reorder
+     - ``rob_write_t``
+     - valid/ready, per-bank queue
+   * - ``retire`` (8)
+     - reorder, unpack
+     - ``retire_t`` (765 bits) per entry
+     - 8 valids, one ready for the beat
+   * - ``grp``
+     - unpack, reduction
+     - ``lane_group_t`` (2,565 bits)
+     - valid/ready
+   * - ``node``
+     - reduction, normalization
+     - ``node_result_t``
+     - valid/ready
+   * - ``pool_rd``, ``pool_release``
+     - normalization, reduction
+     - word address, 2,048-bit word
+     - one-cycle read, in-order release
+   * - ``out``
+     - normalization, writeback
+     - ``out_piece_t``, up to 64 bytes of a row, or job end
+     - valid/ready
+   * - ``cpl_done``
+     - writeback, command processor
+     - ``cpl_done_t``, record response
+     - valid only
+   * - ``events``
+     - every unit, writeback
+     - ``events_t`` strobes, ORed
+     - every cycle
+   * - ``inval_req``, ``inval_done``
+     - command processor, cache
+     - invalidate handshake
+     - level
+   * - ``port1_enable``, ``port1_active``, ``feat_idle``
+     - command processor, gather issue, ports
+     - port-1 request, setting in force, port idle
+     - level
+
+Access side
+===========
+
+Command processor
+-----------------
+
+The command processor owns the register file, the four rings and the four
+job contexts. Selection is a priority pick with one rotation pointer per
+priority level. The selected ring's descriptor is read with one descriptor
+port request, checked (the fit check uses one 32 by 16 bit multiply), and
+either dispatched, held in the ring's own descriptor buffer
+for a fence, or turned into an INVALID or fetch-error job. Dispatch loads a
+context (decoded fields, chunk count, row slot, rows per group, partial
+count, element shifts) and starts the walker with the job tag. INVALID and
+fetch-error jobs are started too and pass as a bare job end, so their records
+fall into dispatch order with no special path.
+
+The command processor counts reserved completion slots, publishes records in
+order from ``cpl_done``, keeps the per-slot failure flags needed by CPL_ERR,
+and drives ``job_abort`` for a tag from the abort write until the tag is
+freed. One descriptor is fetched at a time, so dispatch takes one descriptor
+round trip plus about 16 cycles.
+
+CSR walker
+----------
+
+The walker reads the line holding the job's final row pointer first, then
+streams row-pointer lines from ``node_first`` upward into a small window
+that runs ahead of use. It checks every pointer against its predecessor and
+the final pointer and stops the job at the first violation with a job end
+carrying ERR_ROWPTR_BAD. It sends the job's edge range to the streamer
+before the first item.
+
+Slots are taken in order from a pool of ``DEST_SLOTS``. A node of degree
+above the split threshold takes one slot per segment, marked first and last.
+A run of degree-0 nodes takes one slot. The job end also takes a slot, so
+that it retires through the reorder buffer like everything else. A slot
+returns to the pool when its last reorder entry retires (``slot_free``), and
+node state after that point travels with the in-order stream, so a hub of any
+length needs only one free slot to continue. On abort the walker stops
+reading pointers and issues one closing job end that also ends an open node.
+
+Index streamer
+--------------
+
+Each of the two streams (column indices and, for a weighted sum, weights)
+keeps a window of up to 64 lines in its half of the index buffer. Lines are
+allocated in stream order and released when the consumer leaves them.
+Lookups compare against the lines of the window and the lines in flight
+(the outstanding-request list), so a demand for a line already requested is
+a fast miss. Tagged prefetch keeps the window full. A line brought by
+prefetch carries tag 0, and its first demand use sets the tag and prefetches
+the line at the run-ahead distance. A demand miss, the opening of a stream
+and any rise of the distance prefetch every line up to the distance, one or
+two lookups per cycle. The distance is the product of a smoothed round-trip
+measurement and the consumption rate counted over cycles without a demand
+stall, formed with shifts and one small multiply, and clamped to 64 lines.
+
+The next job's stream opens as soon as the walker sends its edge range, but
+it allocates buffer lines only once the current job's last line of the same
+stream has been requested, so the current job can never be starved of
+buffer space. The streamer reads a half line per cycle into a staging
+register and hands out up to four edges of one slot per beat, with the
+weights converted for INT8 weighted sums.
+
+Gather issue
+------------
+
+Gather issue forms ``feat_base + index * feat_stride`` in a three-stage
+multiply, checks the index against ``feat_rows``, splits the row into the
+64-byte lines it overlaps and allocates one reorder entry per line piece, in
+CSR order, up to four per cycle. An item with no read (degree-0 run, job end,
+an edge that failed its check or stream read, or any edge after the job
+failed or was aborted) takes one marker entry so that the slot end still
+reaches the execute side.
+
+Bypassed lines are sent by entry parity (even to port 0, odd to port 1) and
+cached lines to the cache bank queues. When ``port1_enable`` changes, gather
+holds the reads whose port would change until the port giving them up
+reports ``feat_idle``, then switches and updates ``port1_active``. This keeps
+one writer per reorder bank.
+
+Feature cache
+-------------
+
+The cache has 8 banks selected by line address bits 8:6, each with 8 ways of
+64-byte lines, pseudo-LRU replacement and 8 MSHRs of 8 targets. At 128 KB a
+bank holds 256 lines in 32 sets with a 34-bit tag, and at 32 KB it holds
+64 lines in 8 sets with a 36-bit tag. Gather places up to four requests per cycle into
+four-entry queues, one per bank. Each bank pipeline has four stages:
+
+1. tag and MSHR lookup;
+2. hit, miss or merge decision and way choice, pseudo-LRU update;
+3. data array read, or miss issue;
+4. output to the bank's reorder write queue.
+
+Stage 2 compares each lookup with the MSHR allocations, fills, tag writes and
+releases made in stages 2 to 4 and by the fill engine in the same and the
+previous cycle, so a stale miss becomes a merge or a hit and a stale merge
+becomes a hit or a replay from stage 1. An MSHR is released only when no
+lookup that saw it is still before stage 2. A victim way whose hit is still
+in the pipeline is not replaced until the hit has read it. A miss without a
+free MSHR, or a ninth target, becomes a non-allocating read into its own
+reorder entry, sent by entry parity like a bypassed line.
+
+Fills of bank b use feature port b mod 2, or port 0 when port 1 is not
+active. A fill writes the data array and tag, then delivers the line to its
+targets one per cycle from a fill register. A fill that returns an error
+delivers poisoned data to its targets, releases the MSHR and writes no tag.
+Invalidate clears every valid bit (held in flops) once no cache job is in
+flight. The bank pipeline, its forwarding and replays are model-checked
+cycle by cycle at the smallest colliding size before the RTL is relied on.
+
+AXI read managers
+-----------------
+
+Each manager keeps its IDs in a free-list FIFO and an ID table that maps an
+ID to its client and destination. A client request takes an ID only when one
+is free, so the destination of every return (a reorder entry, an MSHR, a
+line of the index buffer, a row-pointer line or the descriptor buffer) is
+already reserved when the AR is sent. Returns are routed the cycle they
+arrive, RREADY stays high, and RLAST frees the ID. ``idle`` reports that no
+ID is in use and ``beat`` strobes the counters. The descriptor instance
+arbitrates its four clients round robin, one AR per cycle.
+
+Execute side
+============
+
+Neighbor reorder
+----------------
+
+The reorder buffer has ``ROB_ENTRIES`` 64-byte entries in 8 banks by entry
+number bits 2:0, each bank one one-read, one-write array for data and
+another for metadata, with valid bits in flops. Port returns write their
+bank directly, and since port p only writes entries of parity p, each bank
+has at most one port writer. Cache outputs pass an 8 by 8 switch into small
+per-bank queues that lose to port writes and stall the cache pipeline when
+full. Retire reads up to 8 consecutive valid entries per cycle, one per bank,
+limited to 128 useful bytes, attaches the slot facts from the slot table and
+hands the beat to unpack. The slot table is replicated per retire lane
+because eight entries of eight different slots can retire in one cycle.
+
+Unpack
+------
+
+Unpack aligns row bytes with a funnel shifter, converts BF16 to FP32 and
+INT8 to INT32, replaces NaN lanes with the canonical NaN and builds lane
+groups. Long rows give one chunk of 64 lanes per group, or half a chunk when
+only one line of it has arrived. Short rows are placed k to a group in row
+slots of S lanes. A node's last partial group, and any node of at most k/2
+edges, may share a group with the following nodes in aligned blocks. For max
+and min the following node may also fill the free positions of a group. The
+first error of a node travels with its last group.
+
+Reduction
+---------
+
+The reduction unit has 64 FP32 lanes, each with a multiplier for edge
+weights (3 stages), a three-level segmented pairing tree of adders (4 stages
+each) and comparators for max and min, and the accumulate adder (4 stages).
+The tree combines only rows of one node, so a node's value does not depend
+on its neighbours in the group. Partials live in a pool of 64 words of
+64 lanes. Group g of a node adds into partial ``g mod P``. The same word is
+revisited no sooner than 8 cycles later (P groups of C chunks each), which
+covers the loop of one-cycle read, 4-stage add and write. A node takes
+``min(P, G) * C`` words, at most 16, and short-row nodes that share a group
+share its word. Max and min keep one accumulator per node. Results pass to
+normalization in order, with markers and failed nodes passing as results
+too.
+
+Normalization and pack
+----------------------
+
+Normalization starts a node only after its last entry has retired without
+error, so a failing node writes nothing. It reads the node's words through
+the second copy of the pool, combines the partials with its own 64-lane
+adder tree in the fixed order, multiplies by the degree reciprocal (formed in
+the walker from a table, one Newton-Raphson step and a final correction, so
+that it equals the integer definition exactly) and by the INT8 scale, applies ReLU, converts to the output
+format with one rounding and expands degree-0 runs into zero rows. It
+accepts up to 8 node results per cycle as long as they total 64 lanes, and
+emits output pieces of up to 64 bytes.
+
+Writeback and counters
+----------------------
+
+Writeback combines pieces that fall in one line into one beat with strobes,
+and consecutive lines into INCR bursts of up to 16 beats that end at a 4 KB
+boundary, at a gap or at a job end. It holds a burst until its length is
+known, so burst boundaries never depend on timing. All writes use one AWID,
+and responses come back in order. After a job's end and its last row
+response it writes the completion record and reports the record response on
+``cpl_done``. On a row error it starts no further burst of that job. The 24
+counters of 64 bits sit here, incremented from the ORed event strobes and
+read by index with one cycle of latency.
+
+Storage
+=======
+
+Every array above 4,096 bits sits behind ``abx_ram_1p`` (one port) or
+``abx_ram_1r1w`` (one read, one write port). The wrappers tile the array over
+the platform macro shape that wastes the fewest bits (fewest tiles on a tie)
+and keep smaller arrays in flops. One-port arrays map to fakeram7 macros,
+two-port arrays to fakeregfile macros. Mapping at the default build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 14 36
+
+   * - Array
+     - Size
+     - Wrapper
+     - Macros
+   * - reorder data, per bank (8)
+     - 128 x 512
+     - 1r1w
+     - 8 fakeregfile 128x64
+   * - reorder metadata, per bank (8)
+     - 128 x 142
+     - 1r1w
+     - 16 fakeregfile 32x46
+   * - cache data, per bank (8)
+     - 256 x 512
+     - 1p
+     - 2 fakeram7 256x256
+   * - cache tags, per bank (8)
+     - 32 x 272
+     - 1p
+     - 13 fakeram7 64x21
+   * - accumulator pool, two copies
+     - 64 x 2,048
+     - 1r1w
+     - 32 fakeregfile 64x64 each
+   * - index buffer, per stream (2)
+     - 128 x 256
+     - 1r1w
+     - 4 fakeregfile 128x64
+   * - slot table, per retire lane (8)
+     - 64 x 110
+     - 1r1w
+     - 2 fakeregfile 64x64
+   * - MSHR targets and fill register, per bank
+     - under 4,096 bits
+     - flops
+     - none
+   * - ID tables, feature ports
+     - 192 x 11
+     - flops
+     - none
+   * - job contexts
+     - 4 x 536
+     - flops
+     - none
+
+With a 32 KB cache a data bank is 64 x 512 (2 fakeram7 64x256) and a tag bank
+8 x 288 bits in flops. With 256 reorder entries a data bank is 32 x 512
+(12 fakeregfile 32x46).
+
+Flow control
+============
+
+Every unit stream is valid/ready. Backpressure runs from writeback to the reorder
+retire and stops there. Returns are never stalled, because the read managers take
+an ID only after the destination is reserved, the reorder buffer accepts
+port writes unconditionally, and gather allocates entries only within the
+free count it keeps from ``retired_count``. The cache absorbs bank
+contention in its bank queues and its reorder write queues. The
+descriptor-port clients reserve their buffer space before each request, and
+the next job's index streams wait for the current job's last request. A full
+completion ring holds dispatch, never the pipeline.
+
+Budgets
+=======
+
+The figures below are recomputed from the sizes above at 400 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Figure
+   * - feature bandwidth
+     - 2 ports x 64 B = 128 B per cycle (51.2 GB/s), 64 BF16 lanes per cycle
+   * - feature reads in flight
+     - 2 x 192 = 384, so each port holds one beat per cycle up to a
+       192-cycle round trip
+   * - reorder entries
+     - 2 x 384 = 768, rounded up to 1,024, so hits queued behind misses do
+       not starve the ports
+   * - MSHRs alone
+     - 64 per 150-cycle round trip = 0.43 lines per cycle, which is why a
+       miss without an MSHR becomes a non-allocating read
+   * - accumulator loop
+     - read 1 + add 4 + write 1 = 6 cycles, within the 8-cycle revisit
+       distance that P and C guarantee
+   * - accumulator words
+     - at most 16 per node (C = 16 with P = 1, while C = 1 with P = 8 takes
+       8), 64 in the pool
+   * - use case 1
+     - 128-element BF16 rows are 256 B, 4 lines per aligned row, so 1.8 lines
+       per cycle is 0.45 edges and 0.9 chunks per cycle (C = 2). At a
+       150-cycle round trip 270 reads are in flight (135 per port). Index stream 1.8 B
+       per cycle. Run with bypass set, and measured with the cache on too
+   * - use case 2
+     - 16-element BF16 rows are 32 B, one line per edge. 3.5 of the 4 lookups
+       per cycle that gather issues, 0.44 per bank. Retire 3.5 x 32 = 112 B
+       of 128 B per cycle. With the max and min group filling, 4 rows per
+       group and 0.875 groups per cycle. For sum, groups of one node only give
+       a ceiling of 3.66 edges per cycle at Poisson degree 16, 3.37 at degree 8
+       and 2.5 at degree 5
+   * - use case 2, index side
+     - 14 B per cycle of indices and 0.9 B of row pointers out of 32 B per
+       cycle. At 150 cycles, 35 reads in flight of 64 and 33 lines of run-ahead
+       of 64. The 64-line window covers round trips up to 292 cycles
+   * - weighted sum at 3.5 edges per cycle
+     - 29 B per cycle on the descriptor port, 68 reads in flight at
+       150 cycles, above the 64 available, so weighted jobs reach about
+       3.3 edges per cycle there (no use case sets a target)
+   * - use case 3
+     - 128-element BF16 rows with port 1 disabled give at most one line, half
+       a chunk, per cycle from memory. The tree counts busy when a half chunk
+       enters, so 85% busy needs 0.85 lines per cycle from port 0 and the
+       cache, 128 reads in flight at 150 cycles of the 192
+   * - destination slots
+     - a slot lives about one round trip plus the retire wait (about
+       200 cycles on misses). Use case 1 at degree 16 needs 6 slots and use
+       case 2 (hits, about 30 cycles) at degree 5 needs 21, of 64
+   * - dispatch
+     - one descriptor round trip plus about 16 cycles per job, under 1% of a
+       job of 1,000 nodes at use case 1 rates
+   * - arithmetic stages
+     - FP32 add 4, FP32 multiply 3, index x stride 3, at 1.1 ns per 32-bit
+       add stage and 1.5 ns per 16 x 16 multiply

@@ -1,0 +1,189 @@
+=============
+Design Review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it step by step, among them operations that meet on the same state,
+full queues, and errors and resets in mid-operation, and by recomputing its
+budgets. Every case
+below failed on the plan as first written and was fixed in the plan before
+the RTL. A second review of the revised plan added the cases R2-1 to R2-6.
+The last column names the test or run that covers each case.
+
+Findings
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 35 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With 16 slots, a 100,000-edge hub in 49 segments is aborted after
+       segment 15. No last segment ever arrives, so the node and the job
+       never close and every later completion waits.
+     - high
+     - Every job ends with a job-end marker. On abort the walker issues one
+       closing marker that ends any open node and the job.
+     - not yet written
+   * - DR-2
+     - A fill answered SLVERR wrote data and tag. A later job on another ring
+       hit the line and completed OK with wrong rows.
+     - high
+     - An errored fill poisons its targets, releases the MSHR and never
+       writes the tag.
+     - not yet written
+   * - DR-3
+     - Disabling port 1 with 150 odd-entry reads outstanding sent odd entries
+       to port 0, and both ports returned into bank 1 in one cycle, losing a
+       return.
+     - high
+     - A change of the port-1 enable takes effect at a drain point, shown in
+       STATUS.port1_active.
+     - not yet written
+   * - DR-4
+     - Two requests for one line in consecutive cycles both missed in
+       stage 1 and took two MSHRs. A request that saw an MSHR could merge
+       into it after its release.
+     - high
+     - Stage 2 sees the updates of later stages and fills. An MSHR is
+       released only when no request that saw it is before its merge point.
+       A request stalled on a full target list is replayed.
+     - not yet written
+   * - DR-5
+     - A write burst answered SLVERR arrives after later bursts of the job
+       were issued, and the failing burst covers several nodes, so the
+       in-order read-error rule cannot apply.
+     - medium
+     - Burst boundaries depend only on addresses and job boundaries. After
+       an error response no new burst of the job starts. The record names
+       the first node in CSR order in a failing burst.
+     - not yet written
+   * - DR-6
+     - Each miss held an MSHR for the round trip, so a cold cache job
+       reached 0.41 lines per cycle against the 1.8 target.
+     - high
+     - A miss without a free MSHR, or a ninth merge, becomes a
+       non-allocating read into its own reorder entry. Use case 1 runs with
+       bypass set and is also measured with the cache on.
+     - not yet written
+   * - DR-7
+     - Slots were freed only at writeback, which a non-last segment never
+       reaches, so 16 segments of one hub held all 16 slots.
+     - high
+     - A slot is freed when its last entry retires, and the partials belong
+       to the node.
+     - not yet written
+   * - DR-8
+     - Only the first use of a prefetched line prefetched further, so lines
+       1 to D-1 of every stream were demand misses in turn (about 600 stall
+       cycles per job at use case 1 rates, 4,900 at use case 2 rates).
+     - high
+     - A demand miss, a stream start or a rise of the distance prefetches
+       every line up to the distance. The rate is measured over non-stall
+       cycles. The next job's streams open early.
+     - not yet written
+   * - DR-9
+     - A degree-1 node holding BF16 0xFFC0 passed every stage and was
+       written as is, and FP32 0x7F800001 rounded to BF16 +Inf.
+     - medium
+     - Unpack canonicalizes NaN lanes, and output conversion maps any NaN to
+       the canonical NaN.
+     - not yet written
+   * - DR-10
+     - Groups of one node wasted positions (3.66 edges per cycle at Poisson
+       degree 16), and in-order issue to banks without queues accepted
+       2.94 lookups per cycle, below the 3.5 of use case 2.
+     - high
+     - Four-entry queues per bank with out-of-order bank completion. Small
+       nodes share lane groups in aligned blocks, leaving every node's bits
+       unchanged.
+     - not yet written
+   * - DR-11
+     - With hits queued behind misses, 512 reorder entries held
+       3.2 lookups per cycle, and 64 slots held until writeback passed
+       0.34 nodes per cycle on runs of degree-0 and degree-1 nodes.
+     - high
+     - 1,024 reorder entries by default, slots freed at retire, and a run of
+       degree-0 nodes shares one slot and one marker.
+     - not yet written
+   * - DR-12
+     - A descriptor fetch answered SLVERR has no job ID to report.
+     - low
+     - The completion record names the ring and the ring index, with job ID
+       0 and ERR_DESC_FETCH.
+     - not yet written
+   * - DR-13
+     - A feature table whose end is not on a 64-byte boundary lets a line
+       read inside the table pass its end.
+     - low
+     - The table is given in whole lines from a 64-byte aligned base, and the
+       descriptor check rejects any other.
+     - not yet written
+   * - DR-14
+     - A cache invalidate with cache jobs still being dispatched never finds
+       the cache idle.
+     - low
+     - An invalidate holds dispatch until it completes.
+     - not yet written
+   * - R2-1
+     - FP32 sum with 1,024-element rows, the output row starting 2 KB into a
+       4 KB page. The last line of the node's last edge is delayed, then
+       returns SLVERR. Chunks 0 to 7 were already complete, normalized and
+       written up to the page boundary, so half the row of a failing node is
+       in memory.
+     - high
+     - Normalization starts a node only after its last reorder entry has
+       retired without error. The pool holds the node's words until then.
+     - not yet written
+   * - R2-2
+     - Job A ends with a 100,000-edge hub. Job B's index streams open at
+       once and, with the distance clamped to the whole buffer, take every
+       line that A frees. A's next demand line finds no space and the engine
+       hangs.
+     - high
+     - The next job's index and weight prefetches allocate buffer lines only
+       after the current job's last line of that stream has been requested.
+     - not yet written
+   * - R2-3
+     - Job A (bypass) writes table H, then job B of the same ring (cached,
+       invalidate set) gathers from H. The invalidate waited only for cache
+       jobs, so B read old rows of H, cached them and completed OK.
+     - high
+     - The invalidate flag also waits for every earlier job of the ring to
+       complete. A fence flag gives the same wait without an invalidate.
+       Unfenced jobs are unordered.
+     - not yet written
+   * - R2-4
+     - The producer index and interrupt were set when the record's write was
+       issued. With the write held 200 cycles, the host read the previous
+       record. With SLVERR on it, the index passed a record that never
+       existed.
+     - medium
+     - The producer index and completion status advance only after the
+       record's OKAY response. An error response sets the sticky CPL_ERR
+       with the ring and job ID.
+     - not yet written
+   * - R2-5
+     - Row pointers 0, 40, 24, 48 give node 1 a degree of 2^32 - 16. The
+       walker splits it into about two million segments and either waits
+       for ever at the stream end or reads far past the index array, and
+       every ring stops behind it.
+     - high
+     - The walker checks that each row pointer is not below its predecessor
+       and not above the job's final pointer, and fails the job at that node
+       with ERR_ROWPTR_BAD.
+     - not yet written
+   * - R2-6
+     - Max pooling on 16-element rows at degree 5: a one-row tail group per
+       node gives 2.5 edges per cycle, and random degrees averaging 8 give
+       3.37, below the 3.5 of use case 2.
+     - medium
+     - For max and min, whose order is free, the next node's first edges
+       fill free row positions of a group, and each node keeps one
+       accumulator instead of eight partials.
+     - not yet written
