@@ -1,0 +1,471 @@
+`include "abx_assert.svh"
+
+module abx_index_streamer_stream
+  import abx_pkg::*;
+#(
+    parameter  int unsigned Recs      = NumJobs,
+    localparam int unsigned RecW      = $clog2(Recs),
+    localparam int unsigned PosW      = $clog2(IndexLines),
+    localparam int unsigned LineNumW  = 30,
+    localparam int unsigned LineAddrW = AddrW - 6,
+    localparam int unsigned HalfW     = LineW / 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // stream open, one record per job
+    input  logic                 open_valid_i,
+    input  logic      [RecW-1:0] open_rec_i,
+    input  job_tag_t             open_tag_i,
+    input  logic                 open_used_i,
+    input  addr_t                open_base_i,
+    input  edge_idx_t            open_edge_first_i,
+    input  edge_idx_t            open_edge_end_i,
+    output logic      [Recs-1:0] rec_pop_o,
+
+    input logic [NumJobs-1:0] job_abort_i,
+    input logic [   PosW-1:0] distance_i,
+
+    // demand lookups of the beat in the lookup stage
+    input  logic                dm_valid_i,
+    input  logic [    RecW-1:0] dm_rec_i,
+    input  logic [LineNumW-1:0] dm_first_line_i,
+    input  logic [LineNumW-1:0] dm_last_line_i,
+    input  logic                dm_cross_i,
+    input  logic                dm_enter_i,
+    input  logic [LineNumW-1:0] dm_target_i,
+    input  logic                dm_classify_i,
+    output logic                dm_ready_o,
+    output logic                dm_arrived_o,
+    output logic                dm_err_first_o,
+    output logic                dm_err_second_o,
+    input  logic                dm_read_i,
+    input  logic                dm_half_i,
+    input  logic                dm_close_i,
+    output logic [   LineW-1:0] rd_data_o,
+
+    // descriptor port
+    output logic      req_valid_o,
+    input  logic      req_ready_i,
+    output desc_req_t req_o,
+    input  logic      rsp_valid_i,
+    input  desc_rsp_t rsp_i,
+
+    // round-trip probe
+    output logic            alloc_o,
+    output logic [PosW-1:0] alloc_pos_o,
+    output logic            arrive_o,
+    output logic [PosW-1:0] arrive_pos_o,
+
+    // accounting events
+    output logic ev_n_o,
+    output logic ev_p_o,
+    output logic ev_a_o,
+    output logic ev_alpha_o,
+    output logic ev_b_o,
+    output logic ev_beta_o,
+    output logic ev_d_o,
+    output logic ev_delta_o,
+    output logic ev_md_o,
+    output logic ev_mf_o,
+    output logic ev_mp_o,
+    output logic ev_m_o
+);
+
+  localparam int unsigned CountW = PosW + 1;
+  localparam int unsigned ReqFifoDepth = 4;
+
+  // open pipeline
+  logic open_q;
+  logic [RecW-1:0] open_rec_q;
+  job_tag_t open_tag_q;
+  logic open_used_q;
+  addr_t open_base_q;
+  edge_idx_t open_edge_first_q;
+  edge_idx_t open_edge_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_valid_i) begin
+      open_rec_q <= open_rec_i;
+      open_tag_q <= open_tag_i;
+      open_used_q <= open_used_i;
+      open_base_q <= open_base_i;
+      open_edge_first_q <= open_edge_first_i;
+      open_edge_end_q <= open_edge_end_i;
+    end
+  end
+
+  // first line address, word offset and last line of the stream
+  addr_t open_byte;
+  logic [31:0] open_span;
+  logic [32:0] open_last_word;
+  logic open_empty;
+  logic [LineNumW-1:0] open_last;
+
+  assign open_byte = open_base_q + AddrW'({open_edge_first_q, 2'b00});
+  assign open_span = open_edge_end_q - open_edge_first_q;
+  assign open_last_word = {1'b0, open_span} + 33'(open_byte[5:2]) - 33'd1;
+  assign open_empty = !open_used_q || open_edge_end_q <= open_edge_first_q;
+  assign open_last = LineNumW'(open_last_word[32:4]);
+
+  logic unused_open;
+
+  assign unused_open = ^{open_byte[1:0], open_last_word[3:0]};
+
+  // stream records
+  logic [Recs-1:0] rec_valid_q;
+  job_tag_t [Recs-1:0] rec_tag_q;
+  logic [Recs-1:0][LineAddrW-1:0] rec_addr_q;
+  logic [Recs-1:0][LineNumW-1:0] rec_last_q;
+  logic [Recs-1:0] rec_empty_q;
+  logic [Recs-1:0][PosW-1:0] rec_base_q;
+  logic [Recs-1:0][LineNumW-1:0] rec_count_q;
+  logic [Recs-1:0] rec_started_q;
+  logic [Recs-1:0] rec_done_q;
+  logic [Recs-1:0] rec_closed_q;
+
+  // ring state
+  logic [IndexLines-1:0][1:0] arrived_q;
+  logic [IndexLines-1:0] err_q;
+  logic [IndexLines-1:0] untouched_q;
+  logic [IndexLines-1:0] busy_q;
+  logic [PosW-1:0] tail_q;
+  logic [PosW-1:0] head_q;
+  logic [CountW-1:0] occupancy_q;
+
+  // roles
+  logic [RecW-1:0] alloc_ptr_q;
+  logic [RecW-1:0] release_ptr_q;
+  logic [RecW-1:0] demand_ptr_q;
+  logic [LineAddrW-1:0] next_addr_q;
+  logic [LineNumW-1:0] release_count_q;
+  logic [LineNumW-1:0] consumed_q;
+  logic entered_q;
+  logic [LineNumW-1:0] demand_line_q;
+  logic [LineNumW-1:0] limit_q;
+  logic miss_pending_q;
+
+  // demand lookups
+  logic [PosW-1:0] dm_base;
+  logic [LineNumW-1:0] dm_count;
+  logic [PosW-1:0] pos_first;
+  logic [PosW-1:0] pos_last;
+  logic [PosW-1:0] pos_target;
+  logic first_ready;
+  logic last_ready;
+  logic last_allocated;
+  logic target_allocated;
+  logic classify_enter;
+  logic miss_now;
+  logic tagged_now;
+  logic hit_untouched;
+
+  assign dm_base = rec_base_q[demand_ptr_q];
+  assign dm_count = rec_count_q[demand_ptr_q];
+  assign pos_first = dm_base + PosW'(dm_first_line_i);
+  assign pos_last = dm_base + PosW'(dm_last_line_i);
+  assign pos_target = dm_base + PosW'(dm_target_i);
+
+  assign dm_ready_o = rec_valid_q[demand_ptr_q] && rec_started_q[demand_ptr_q];
+  assign first_ready = dm_first_line_i < dm_count && arrived_q[pos_first] == 2'b11;
+  assign last_ready = dm_last_line_i < dm_count && arrived_q[pos_last] == 2'b11;
+  assign dm_arrived_o = first_ready && (!dm_cross_i || last_ready);
+  assign dm_err_first_o = err_q[pos_first];
+  assign dm_err_second_o = err_q[pos_last];
+
+  assign last_allocated = dm_last_line_i < dm_count;
+  assign target_allocated = dm_target_i < dm_count && dm_target_i <= rec_last_q[demand_ptr_q];
+  assign classify_enter = dm_valid_i && dm_classify_i && dm_enter_i;
+  assign hit_untouched = last_allocated && untouched_q[pos_last];
+  assign miss_now = classify_enter && !last_allocated;
+  assign tagged_now = classify_enter && hit_untouched && target_allocated;
+
+  // allocation
+  logic alloc_live;
+  logic alloc_started;
+  logic [LineNumW-1:0] frontier;
+  logic alloc_stop;
+  logic [LineNumW-1:0] alloc_limit;
+  logic demand_alloc;
+  logic prefetch_ok;
+  logic ring_space;
+  logic req_push_ready;
+  logic alloc;
+  logic alloc_move_on;
+
+  assign alloc_live = rec_valid_q[alloc_ptr_q] && !rec_done_q[alloc_ptr_q];
+  assign alloc_started = rec_started_q[alloc_ptr_q];
+  assign frontier = rec_count_q[alloc_ptr_q];
+  assign alloc_stop = rec_empty_q[alloc_ptr_q] || rec_closed_q[alloc_ptr_q]
+      || job_abort_i[rec_tag_q[alloc_ptr_q]];
+  assign alloc_limit = (alloc_ptr_q == demand_ptr_q) ? limit_q
+      : LineNumW'(distance_i) - LineNumW'(1);
+  assign demand_alloc = miss_pending_q || miss_now;
+  assign prefetch_ok = !alloc_stop && frontier <= rec_last_q[alloc_ptr_q]
+      && frontier <= alloc_limit && !tagged_now;
+  assign ring_space = occupancy_q < CountW'(IndexLines);
+  assign alloc = alloc_live && alloc_started && (demand_alloc || prefetch_ok) && ring_space
+      && req_push_ready;
+  assign alloc_move_on = alloc_live && alloc_started && !demand_alloc
+      && (alloc_stop || frontier > rec_last_q[alloc_ptr_q]);
+
+  // release
+  logic release_live;
+  logic release_consumed;
+  logic release_line;
+  logic release_pop;
+
+  assign release_live = rec_valid_q[release_ptr_q] && rec_started_q[release_ptr_q];
+  assign release_consumed = rec_closed_q[release_ptr_q]
+      || (release_ptr_q == demand_ptr_q && release_count_q < consumed_q);
+  assign release_line = release_live && release_count_q < rec_count_q[release_ptr_q]
+      && release_consumed && arrived_q[head_q] == 2'b11;
+  assign release_pop = release_live && rec_done_q[release_ptr_q] && rec_closed_q[release_ptr_q]
+      && release_count_q == rec_count_q[release_ptr_q];
+
+  // next demand position, used for the run-ahead limit
+  logic entered_d;
+  logic [LineNumW-1:0] demand_line_d;
+
+  always_comb begin
+    entered_d = entered_q;
+    demand_line_d = demand_line_q;
+    if (dm_close_i) begin
+      entered_d = 1'b0;
+      demand_line_d = '0;
+    end else if (classify_enter) begin
+      entered_d = 1'b1;
+      demand_line_d = dm_last_line_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_tag_q <= '0;
+      rec_addr_q <= '0;
+      rec_last_q <= '0;
+      rec_empty_q <= '0;
+      rec_base_q <= '0;
+      rec_count_q <= '0;
+      rec_started_q <= '0;
+      rec_done_q <= '0;
+      rec_closed_q <= '0;
+      alloc_ptr_q <= '0;
+      release_ptr_q <= '0;
+      demand_ptr_q <= '0;
+      next_addr_q <= '0;
+      release_count_q <= '0;
+      consumed_q <= '0;
+      entered_q <= 1'b0;
+      demand_line_q <= '0;
+      limit_q <= '0;
+      miss_pending_q <= 1'b0;
+      tail_q <= '0;
+      head_q <= '0;
+      occupancy_q <= '0;
+    end else begin
+      // open
+      if (open_q) begin
+        rec_valid_q[open_rec_q] <= 1'b1;
+        rec_tag_q[open_rec_q] <= open_tag_q;
+        rec_addr_q[open_rec_q] <= open_byte[AddrW-1:6];
+        rec_last_q[open_rec_q] <= open_last;
+        rec_empty_q[open_rec_q] <= open_empty;
+        rec_count_q[open_rec_q] <= '0;
+        rec_started_q[open_rec_q] <= 1'b0;
+        rec_done_q[open_rec_q] <= 1'b0;
+        rec_closed_q[open_rec_q] <= 1'b0;
+      end
+
+      // allocation
+      if (alloc_live && !alloc_started) begin
+        rec_started_q[alloc_ptr_q] <= 1'b1;
+        rec_base_q[alloc_ptr_q] <= tail_q;
+        next_addr_q <= rec_addr_q[alloc_ptr_q];
+      end
+      if (alloc) begin
+        rec_count_q[alloc_ptr_q] <= frontier + LineNumW'(1);
+        next_addr_q <= next_addr_q + LineAddrW'(1);
+        tail_q <= tail_q + PosW'(1);
+      end
+      if (alloc_move_on) begin
+        rec_done_q[alloc_ptr_q] <= 1'b1;
+        alloc_ptr_q <= alloc_ptr_q + RecW'(1);
+      end
+      if (alloc && demand_alloc) begin
+        miss_pending_q <= 1'b0;
+      end else if (miss_now) begin
+        miss_pending_q <= 1'b1;
+      end
+
+      // demand position
+      entered_q <= entered_d;
+      demand_line_q <= demand_line_d;
+      limit_q <= entered_d ? demand_line_d + LineNumW'(distance_i)
+          : LineNumW'(distance_i) - LineNumW'(1);
+      if (dm_close_i) begin
+        rec_closed_q[demand_ptr_q] <= 1'b1;
+        demand_ptr_q <= demand_ptr_q + RecW'(1);
+        consumed_q <= '0;
+      end else if (dm_read_i && dm_valid_i) begin
+        consumed_q <= dm_first_line_i;
+      end
+
+      // release
+      if (release_line) begin
+        head_q <= head_q + PosW'(1);
+        release_count_q <= release_count_q + LineNumW'(1);
+      end
+      if (release_pop) begin
+        rec_valid_q[release_ptr_q] <= 1'b0;
+        release_ptr_q <= release_ptr_q + RecW'(1);
+        release_count_q <= '0;
+      end
+      if (alloc != release_line) begin
+        occupancy_q <= alloc ? occupancy_q + CountW'(1) : occupancy_q - CountW'(1);
+      end
+    end
+  end
+
+  assign rec_pop_o = release_pop ? Recs'(1) << release_ptr_q : '0;
+
+  // per-line state; a position is written by at most one of allocation,
+  // return and release in a cycle because they address different lines
+  for (genvar i = 0; i < IndexLines; i++) begin : g_line
+    logic alloc_here;
+    logic release_here;
+    logic rsp_here;
+    logic touch_here;
+
+    assign alloc_here = alloc && tail_q == PosW'(i);
+    assign release_here = release_line && head_q == PosW'(i);
+    assign rsp_here = rsp_valid_i && rsp_i.dest[PosW-1:0] == PosW'(i);
+    assign touch_here = classify_enter && last_allocated && pos_last == PosW'(i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrived_q[i] <= '0;
+        err_q[i] <= 1'b0;
+        untouched_q[i] <= 1'b0;
+        busy_q[i] <= 1'b0;
+      end else begin
+        if (alloc_here) begin
+          arrived_q[i] <= '0;
+          err_q[i] <= 1'b0;
+          untouched_q[i] <= !demand_alloc;
+          busy_q[i] <= 1'b1;
+        end else begin
+          if (rsp_here) begin
+            arrived_q[i][rsp_i.beat] <= 1'b1;
+            err_q[i] <= err_q[i] || rsp_i.err;
+          end
+          if (touch_here) begin
+            untouched_q[i] <= 1'b0;
+          end
+          if (release_here) begin
+            busy_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // requests
+  desc_req_t req_push;
+  logic [$clog2(ReqFifoDepth+1)-1:0] req_count;
+
+  assign req_push.addr = {next_addr_q, 6'd0};
+  assign req_push.dest = DescDestW'(tail_q);
+
+  abx_fifo #(
+      .Width($bits(desc_req_t)),
+      .Depth(ReqFifoDepth)
+  ) u_req_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc),
+      .push_ready_o(req_push_ready),
+      .push_data_i (req_push),
+      .pop_valid_o (req_valid_o),
+      .pop_ready_i (req_ready_i),
+      .pop_data_o  (req_o),
+      .count_o     (req_count)
+  );
+
+  // line buffer, one half per beat because the macros have no write mask
+  logic [1:0][HalfW-1:0] half_data;
+  logic [1:0][ PosW-1:0] half_rd_addr;
+
+  assign half_rd_addr[0] = dm_half_i ? pos_last : pos_first;
+  assign half_rd_addr[1] = pos_first;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    abx_ram_1r1w #(
+        .Depth(IndexLines),
+        .Width(HalfW)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (rsp_valid_i && rsp_i.beat == 1'(h)),
+        .wr_addr_i(rsp_i.dest[PosW-1:0]),
+        .wr_data_i(rsp_i.data),
+        .rd_en_i  (dm_read_i && dm_valid_i),
+        .rd_addr_i(half_rd_addr[h]),
+        .rd_data_o(half_data[h])
+    );
+  end
+
+  assign rd_data_o = half_data;
+
+  // probe
+  assign alloc_o = alloc;
+  assign alloc_pos_o = tail_q;
+  assign arrive_o = rsp_valid_i && rsp_i.beat;
+  assign arrive_pos_o = rsp_i.dest[PosW-1:0];
+
+  // events
+  logic allocated_prefetch;
+
+  assign allocated_prefetch = alloc && !demand_alloc;
+  assign ev_n_o = classify_enter;
+  assign ev_p_o = allocated_prefetch || tagged_now;
+  assign ev_b_o = allocated_prefetch;
+  assign ev_mp_o = allocated_prefetch;
+  assign ev_beta_o = tagged_now && arrived_q[pos_target] != 2'b11;
+  assign ev_a_o = miss_now;
+  assign ev_md_o = miss_now;
+  assign ev_d_o = classify_enter && hit_untouched;
+  assign ev_alpha_o = classify_enter && last_allocated && arrived_q[pos_last] != 2'b11;
+  assign ev_mf_o = ev_alpha_o;
+  assign ev_m_o = miss_now || ev_alpha_o;
+  assign ev_delta_o = release_line && untouched_q[head_q];
+
+  // checks
+  `ABX_ASSERT_HANDSHAKE(ReqStable, req_valid_o, req_ready_i, req_o)
+  `ABX_ASSERT_NEVER(OccupancyOverflow, occupancy_q > CountW'(IndexLines))
+  `ABX_ASSERT_NEVER(AllocBusyLine, alloc && busy_q[tail_q])
+  `ABX_ASSERT_NEVER(ReturnToFreeLine, rsp_valid_i && !busy_q[rsp_i.dest[PosW-1:0]])
+  `ABX_ASSERT_NEVER(ReturnBeatTwice, rsp_valid_i && arrived_q[rsp_i.dest[PosW-1:0]][rsp_i.beat])
+  `ABX_ASSERT_NEVER(ReturnDestRange, rsp_valid_i && rsp_i.dest[DescDestW-1:PosW] != '0)
+  `ABX_ASSERT_IMPLIES(ReleaseAtBase, release_line,
+                      head_q == rec_base_q[release_ptr_q] + PosW'(release_count_q))
+  `ABX_ASSERT_NEVER(DemandOtherRecord, dm_valid_i && dm_rec_i != demand_ptr_q)
+  `ABX_ASSERT_IMPLIES(DemandWhenReady, dm_valid_i && dm_classify_i, dm_ready_o)
+  `ABX_ASSERT_IMPLIES(MissAtFrontier, miss_now,
+                      alloc_ptr_q == demand_ptr_q && dm_last_line_i == frontier)
+  `ABX_ASSERT_NEVER(MissPastLastLine, miss_now && dm_last_line_i > rec_last_q[demand_ptr_q])
+  `ABX_ASSERT_NEVER(OpenBusyRecord, open_q && rec_valid_q[open_rec_q])
+  `ABX_ASSERT_NEVER(PopWithLinesHeld, release_pop && release_line)
+  `ABX_ASSERT_NEVER(ReadUnarrived, dm_read_i && dm_valid_i && !dm_arrived_o)
+  `ABX_ASSERT_NEVER(ReqFifoCount, req_count > ($clog2(ReqFifoDepth + 1))'(ReqFifoDepth))
+  `ABX_ASSERT_NEVER(CloseOpenMiss, dm_close_i && miss_pending_q)
+
+endmodule
