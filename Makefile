@@ -29,14 +29,18 @@ ci:
 
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build $(1), the builds are $(BUILDS)))
 
-# slang's useless-cast is off because a width cast that one parameter set needs
-# is the identity under another
+# slang waivers: useless-cast, because a width cast that one parameter set
+# needs is the identity under another; case-redundant-default, because a
+# unique case keeps its default arm so that an unlisted state value never
+# leaves a signal unassigned
+SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
+
 lint: $(addprefix lint-,$(BUILDS))
 lint-%:
 	$(call check_build,$*)
 	verilator --lint-only -Wall rtl/lint_waivers.vlt $(addprefix -F ,$(DESIGN_LISTS) $(SIM_MACROS)) \
 	  --top-module $(TOP) $(BUILD_$*)
-	slang -q -Wextra -Wno-useless-cast -Werror $(addprefix -F ,$(DESIGN_LISTS) $(SIM_MACROS)) \
+	slang -q -Wextra $(SLANG_WAIVERS) -Werror $(addprefix -F ,$(DESIGN_LISTS) $(SIM_MACROS)) \
 	  --top $(TOP) $(BUILD_$*)
 
 elab: $(addprefix elab-,$(BUILDS))
@@ -53,3 +57,9 @@ model:
 
 clean:
 	rm -rf build/test build/verilator build/elab build/pycache
+
+# one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
+# tree in build/mutants/, outside ci
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV))

@@ -4,14 +4,31 @@ abx_pkg.sv
 arith/abx_fp32_add.sv
 arith/abx_fp32_mul.sv
 arith/abx_fp32_maxmin.sv
+arith/abx_bf16_to_fp32.sv
+arith/abx_fp32_to_bf16.sv
+arith/abx_lane_op.sv
+abx_cmd_lite.sv
+abx_cmd_regs.sv
+abx_cmd_ring.sv
+abx_cmd_check.sv
 abx_cmd.sv
 abx_csr_walker.sv
+abx_index_streamer_stream.sv
+abx_index_streamer_distance.sv
 abx_index_streamer.sv
+abx_gather_issue_addr.sv
 abx_gather_issue.sv
 abx_axi_rd_mgr.sv
 abx_neighbor_reorder.sv
+abx_unpack_lane.sv
+abx_unpack_merge.sv
 abx_unpack.sv
+abx_reduce_tree.sv
 abx_reduce.sv
+abx_norm_pack_out.sv
 abx_norm_pack.sv
+abx_writeback_combine.sv
+abx_writeback_burst.sv
+abx_writeback_counters.sv
 abx_writeback.sv
 abx_top.sv

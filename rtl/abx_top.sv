@@ -446,6 +446,7 @@ module abx_top
     if (p < FEAT_PORTS) begin : g_port
       logic rsp_any;
       logic rsp_client;
+      logic unused_feat_beat_index;
 
       abx_axi_rd_mgr #(
           .DataW      (LineW),
@@ -464,7 +465,7 @@ module abx_top
           .rsp_valid_o    (rsp_any),
           .rsp_client_o   (rsp_client),
           .rsp_dest_o     (feat_rsp[p].dest),
-          .rsp_beat_o     (),
+          .rsp_beat_o     (unused_feat_beat_index),
           .rsp_data_o     (feat_rsp[p].data),
           .rsp_err_o      (feat_rsp[p].err),
           .idle_o         (feat_idle[p]),
@@ -580,6 +581,7 @@ module abx_top
         .rob_wr_valid_o  (cache_wr_valid),
         .rob_wr_ready_i  (cache_wr_ready),
         .rob_wr_o        (cache_wr),
+        .port1_active_i  (port1_active),
         .inval_req_i     (inval_req),
         .inval_done_o    (inval_done),
         .events_o        (ev_cache)
@@ -714,6 +716,12 @@ module abx_top
       .m_axi_bvalid_i  (m_axi_out_bvalid_i),
       .m_axi_bready_o  (m_axi_out_bready_o)
   );
+
+  // cache-side and status signals that a build without the cache leaves idle
+  logic unused_top;
+  assign unused_top = ^{desc_idle, desc_beat, cache_req_valid, cache_req, fill_req_ready,
+                        fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
+                        feat_rsp_client};
 
   // top-level checks
   `ABX_ASSERT_NEVER(port1_used_when_absent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
