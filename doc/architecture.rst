@@ -326,22 +326,93 @@ four-entry queues, one per bank. Each bank pipeline has four stages:
 3. data array read, or miss issue;
 4. output to the bank's reorder write queue.
 
-Stage 2 compares each lookup with the MSHR allocations, fills, tag writes and
-releases made in stages 2 to 4 and by the fill engine in the same and the
-previous cycle, so a stale miss becomes a merge or a hit and a stale merge
-becomes a hit or a replay from stage 1. An MSHR is released only when no
-lookup that saw it is still before stage 2. A victim way whose hit is still
-in the pipeline is not replaced until the hit has read it. A miss without a
-free MSHR, or a ninth target, becomes a non-allocating read into its own
-reorder entry, sent by entry parity like a bypassed line.
+An MSHR is idle, waiting for its read, holding returned fill data not yet
+written, or delivering. It owns its line from allocation until the fill
+engine writes its fill, and at most one MSHR of a bank owns a given line. A
+delivering MSHR no longer owns its line but is still busy, so after an
+errored fill a second MSHR can fetch the same line while the first delivers
+its poison.
+
+A request reads the tags and the MSHR table in the cycle it leaves stage 1.
+Stage 2 decides from that result, corrected by every MSHR allocation, merge,
+fill write, tag write and release made since the read, including those of
+the cycle of the read and of any cycle in which the request is held in
+stage 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Seen at lookup
+     - State at the decision
+     - Outcome
+   * - anything
+     - tag hit
+     - hit
+   * - no MSHR of the line, or a tag hit
+     - no hit, the owning MSHR has a free target
+     - merge
+   * - no MSHR of the line, or a tag hit
+     - no hit, no owner, an idle MSHR
+     - miss, allocates the MSHR
+   * - no MSHR of the line, or a tag hit
+     - no hit, no owner, no idle MSHR
+     - non-allocating read
+   * - an owning MSHR with a free target
+     - the same MSHR still owns the line and has a free target
+     - merge
+   * - an owning MSHR with its target list full
+     - the same MSHR still owns the line
+     - non-allocating read
+   * - any
+     - no hit, and either the owning MSHR has a full target list that was
+       not seen full at lookup, or the MSHR seen at lookup no longer owns
+       the line (errored fill)
+     - replay from stage 1
+
+A stale miss thus becomes a merge and a stale merge becomes a hit or a
+replay. A stale miss never becomes a hit, because every fill belongs to an
+MSHR that owns the line and that stage 1 therefore sees. A replay enters
+stage 1 ahead of any new request. A replay caused by a full target list
+happens at most once, because the new lookup sees the list full. A
+non-allocating read goes into the request's own reorder entry and is sent by
+entry parity like a bypassed line. No lookup waits for an MSHR or a target
+slot.
+
+Apart from a full reorder write queue (see Neighbor reorder), the pipeline
+stalls only when the request in stage 3 needs a read (a miss or a
+non-allocating read) and its port has no free ID. Stages 1 to 3 then hold
+while stage 4 drains, and the fill engine and releases go on.
 
 Fills of bank b use feature port b mod 2, or port 0 when port 1 is not
-active. A fill writes the data array and tag, then delivers the line to its
-targets one per cycle from a fill register. A fill that returns an error
-delivers poisoned data to its targets, releases the MSHR and writes no tag.
-Invalidate clears every valid bit (held in flops) once no cache job is in
-flight. The bank pipeline, its forwarding and replays are model-checked
-cycle by cycle at the smallest colliding size before the RTL is relied on.
+active. A bank handles one fill at a time. It delivers the line to the
+targets of the current fill one per cycle, in merge order, from a fill
+register, and only when no delivery is left does it take the next returned
+fill, lowest MSHR number first. An OKAY fill writes data and tag in one
+cycle. The write waits while stage 3 holds a hit, because the data array has
+one port, or while stage 2 holds a request that hits the victim way. Stage 1
+takes no new request while the write waits, so the wait lasts at most two
+cycles. A merge decided in the cycle in which its fill is written still
+joins the target list. An errored fill (SLVERR or DECERR) writes neither
+data nor tag and does not wait. It delivers poisoned data to each target,
+one per cycle. The data array holds no poison bit.
+
+An MSHR is released after its last target has been delivered, once no
+request in stage 2 recorded it at lookup.
+
+The command processor raises ``inval_req`` once no cache job is in flight.
+From then on stage 1 takes no request, and the banks clear every valid bit
+(held in flops) once every bank pipeline is empty, every MSHR is idle and
+every reorder entry of a cache job has retired. No fill or non-allocating
+read is outstanding at the clear, so no line read before it is installed
+after it.
+
+On abort the banks finish every lookup they have accepted. Reorder entries
+of the aborted job keep their reads, receive their data, good or poisoned,
+and retire in CSR order ahead of the closing job end.
+
+The protocol models check these rules cycle by cycle at the smallest size at
+which requests collide. Protocol Models lists what they leave out.
 
 AXI read managers
 -----------------
@@ -350,10 +421,12 @@ Each manager keeps its IDs in a free-list FIFO and an ID table that maps an
 ID to its client and destination. A client request takes an ID only when one
 is free, so the destination of every return (a reorder entry, an MSHR, a
 line of the index buffer, a row-pointer line or the descriptor buffer) is
-already reserved when the AR is sent. Returns are routed the cycle they
-arrive, RREADY stays high, and RLAST frees the ID. ``idle`` reports that no
-ID is in use and ``beat`` strobes the counters. The descriptor instance
-arbitrates its four clients round robin, one AR per cycle.
+already reserved when the AR is sent. Returns are routed and written the
+cycle they arrive, and RREADY stays high. RLAST returns the ID to the free
+list at the end of its cycle, and the ID can be issued again from the next
+cycle. ``idle`` reports that no ID is in use and ``beat`` strobes the
+counters. The descriptor instance arbitrates its four clients round robin,
+one AR per cycle.
 
 Execute side
 ============
@@ -371,6 +444,11 @@ full. Retire reads up to 8 consecutive valid entries per cycle, one per bank,
 limited to 128 useful bytes, attaches the slot facts from the slot table and
 hands the beat to unpack. The slot table is replicated per retire lane
 because eight entries of eight different slots can retire in one cycle.
+
+Each entry that carries a read is written exactly once, by stage 4 of a
+cache bank (hit), by a fill delivery (MSHR target) or by its port
+(non-allocating or bypassed read). A marker entry is never written. Retire
+frees an entry only after it has been written.
 
 Unpack
 ------

@@ -1152,7 +1152,9 @@ these hold:
 - CPL_SIZE is 1 to 16 and CPL_ERR.valid is 0;
 - a completion slot can be reserved (see Completion ring);
 - fewer than four jobs are in flight;
-- no cache invalidate is pending.
+- no cache invalidate is pending, unless the job bypasses the cache (a
+  bypassed job never looks the cache up, so it is dispatched during an
+  invalidate).
 
 The command processor selects one eligible ring at a time. The ring with the
 highest priority wins. Among eligible rings of equal priority, selection
@@ -1514,9 +1516,8 @@ ERROR, the code, err_node, err_edge, and rows_written equal to the number of
 nodes before the failing node (unless a write also failed). Other jobs and
 rings are not affected.
 
-A feature line that fails on a cache fill delivers the error to every
-request waiting for that fill, whichever job it belongs to. The line is not
-installed, so a later request reads it again.
+A feature line that fails on a cache fill can also fail nodes of other
+jobs (see Concurrent requests).
 
 Write errors
 ------------
@@ -1626,7 +1627,7 @@ Counter events
      - timing
    * - 10
      - CACHE_MERGE
-     - lookups that joined an MSHR already holding the line (fast misses)
+     - lookups that joined an MSHR fetching the line (fast misses)
      - timing
    * - 11
      - CACHE_BYPASS
@@ -1760,17 +1761,28 @@ outcome listed.
    * - two edges of one node, or of different nodes or jobs, name the same
        feature line
      - each edge has its own reorder entry and contributes exactly once.
-       A bypassed job reads the line once per edge. A cached job reads it at
-       most once while it stays in the cache (hit, miss or merge depends on
-       timing)
+       A bypassed job reads the line once per edge. For a cached job hit,
+       miss or merge depends on timing, and the line is read again only
+       after an eviction or an errored fill, or for a request that cannot
+       join the fetch in flight (next rows)
    * - a line request meets a fill of the same line, or a second miss to a
        line already in flight
-     - the request is served with the fill's data, as a merge or a hit.
-       One line never has two MSHRs. A request that finds no free MSHR, or
-       would be a ninth target, reads the line itself
+     - the request joins the fetch while one of its 8 target slots is free,
+       whatever the time between the two requests, and receives the fill's
+       data. Two requests for an absent line in consecutive cycles, with an
+       MSHR free in the bank, thus give one read, one CACHE_MISS and one
+       CACHE_MERGE. A request that comes
+       after the fill is installed hits. A request that finds the 8 target
+       slots taken, or no free MSHR in its bank, reads the line itself
+       (counted in CACHE_BYPASS), or hits if the fill is installed first,
+       the order being free
    * - a fill returns an error while requests wait on it
-     - every waiting request receives the error, whichever job it belongs
-       to. The line is not installed, and later requests read it again
+     - every request that joined the fetch receives the error, whichever
+       job it belongs to, and a hit never returns an error. The line is not
+       installed. A request that comes after the error response has been
+       taken by the cache reads the line again, even while earlier requests are still
+       receiving the error. Whether a request made close to the error
+       response joins the fetch or reads the line again is free
    * - a fill needs a victim way that a hit still in the pipeline reads
      - the hit receives the old line, and the fill waits
    * - two rows of one job share an output line
@@ -1794,12 +1806,19 @@ outcome listed.
        with rows and rows_written consistent with the record
    * - abort meets an error of the same job
      - ERROR or ABORTED, the order being free
+   * - abort meets cache lookups or feature reads of the job in flight
+     - line requests that the feature cache has accepted are completed, so
+       feature reads of the job can still be issued after the abort takes
+       effect. A request of another job that joined a fetch of the aborted
+       job receives the fetch's data, or its error, as usual
    * - abort meets a descriptor fetch of the ring, or a descriptor held for
        a fence
      - the descriptor is not dispatched and RING_HEAD does not move
    * - invalidate requested with jobs in flight
      - dispatch stops, jobs in flight finish with the old cache contents,
-       then the tags are cleared and dispatch resumes
+       then the tags are cleared and dispatch resumes. No line read before
+       the clear is installed after it, so the first request for a line
+       after the clear reads memory
    * - register invalidate and descriptor invalidate pending together
      - one clear may serve both
    * - CTRL.port1_enable changes with reads outstanding

@@ -1,4 +1,5 @@
-Protocol models
+===============
+Protocol Models
 ===============
 
 The feature cache's MSHR merging and fills and the reorder buffer's write and retire are checked by two Murphi models in ``dv/protocol/``. Each is explored exhaustively by rumur at the smallest size at which requests collide. ``make model`` runs both through ``dv/protocol/run_models.sh``, outside CI. The script fails if rumur or the C compiler is missing, if a model does not translate or compile, if a model reports an error, a failed cover point or a liveness failure, or if a model runs past 300 s. It prints the state count and verdict of each model.
@@ -19,9 +20,9 @@ Sizes
 .. list-table::
    :header-rows: 1
 
-   * - item
-     - message model
-     - pipeline model
+   * - Item
+     - Message model
+     - Pipeline model
    * - lines (one bank, one set)
      - 2, no replacement
      - 2 in one way, so every fill replaces the other line
@@ -57,10 +58,10 @@ Checked rules
 .. list-table::
    :header-rows: 1
 
-   * - rule
-     - model
-     - kind
-     - design review finding
+   * - Rule
+     - Model
+     - Kind
+     - Design review finding
    * - one live MSHR per line
      - both
      - invariant
@@ -124,10 +125,10 @@ Both models were run by ``dv/protocol/run_models.sh`` with rumur 2025.02.02, two
 .. list-table::
    :header-rows: 1
 
-   * - model
-     - states
-     - time
-     - verdict
+   * - Model
+     - States
+     - Time
+     - Verdict
    * - ``abx_cache_msg``
      - 165,522
      - 3 s
@@ -147,9 +148,9 @@ Each fault below was applied to a copy of a model, never to the model itself, an
 .. list-table::
    :header-rows: 1
 
-   * - fault
-     - model
-     - caught by
+   * - Fault
+     - Model
+     - Caught by
    * - errored fill writes tag and data
      - pipeline
      - poisoned line delivered as good
@@ -202,18 +203,18 @@ Each fault below was applied to a copy of a model, never to the model itself, an
      - pipeline
      - not decided (the leaked MSHRs grow the state space past 5 million states, and the run was stopped at 900 s)
 
-A fault that breaks only liveness is decided by the pipeline model no sooner than its whole state space is explored, and such a fault can enlarge that space beyond the time limit. The release rule is not needed in this pipeline. Stage 2 checks the state of the MSHR it saw, and only stage 2 allocates, so an MSHR cannot be released and allocated again while a lookup that saw it waits in stage 2. The rule is kept in the specification because it costs little and protects a stage 2 that trusts the MSHR number it was given.
+A fault that breaks only liveness is decided by the pipeline model no sooner than its whole state space is explored, and such a fault can enlarge that space beyond the time limit. The release rule is not needed in this pipeline. Stage 2 checks the state of the MSHR it saw, and only stage 2 allocates, so an MSHR cannot be released and allocated again while a lookup that saw it waits in stage 2. The rule is kept in the architecture because it costs little and protects a stage 2 that trusts the MSHR number it was given.
 
 Decided rules
 -------------
 
-The plan left the following open. The models implement these decisions, and the specification states them.
+The cases below are not settled by the description of the cache alone. The models implement the decisions given here, and the Abbeyleix-GNN Interface Specification (Concurrent requests) and the Abbeyleix-GNN Architecture (Feature cache) state them.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
-     - decision
+   * - Case
+     - Decision
    * - owner of a line
      - An MSHR owns its line from allocation until its fill is written. From then on a lookup hits (OKAY fill) or misses and may allocate a second MSHR for the line (errored fill) while the first still delivers.
    * - merge window
@@ -223,7 +224,7 @@ The plan left the following open. The models implement these decisions, and the 
    * - no free MSHR
      - An MSHR that is still delivering is not free. A miss with every MSHR busy becomes a non-allocating read.
    * - lookup waits
-     - Stage 3 waits when its read has no free ID on its port. Stages 1 and 2 hold and stage 4 drains. Nothing else stops a lookup.
+     - Stage 3 waits when its read has no free ID on its port. Stages 1 and 2 hold and stage 4 drains. Nothing else in the model stops a lookup.
    * - lookup timing
      - A request reads the tags and MSHR table in the cycle it leaves stage 1, and stage 2 forwards every update written in that cycle.
    * - fill order
