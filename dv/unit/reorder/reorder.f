@@ -1,0 +1,4 @@
++incdir+../../../rtl/prim
+../../../rtl/abx_pkg.sv
+-F ../../../rtl/abx_prim.f
+../../../rtl/abx_neighbor_reorder.sv

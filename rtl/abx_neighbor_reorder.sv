@@ -1,0 +1,542 @@
+`include "abx_assert.svh"
+
+module abx_neighbor_reorder
+  import abx_pkg::*;
+#(
+    parameter int unsigned RobEntries = 1024,
+    parameter int unsigned DestSlots  = DefDestSlots,
+    parameter int unsigned FeatPorts  = DefFeatPorts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // allocation from gather issue
+    input  logic      [EdgesPerBeat-1:0] alloc_valid_i,
+    input  rob_meta_t [EdgesPerBeat-1:0] alloc_meta_i,
+    output logic      [             3:0] retired_count_o,
+
+    // returns
+    input  logic       [           1:0] port_wr_valid_i,
+    input  rob_write_t [           1:0] port_wr_i,
+    input  logic       [CacheBanks-1:0] cache_wr_valid_i,
+    output logic       [CacheBanks-1:0] cache_wr_ready_o,
+    input  rob_write_t [CacheBanks-1:0] cache_wr_i,
+
+    // slot table
+    input logic       slot_info_valid_i,
+    input slot_t      slot_info_slot_i,
+    input slot_info_t slot_info_i,
+
+    output logic  [RetireWidth-1:0] slot_free_valid_o,
+    output slot_t [RetireWidth-1:0] slot_free_o,
+
+    // in-order retire
+    output logic    [RetireWidth-1:0] retire_valid_o,
+    input  logic                      retire_ready_i,
+    output retire_t [RetireWidth-1:0] retire_o
+);
+
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankW = 3;
+  localparam int unsigned BankDepth = RobEntries / Banks;
+  localparam int unsigned RowW = $clog2(BankDepth);
+  localparam int unsigned IdxW = $clog2(RobEntries);
+  localparam int unsigned MetaW = $bits(rob_meta_t);
+  localparam int unsigned BytesW = 7;
+  localparam int unsigned SumW = 10;
+  localparam int unsigned SlotRows = DestSlots / Banks;
+  localparam int unsigned SlotRowW = (SlotRows > 1) ? $clog2(SlotRows) : 1;
+  localparam int unsigned LaneW3 = 3;
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [RowW-1:0] row_t;
+
+  function automatic logic [BankW-1:0] bank_of(input rob_idx_t entry);
+    return BankW'(entry & rob_idx_t'(Banks - 1));
+  endfunction
+
+  function automatic row_t row_of(input rob_idx_t entry);
+    return row_t'(entry >> BankW);
+  endfunction
+
+  // pointers
+  idx_t head_q;
+  idx_t tail_q;
+  logic [IdxW:0] count_q;
+  logic [LaneW3:0] alloc_count;
+  logic [LaneW3:0] take_count;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int j = 0; j < EdgesPerBeat; j++) begin
+      alloc_count = alloc_count + (LaneW3 + 1)'(alloc_valid_i[j]);
+    end
+  end
+
+  // allocation lanes land in distinct banks
+  logic [Banks-1:0] alloc_hit;
+  row_t [Banks-1:0] alloc_row;
+  rob_meta_t [Banks-1:0] alloc_bank_meta;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [BankW-1:0] lane;
+      lane = BankW'(b) - tail_q[BankW-1:0];
+      alloc_hit[b] = 1'b0;
+      alloc_bank_meta[b] = alloc_meta_i[0];
+      alloc_row[b] = row_t'((tail_q + idx_t'(lane)) >> BankW);
+      if (32'(lane) < EdgesPerBeat) begin
+        alloc_hit[b] = alloc_valid_i[lane[1:0]];
+        alloc_bank_meta[b] = alloc_meta_i[lane[1:0]];
+      end
+    end
+  end
+
+  // no cache write is taken before the first cycle out of reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // write switch, where a port write wins its bank and cache writes rotate
+  logic [1:0] port_active;
+  logic [Banks-1:0] wr_en;
+  row_t [Banks-1:0] wr_row;
+  line_t [Banks-1:0] wr_data;
+  logic [Banks-1:0] wr_err;
+  logic [Banks-1:0][CacheBanks-1:0] cache_grant;
+  logic [Banks-1:0][BankW-1:0] cache_rr_q;
+
+  assign port_active[0] = port_wr_valid_i[0];
+  assign port_active[1] = port_wr_valid_i[1] && (FeatPorts > 1);
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic found;
+      wr_en[b] = 1'b0;
+      wr_row[b] = row_of(port_wr_i[0].entry);
+      wr_data[b] = port_wr_i[0].data;
+      wr_err[b] = port_wr_i[0].err;
+      cache_grant[b] = '0;
+      found = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (port_active[p] && bank_of(port_wr_i[p].entry) == BankW'(b)) begin
+          wr_en[b] = 1'b1;
+          wr_row[b] = row_of(port_wr_i[p].entry);
+          wr_data[b] = port_wr_i[p].data;
+          wr_err[b] = port_wr_i[p].err;
+          found = 1'b1;
+        end
+      end
+      for (int k = 0; k < CacheBanks; k++) begin
+        logic [BankW-1:0] c;
+        c = cache_rr_q[b] + BankW'(k);
+        if (!found && active_q && cache_wr_valid_i[c] && bank_of(
+                cache_wr_i[c].entry
+            ) == BankW'(b)) begin
+          wr_en[b] = 1'b1;
+          wr_row[b] = row_of(cache_wr_i[c].entry);
+          wr_data[b] = cache_wr_i[c].data;
+          wr_err[b] = cache_wr_i[c].err;
+          cache_grant[b][c] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cache_wr_ready_o = '0;
+    for (int b = 0; b < Banks; b++) begin
+      cache_wr_ready_o = cache_wr_ready_o | cache_grant[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_rr_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int c = 0; c < CacheBanks; c++) begin
+          if (cache_grant[b][c]) begin
+            cache_rr_q[b] <= BankW'(c + 1);
+          end
+        end
+      end
+    end
+  end
+
+  // select state
+  logic [Banks-1:0] front_valid_q;
+  logic [Banks-1:0][BytesW-1:0] front_bytes_q;
+  logic [Banks-1:0] bank_take;
+  row_t [Banks-1:0] cand_row;
+  logic go;
+
+  // per-bank arrays
+  logic [Banks-1:0] rd_en;
+  line_t [Banks-1:0] rd_data;
+  rob_meta_t [Banks-1:0] rd_meta;
+  logic [Banks-1:0] rd_err;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [BankDepth-1:0] valid_q;
+    logic [BankDepth-1:0] valid_set;
+    logic [BytesW-1:0] bytes_q[BankDepth];
+    logic [BytesW-1:0] alloc_bytes;
+    logic alloc_marker;
+    logic [BankW-1:0] cand_lane;
+    row_t next_row;
+    logic [BytesW-1:0] bytes_here;
+    logic [BytesW-1:0] bytes_next;
+
+    assign alloc_marker = alloc_bank_meta[b].kind == ENT_MARKER;
+    assign alloc_bytes = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
+    assign cand_lane = BankW'(b) - head_q[BankW-1:0];
+    assign cand_row[b] = row_t'((head_q + idx_t'(cand_lane)) >> BankW);
+    assign next_row = cand_row[b] + 1'b1;
+
+    abx_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(LineW)
+    ) u_data (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en[b]),
+        .wr_addr_i(wr_row[b]),
+        .wr_data_i(wr_data[b]),
+        .rd_en_i  (rd_en[b]),
+        .rd_addr_i(cand_row[b]),
+        .rd_data_o(rd_data[b])
+    );
+
+    abx_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(1)
+    ) u_err (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en[b]),
+        .wr_addr_i(wr_row[b]),
+        .wr_data_i(wr_err[b]),
+        .rd_en_i  (rd_en[b]),
+        .rd_addr_i(cand_row[b]),
+        .rd_data_o(rd_err[b])
+    );
+
+    abx_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(MetaW)
+    ) u_meta (
+        .clk_i    (clk_i),
+        .wr_en_i  (alloc_hit[b]),
+        .wr_addr_i(alloc_row[b]),
+        .wr_data_i(alloc_bank_meta[b]),
+        .rd_en_i  (rd_en[b]),
+        .rd_addr_i(cand_row[b]),
+        .rd_data_o(rd_meta[b])
+    );
+
+    assign rd_en[b] = bank_take[b];
+
+    // useful bytes per entry, flops so that the select needs no read
+    always_ff @(posedge clk_i) begin
+      if (alloc_hit[b]) begin
+        bytes_q[alloc_row[b]] <= alloc_bytes;
+      end
+    end
+
+    // valid bits
+    always_comb begin
+      valid_set = valid_q;
+      if (wr_en[b]) begin
+        valid_set[wr_row[b]] = 1'b1;
+      end
+      if (alloc_hit[b] && alloc_marker) begin
+        valid_set[alloc_row[b]] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= valid_set;
+        if (bank_take[b]) begin
+          valid_q[cand_row[b]] <= 1'b0;
+        end
+      end
+    end
+
+    // next candidate of this bank, one row on if it retires now
+    assign bytes_here = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
+        : bytes_q[cand_row[b]];
+    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row) ? alloc_bytes
+        : bytes_q[next_row];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        front_valid_q[b] <= 1'b0;
+        front_bytes_q[b] <= '0;
+      end else begin
+        front_valid_q[b] <= bank_take[b] ? valid_set[next_row] : valid_set[cand_row[b]];
+        front_bytes_q[b] <= bank_take[b] ? bytes_next : bytes_here;
+      end
+    end
+  end
+
+  // retire select
+  logic [RetireWidth-1:0] lane_ok;
+  logic [RetireWidth-1:0] take;
+
+  always_comb begin
+    logic all_ok;
+    logic [SumW-1:0] sum;
+    all_ok = 1'b1;
+    sum = '0;
+    for (int i = 0; i < RetireWidth; i++) begin
+      logic [BankW-1:0] b;
+      b = head_q[BankW-1:0] + BankW'(i);
+      sum = sum + SumW'(front_bytes_q[b]);
+      all_ok = all_ok && front_valid_q[b];
+      lane_ok[i] = all_ok && sum <= SumW'(RetireBytes);
+    end
+    take = go ? lane_ok : '0;
+    take_count = '0;
+    for (int i = 0; i < RetireWidth; i++) begin
+      take_count = take_count + (LaneW3 + 1)'(take[i]);
+    end
+    for (int b = 0; b < Banks; b++) begin
+      bank_take[b] = take[BankW'(b)-head_q[BankW-1:0]];
+    end
+  end
+
+  logic [3:0] retired_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      retired_count_q <= '0;
+    end else begin
+      head_q <= head_q + idx_t'(take_count);
+      tail_q <= tail_q + idx_t'(alloc_count);
+      count_q <= count_q + (IdxW + 1)'(alloc_count) - (IdxW + 1)'(take_count);
+      retired_count_q <= take_count;
+    end
+  end
+
+  assign retired_count_o = retired_count_q;
+
+  // read stage
+  logic inflight_q;
+  logic [RetireWidth-1:0] s1_take_q;
+  logic [BankW-1:0] s1_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= 1'b0;
+      s1_take_q  <= '0;
+      s1_head_q  <= '0;
+    end else begin
+      inflight_q <= take[0];
+      s1_take_q  <= take;
+      s1_head_q  <= head_q[BankW-1:0];
+    end
+  end
+
+  retire_t [RetireWidth-1:0] s1_lane;
+  slot_info_t [Banks-1:0] slot_bank_info;
+  slot_t first_slot;
+  logic unused_slot_bits;
+
+  always_comb begin
+    for (int i = 0; i < RetireWidth; i++) begin
+      logic [BankW-1:0] b;
+      b = s1_head_q + BankW'(i);
+      s1_lane[i].meta = rd_meta[b];
+      s1_lane[i].data = rd_data[b];
+      s1_lane[i].data_err = rd_err[b];
+      s1_lane[i].info = slot_bank_info[s1_lane[i].meta.slot[BankW-1:0]];
+    end
+  end
+
+  assign first_slot = rd_meta[s1_head_q].slot;
+
+  // slot table, banked by slot number because one beat spans at most eight
+  // consecutive slots
+  for (genvar sb = 0; sb < Banks; sb++) begin : g_slot_bank
+    slot_info_t rows_q[SlotRows];
+    logic [BankW-1:0] read_lane;
+    logic [SlotRowW-1:0] read_row;
+
+    assign read_lane = BankW'(sb) - first_slot[BankW-1:0];
+
+    always_ff @(posedge clk_i) begin
+      if (slot_info_valid_i && slot_info_slot_i[BankW-1:0] == BankW'(sb)) begin
+        rows_q[slot_info_slot_i[BankW+:SlotRowW]] <= slot_info_i;
+      end
+    end
+
+    always_comb begin
+      read_row = SlotRowW'((first_slot + slot_t'(read_lane)) >> BankW);
+      if (32'(read_row) >= SlotRows) begin
+        read_row = '0;
+      end
+    end
+
+    assign slot_bank_info[sb] = rows_q[read_row];
+  end
+
+  // slot numbers are wider than the table at small sizes
+  assign unused_slot_bits = ^{slot_info_slot_i, first_slot};
+
+  // two-beat output buffer, sized so that the read never waits on ready
+  logic [1:0][RetireWidth-1:0] buf_valid_q;
+  retire_t [1:0][RetireWidth-1:0] buf_lane_q;
+  logic buf_wr_q;
+  logic buf_rd_q;
+  logic [1:0] buf_count_q;
+  logic pop;
+
+  assign pop = buf_count_q != '0 && retire_ready_i;
+  assign go  = (3'(buf_count_q) + 3'(inflight_q)) < (3'd2 + 3'(pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_wr_q <= 1'b0;
+      buf_rd_q <= 1'b0;
+      buf_count_q <= '0;
+      buf_valid_q <= '0;
+    end else begin
+      if (inflight_q) begin
+        buf_wr_q <= !buf_wr_q;
+        buf_valid_q[buf_wr_q] <= s1_take_q;
+      end
+      if (pop) begin
+        buf_rd_q <= !buf_rd_q;
+      end
+      buf_count_q <= buf_count_q + 2'(inflight_q) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inflight_q) begin
+      buf_lane_q[buf_wr_q] <= s1_lane;
+    end
+  end
+
+  assign retire_valid_o = (buf_count_q != '0) ? buf_valid_q[buf_rd_q] : '0;
+  assign retire_o = buf_lane_q[buf_rd_q];
+
+  // slots close as their last entry leaves
+  for (genvar i = 0; i < RetireWidth; i++) begin : g_free
+    assign slot_free_valid_o[i] = pop && retire_valid_o[i] && retire_o[i].meta.slot_last;
+    assign slot_free_o[i] = retire_o[i].meta.slot;
+  end
+
+  // checks
+  `ABX_ASSERT_NEVER(PortBankClash, port_active[0] && port_active[1] && bank_of(port_wr_i[0].entry
+                    ) == bank_of(port_wr_i[1].entry))
+  `ABX_ASSERT_IMPLIES(PortOneOddOnly, port_active[1], port_wr_i[1].entry[0])
+  `ABX_ASSERT_NEVER(RobOverflow, count_q + (IdxW + 1)'(alloc_count) > (IdxW + 1)'(RobEntries))
+  `ABX_ASSERT_NEVER(RetireBeyondCount, (IdxW + 1)'(take_count) > count_q)
+  `ABX_ASSERT_NEVER(
+      AllocLanesGap,
+      alloc_valid_i[1] && !alloc_valid_i[0] || alloc_valid_i[2] && !alloc_valid_i[1] || alloc_valid_i[3] && !alloc_valid_i[2])
+  `ABX_ASSERT_NEVER(BufferOverflow, 3'(buf_count_q) + 3'(inflight_q) > 3'd2 + 3'(pop))
+  `ABX_ASSERT_HANDSHAKE(RetireStable, retire_valid_o[0], retire_ready_i, retire_valid_o)
+  `ABX_ASSERT_IMPLIES(RetireLanesFromZero, retire_valid_o != '0, retire_valid_o[0])
+  `ABX_ASSERT_KNOWN(RetireReadyKnown, retire_ready_i)
+  `ABX_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
+  `ABX_ASSERT_KNOWN(PortValidKnown, port_wr_valid_i)
+  `ABX_ASSERT_KNOWN(CacheValidKnown, cache_wr_valid_i)
+
+  for (genvar c = 0; c < CacheBanks; c++) begin : g_cache_checks
+    `ABX_ASSERT_HANDSHAKE(CacheWriteStable, cache_wr_valid_i[c], cache_wr_ready_o[c], cache_wr_i[c])
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    `ABX_ASSERT_NEVER(CacheGrantsTwo, !$onehot0(cache_grant[b]))
+    `ABX_ASSERT_NEVER(CacheBeatsPort, cache_grant[b] != '0 && (port_active[0] && bank_of(
+                      port_wr_i[0].entry) == BankW'(b) || port_active[1] && bank_of(
+                      port_wr_i[1].entry) == BankW'(b)))
+  end
+
+  for (genvar i = 1; i < RetireWidth; i++) begin : g_lane_checks
+    slot_t prev_slot;
+    assign prev_slot = s1_lane[i-1].meta.slot;
+    `ABX_ASSERT_IMPLIES(SlotsConsecutive, inflight_q && s1_take_q[i],
+                        s1_lane[i].meta.slot == prev_slot
+                        || s1_lane[i].meta.slot == ((32'(prev_slot) == DestSlots - 1) ? '0
+                        : prev_slot + 1'b1))
+  end
+
+  if (DestSlots % Banks != 0 || RobEntries % Banks != 0 || (1 << IdxW) != RobEntries)
+  begin : g_bad_size
+    $error("reorder sizes must be powers of two and slots a multiple of eight");
+  end
+
+`ifndef SYNTHESIS
+  // entry life cycle, for the checks only
+  logic [RobEntries-1:0] allocated_q;
+  logic [RobEntries-1:0] marker_q;
+  logic [RobEntries-1:0] written_q;
+  logic [Banks-1:0] wr_fault;
+  logic [RetireWidth-1:0] retire_fault;
+  logic [EdgesPerBeat-1:0] alloc_fault;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      idx_t e;
+      e = {wr_row[b], BankW'(b)};
+      wr_fault[b] = wr_en[b] && (!allocated_q[e] || marker_q[e] || written_q[e]);
+    end
+    for (int i = 0; i < RetireWidth; i++) begin
+      idx_t e;
+      e = head_q + idx_t'(i);
+      retire_fault[i] = take[i] && (!allocated_q[e] || !(written_q[e] || marker_q[e]));
+    end
+    for (int j = 0; j < EdgesPerBeat; j++) begin
+      idx_t e;
+      e = tail_q + idx_t'(j);
+      alloc_fault[j] = alloc_valid_i[j] && allocated_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+      marker_q <= '0;
+      written_q <= '0;
+    end else begin
+      for (int i = 0; i < RetireWidth; i++) begin
+        if (take[i]) begin
+          allocated_q[head_q+idx_t'(i)] <= 1'b0;
+          written_q[head_q+idx_t'(i)]   <= 1'b0;
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (wr_en[b]) begin
+          written_q[{wr_row[b], BankW'(b)}] <= 1'b1;
+        end
+      end
+      for (int j = 0; j < EdgesPerBeat; j++) begin
+        if (alloc_valid_i[j]) begin
+          allocated_q[tail_q+idx_t'(j)] <= 1'b1;
+          marker_q[tail_q+idx_t'(j)] <= alloc_meta_i[j].kind == ENT_MARKER;
+        end
+      end
+    end
+  end
+
+  `ABX_ASSERT_NEVER(WriteToFreeOrWrittenEntry, wr_fault != '0)
+  `ABX_ASSERT_NEVER(RetireUnwrittenEntry, retire_fault != '0)
+  `ABX_ASSERT_NEVER(AllocateBusyEntry, alloc_fault != '0)
+`endif
+
+endmodule
