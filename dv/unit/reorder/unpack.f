@@ -1,0 +1,5 @@
++incdir+../../../rtl/prim
+../../../rtl/abx_pkg.sv
+../../../rtl/abx_unpack_lane.sv
+../../../rtl/abx_unpack_merge.sv
+../../../rtl/abx_unpack.sv

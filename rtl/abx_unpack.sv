@@ -1,0 +1,600 @@
+`include "abx_assert.svh"
+
+module abx_unpack
+  import abx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input job_ctx_t [NumJobs-1:0] job_ctx_i,
+
+    // in-order retire stream
+    input  logic    [RetireWidth-1:0] retire_valid_i,
+    output logic                      retire_ready_o,
+    input  retire_t [RetireWidth-1:0] retire_i,
+
+    // lane groups to the reduction
+    output logic        grp_valid_o,
+    input  logic        grp_ready_i,
+    output lane_group_t grp_o
+);
+
+  localparam int unsigned Width = RetireWidth;
+  localparam int unsigned GroupBytes = Lanes * 4;
+  localparam int unsigned HalfLanes = Lanes / 2;
+
+  // one retired entry after intake
+  typedef struct packed {
+    logic marker;
+    logic completes;
+    logic node_end;
+    logic edge_last;
+    logic straddle;
+    logic [8:0] start;
+    logic [8:0] head_end;
+    logic [6:0] tail_end;
+    logic half_reach;
+    logic tail_half_reach;
+    logic short_row;
+    in_fmt_e fmt;
+    logic [31:0] group;
+    logic [3:0] chunk;
+    logic [2:0] row_index;
+    logic [6:0] lane_count;
+    logic [6:0] tail_lanes;
+    logic [5:0] row_slot;
+    err_e err;
+    edge_idx_t edge_num;
+    logic [31:0] weight;
+    slot_info_t info;
+    line_t data;
+  } piece_t;
+
+  // facts of the open group, for a half chunk sent with no new piece
+  typedef struct packed {
+    slot_info_t info;
+    logic [31:0] group;
+    logic [3:0] chunk;
+    logic [31:0] weight;
+    in_fmt_e fmt;
+  } header_t;
+
+  // intake
+  piece_t [Width-1:0] incoming;
+
+  for (genvar i = 0; i < Width; i++) begin : g_lane
+    job_ctx_t ctx;
+    logic unused_ctx;
+
+    assign ctx = job_ctx_i[retire_i[i].info.tag];
+    assign unused_ctx = ^ctx;
+    assign incoming[i].edge_num = retire_i[i].meta.edge_num;
+    assign incoming[i].weight = retire_i[i].meta.weight;
+    assign incoming[i].info = retire_i[i].info;
+
+    abx_unpack_lane u_lane (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .valid_i          (retire_valid_i[i]),
+        .retire_i         (retire_i[i]),
+        .row_len_i        (ctx.row_len),
+        .in_fmt_i         (ctx.in_fmt),
+        .marker_o         (incoming[i].marker),
+        .completes_o      (incoming[i].completes),
+        .node_end_o       (incoming[i].node_end),
+        .edge_last_o      (incoming[i].edge_last),
+        .straddle_o       (incoming[i].straddle),
+        .start_o          (incoming[i].start),
+        .head_end_o       (incoming[i].head_end),
+        .tail_end_o       (incoming[i].tail_end),
+        .half_reach_o     (incoming[i].half_reach),
+        .tail_half_reach_o(incoming[i].tail_half_reach),
+        .short_row_o      (incoming[i].short_row),
+        .fmt_o            (incoming[i].fmt),
+        .group_o          (incoming[i].group),
+        .chunk_o          (incoming[i].chunk),
+        .row_index_o      (incoming[i].row_index),
+        .lane_count_o     (incoming[i].lane_count),
+        .tail_lanes_o     (incoming[i].tail_lanes),
+        .row_slot_o       (incoming[i].row_slot),
+        .err_o            (incoming[i].err),
+        .data_o           (incoming[i].data)
+    );
+  end
+
+  // two-beat queue keeps retire_ready_o a flop
+  logic [1:0][Width-1:0] queue_valid_q;
+  piece_t [1:0][Width-1:0] queue_q;
+  logic queue_wr_q;
+  logic queue_rd_q;
+  logic [1:0] queue_count_q;
+  logic push;
+  logic pop;
+
+  // no intake before the first cycle out of reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign retire_ready_o = active_q && queue_count_q != 2'd2;
+  assign push = retire_ready_o && retire_valid_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_wr_q <= 1'b0;
+      queue_rd_q <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      if (push) begin
+        queue_valid_q[queue_wr_q] <= retire_valid_i;
+        queue_wr_q <= !queue_wr_q;
+      end
+      if (pop) begin
+        queue_rd_q <= !queue_rd_q;
+      end
+      queue_count_q <= queue_count_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[queue_wr_q] <= incoming;
+    end
+  end
+
+  logic [Width-1:0] beat_valid;
+  piece_t [Width-1:0] queued;
+  piece_t [Width-1:0] beat;
+  logic replay_q;
+  logic [2:0] start_lane_q;
+
+  assign beat_valid = (queue_count_q != '0) ? queue_valid_q[queue_rd_q] : '0;
+  assign queued = queue_q[queue_rd_q];
+
+  // the last piece of a row can close two chunks, so it closes the first,
+  // stays in the queue and comes back holding only its tail
+  always_comb begin
+    beat = queued;
+    for (int i = 0; i < Width; i++) begin
+      if (replay_q && 3'(i) == start_lane_q) begin
+        beat[i].start = '0;
+        beat[i].head_end = 9'(queued[i].tail_end);
+        beat[i].tail_end = '0;
+        beat[i].straddle = 1'b0;
+        beat[i].completes = 1'b1;
+        beat[i].chunk = queued[i].chunk + 1'b1;
+        beat[i].half_reach = queued[i].tail_half_reach;
+        beat[i].lane_count = queued[i].tail_lanes;
+      end
+    end
+  end
+
+  // group state
+  logic [GroupBytes-1:0][7:0] group_bytes_q;
+  logic open_q;
+  logic half_sent_q;
+  logic half_full_q;
+  logic [MaxRowsPerGroup-1:0] rows_q;
+  logic [MaxRowsPerGroup-1:0][31:0] weights_q;
+  header_t header_q;
+  err_e node_err_q;
+  edge_idx_t node_err_edge_q;
+
+  logic out_valid_q;
+  logic advance;
+
+  assign advance = !out_valid_q || grp_ready_i;
+
+  // which pieces go where this cycle
+  logic [Width-1:0] avail;
+  logic [Width-1:0] event_lane;
+  logic first_found;
+  logic second_found;
+  logic [2:0] first_event;
+  logic [2:0] second_event;
+  logic [Width-1:0] consume;
+  logic [Width-1:0] to_current;
+  logic [Width-1:0] to_next;
+  logic [Width-1:0] tail_lane;
+  logic double_close;
+
+  always_comb begin
+    first_found  = 1'b0;
+    second_found = 1'b0;
+    first_event  = '0;
+    second_event = '0;
+    for (int i = 0; i < Width; i++) begin
+      avail[i] = beat_valid[i] && 3'(i) >= start_lane_q;
+      event_lane[i] = avail[i] && (beat[i].marker || beat[i].completes);
+      if (event_lane[i] && first_found && !second_found) begin
+        second_found = 1'b1;
+        second_event = 3'(i);
+      end
+      if (event_lane[i] && !first_found) begin
+        first_found = 1'b1;
+        first_event = 3'(i);
+      end
+    end
+    double_close = first_found && beat[first_event].straddle && beat[first_event].edge_last;
+    for (int i = 0; i < Width; i++) begin
+      consume[i] = avail[i] && (!second_found || 3'(i) < second_event)
+          && (!double_close || 3'(i) <= first_event);
+      to_current[i] = consume[i] && !beat[i].marker && (!first_found || 3'(i) <= first_event);
+      to_next[i] = consume[i] && first_found && 3'(i) > first_event;
+      tail_lane[i] = first_found && 3'(i) == first_event && beat[i].straddle && !double_close;
+    end
+  end
+
+  assign pop = advance && beat_valid != '0 && !second_found && !double_close;
+
+  piece_t closing;
+  logic   closes_group;
+  logic   closes_marker;
+
+  logic   unused_closing;
+
+  assign closing = beat[first_event];
+  assign unused_closing = ^closing;
+  assign closes_group = first_found && !closing.marker;
+  assign closes_marker = first_found && closing.marker;
+
+  // latest piece of the open group and of the next one
+  logic any_current;
+  logic any_next;
+  logic [2:0] last_current;
+  logic [2:0] last_next;
+
+  always_comb begin
+    any_current = 1'b0;
+    any_next = 1'b0;
+    last_current = '0;
+    last_next = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (to_current[i]) begin
+        any_current  = 1'b1;
+        last_current = 3'(i);
+      end
+      if (to_next[i]) begin
+        any_next  = 1'b1;
+        last_next = 3'(i);
+      end
+    end
+  end
+
+  // first error of the node
+  err_e current_err;
+  edge_idx_t current_err_edge;
+  err_e next_err;
+  edge_idx_t next_err_edge;
+
+  always_comb begin
+    current_err = node_err_q;
+    current_err_edge = node_err_edge_q;
+    for (int i = 0; i < Width; i++) begin
+      if (current_err == ERR_NONE && consume[i] && (!first_found || 3'(i) <= first_event)
+          && beat[i].err != ERR_NONE) begin
+        current_err = beat[i].err;
+        current_err_edge = beat[i].edge_num;
+      end
+    end
+    if (first_found && (closing.marker || (closing.node_end && !double_close))) begin
+      next_err = ERR_NONE;
+      next_err_edge = '0;
+    end else begin
+      next_err = current_err;
+      next_err_edge = current_err_edge;
+    end
+    for (int i = 0; i < Width; i++) begin
+      if (next_err == ERR_NONE && to_next[i] && beat[i].err != ERR_NONE) begin
+        next_err = beat[i].err;
+        next_err_edge = beat[i].edge_num;
+      end
+    end
+  end
+
+  // byte placement
+  logic [GroupBytes-1:0][7:0] merged;
+  logic [GroupBytes-1:0][7:0] next_bytes;
+
+  abx_unpack_merge u_merge (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .to_current_i(to_current),
+      .to_next_i(to_next),
+      .tail_i(tail_lane),
+      .start_i({
+        beat[7].start,
+        beat[6].start,
+        beat[5].start,
+        beat[4].start,
+        beat[3].start,
+        beat[2].start,
+        beat[1].start,
+        beat[0].start
+      }),
+      .head_end_i({
+        beat[7].head_end,
+        beat[6].head_end,
+        beat[5].head_end,
+        beat[4].head_end,
+        beat[3].head_end,
+        beat[2].head_end,
+        beat[1].head_end,
+        beat[0].head_end
+      }),
+      .tail_end_i({
+        beat[7].tail_end,
+        beat[6].tail_end,
+        beat[5].tail_end,
+        beat[4].tail_end,
+        beat[3].tail_end,
+        beat[2].tail_end,
+        beat[1].tail_end,
+        beat[0].tail_end
+      }),
+      .data_i({
+        beat[7].data,
+        beat[6].data,
+        beat[5].data,
+        beat[4].data,
+        beat[3].data,
+        beat[2].data,
+        beat[1].data,
+        beat[0].data
+      }),
+      .held_i(group_bytes_q),
+      .merged_o(merged),
+      .next_o(next_bytes)
+  );
+
+  // row slots of short rows
+  logic [MaxRowsPerGroup-1:0] rows_now;
+  logic [MaxRowsPerGroup-1:0][31:0] weights_now;
+  logic [MaxRowsPerGroup-1:0] rows_next;
+  logic [MaxRowsPerGroup-1:0][31:0] weights_next;
+
+  always_comb begin
+    rows_now = rows_q;
+    weights_now = weights_q;
+    rows_next = '0;
+    weights_next = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (to_current[i]) begin
+        rows_now[beat[i].row_index] = 1'b1;
+        weights_now[beat[i].row_index] = beat[i].weight;
+      end
+      if (to_next[i]) begin
+        rows_next[beat[i].row_index] = 1'b1;
+        weights_next[beat[i].row_index] = beat[i].weight;
+      end
+    end
+  end
+
+  // half chunk when its first half is complete and nothing closes
+  header_t header_now;
+  logic half_full_now;
+  logic long_open;
+  logic send_half;
+
+  assign header_now = any_current ?
+      '{
+          info: beat[last_current].info,
+          group: beat[last_current].group,
+          chunk: beat[last_current].chunk,
+          weight: beat[last_current].weight,
+          fmt: beat[last_current].fmt
+      }
+      : header_q;
+
+  always_comb begin
+    half_full_now = half_full_q;
+    for (int i = 0; i < Width; i++) begin
+      if (to_current[i] && beat[i].half_reach) begin
+        half_full_now = 1'b1;
+      end
+    end
+  end
+
+  assign long_open = any_current ? !beat[last_current].short_row : open_q;
+  assign send_half = !first_found && long_open && half_full_now && !half_sent_q;
+
+  // lanes from bytes
+  function automatic logic [Lanes-1:0][LaneW-1:0] to_lanes(input logic [GroupBytes-1:0][7:0] bytes,
+                                                           input in_fmt_e fmt);
+    logic [Lanes-1:0][LaneW-1:0] lanes;
+    for (int l = 0; l < Lanes; l++) begin
+      unique case (fmt)
+        IN_FP32: lanes[l] = {bytes[4*l+3], bytes[4*l+2], bytes[4*l+1], bytes[4*l]};
+        IN_BF16: lanes[l] = {bytes[2*l+1], bytes[2*l], 16'h0000};
+        default: lanes[l] = {{24{bytes[l][7]}}, bytes[l]};
+      endcase
+    end
+    return lanes;
+  endfunction
+
+  logic [Lanes-1:0] close_lanes;
+  logic [Lanes-1:0] half_lanes;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (closing.short_row) begin
+        logic [2:0] row;
+        logic [5:0] offset;
+        unique case (closing.row_slot)
+          6'd8: begin
+            row = 3'(l >> 3);
+            offset = 6'(l & 7);
+          end
+          6'd16: begin
+            row = 3'(l >> 4);
+            offset = 6'(l & 15);
+          end
+          default: begin
+            row = 3'(l >> 5);
+            offset = 6'(l & 31);
+          end
+        endcase
+        close_lanes[l] = rows_now[row] && 7'(offset) < closing.lane_count;
+      end else begin
+        close_lanes[l] = 7'(l) < closing.lane_count && (!half_sent_q || l >= HalfLanes);
+      end
+      half_lanes[l] = l < HalfLanes;
+    end
+  end
+
+  // output register
+  lane_group_t out_q;
+  lane_group_t out_d;
+  logic emit;
+
+  assign emit = first_found || send_half;
+
+  always_comb begin
+    logic [Lanes-1:0] valid_lanes;
+    logic [Lanes-1:0][LaneW-1:0] lanes;
+    out_d = '0;
+    valid_lanes = '0;
+    lanes = '0;
+    if (closes_marker) begin
+      out_d.kind = GRP_MARKER;
+      out_d.info = closing.info;
+      out_d.node_last = 1'b1;
+    end else if (closes_group) begin
+      out_d.kind = closing.short_row ? GRP_SHORT : GRP_LONG;
+      out_d.info = closing.info;
+      out_d.group = closing.group;
+      out_d.chunk = closing.chunk;
+      out_d.node_last = closing.node_end && !double_close;
+      valid_lanes = close_lanes;
+      lanes = to_lanes(merged, closing.fmt);
+      if (closing.short_row) begin
+        out_d.row_valid = rows_now;
+        out_d.weight = weights_now;
+      end else begin
+        out_d.row_valid = 8'b1;
+        out_d.weight[0] = closing.weight;
+      end
+    end else begin
+      out_d.kind = GRP_LONG;
+      out_d.info = header_now.info;
+      out_d.group = header_now.group;
+      out_d.chunk = header_now.chunk;
+      out_d.row_valid = 8'b1;
+      out_d.weight[0] = header_now.weight;
+      valid_lanes = half_lanes;
+      lanes = to_lanes(merged, header_now.fmt);
+    end
+    if (!closes_marker) begin
+      for (int l = 0; l < Lanes; l++) begin
+        out_d.lanes[l] = valid_lanes[l] ? lanes[l] : '0;
+      end
+    end
+    out_d.lane_valid = valid_lanes;
+    out_d.err = current_err;
+    out_d.err_edge = (current_err == ERR_NONE) ? '0 : current_err_edge;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && emit) begin
+      out_q <= out_d;
+    end
+  end
+
+  assign grp_valid_o = out_valid_q;
+  assign grp_o = out_q;
+
+  // state update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      half_sent_q <= 1'b0;
+      half_full_q <= 1'b0;
+      rows_q <= '0;
+      weights_q <= '0;
+      header_q <= '0;
+      node_err_q <= ERR_NONE;
+      node_err_edge_q <= '0;
+      start_lane_q <= '0;
+      replay_q <= 1'b0;
+    end else if (advance) begin
+      replay_q <= double_close;
+      if (pop) begin
+        start_lane_q <= '0;
+      end else if (double_close) begin
+        start_lane_q <= first_event;
+      end else if (second_found) begin
+        start_lane_q <= second_event;
+      end
+      if (first_found) begin
+        open_q <= any_next || (closing.straddle && !double_close);
+        half_sent_q <= 1'b0;
+        half_full_q <= closing.straddle && !double_close && closing.tail_half_reach;
+        for (int i = 0; i < Width; i++) begin
+          if (to_next[i] && beat[i].half_reach) begin
+            half_full_q <= 1'b1;
+          end
+        end
+        rows_q <= rows_next;
+        weights_q <= weights_next;
+        if (any_next) begin
+          header_q <= '{
+              info: beat[last_next].info,
+              group: beat[last_next].group,
+              chunk: beat[last_next].chunk,
+              weight: beat[last_next].weight,
+              fmt: beat[last_next].fmt
+          };
+        end else begin
+          header_q <= '{
+              info: closing.info,
+              group: closing.group,
+              chunk: closing.chunk + 1'b1,
+              weight: closing.weight,
+              fmt: closing.fmt
+          };
+        end
+        node_err_q <= next_err;
+        node_err_edge_q <= next_err_edge;
+      end else begin
+        open_q <= open_q || any_current;
+        half_sent_q <= half_sent_q || send_half;
+        half_full_q <= half_full_now;
+        rows_q <= rows_now;
+        weights_q <= weights_now;
+        header_q <= header_now;
+        node_err_q <= current_err;
+        node_err_edge_q <= current_err_edge;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      group_bytes_q <= first_found ? next_bytes : merged;
+    end
+  end
+
+  `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_o, grp_ready_i, grp_o)
+  `ABX_ASSERT_IMPLIES(RetireLanesFromZero, retire_valid_i != '0, retire_valid_i[0])
+  `ABX_ASSERT_KNOWN(GroupReadyKnown, grp_ready_i)
+  `ABX_ASSERT_KNOWN(RetireValidKnown, retire_valid_i)
+  `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
+  `ABX_ASSERT_NEVER(HalfWithoutContent, send_half && !open_q && !any_current)
+  `ABX_ASSERT_IMPLIES(HalfOnlyOnce, advance && send_half, !half_sent_q)
+
+endmodule
