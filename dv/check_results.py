@@ -1,7 +1,7 @@
 """Reads the results of cocotb runs and fails on anything but a clean pass.
 
-A run passes only if its simulator exited 0 and its results file lists at least
-one test and no failure. A missing results file, a crash, a time-out or a
+A run passes only if its simulator exited 0, its log holds no HDL error line and
+its results file lists at least one test and no failure. A missing results file, a crash, a time-out or a
 failed build counts as one failure of the run.
 """
 
@@ -23,6 +23,15 @@ def read_run(folder):
     code = exit_file.read_text().strip() if exit_file.exists() else "missing"
     if code != "0":
         problems.append(f"simulator exit {code} ({EXIT_MEANING.get(code, 'crash or HDL error')})")
+
+    # an assertion that fails under cocotb does not always change the exit code
+    log = folder / "log"
+    if log.exists():
+        with open(log, errors="replace") as text:
+            for line in text:
+                if line.startswith("ERROR: ") or "%Error" in line:
+                    problems.append(f"HDL error in log: {line.strip()[:160]}")
+                    break
 
     results = folder / "results.xml"
     if not results.exists():

@@ -254,34 +254,52 @@ module abx_csr_walker
     end
   end
 
-  // slot pool
-  logic [DestSlots-1:0] slot_free_q;
+  // slot pool: slots retire in the order they were handed out, so the pool is a ring
+  localparam int unsigned SlotIdxW = $clog2(DestSlots);
+  localparam int unsigned SlotCountW = $clog2(DestSlots + 1);
+
+  logic [SlotIdxW-1:0] slot_tail_q;
+  logic [SlotIdxW-1:0] slot_head_q;
+  logic [SlotCountW-1:0] slot_used_q;
+  logic [SlotCountW-1:0] slot_freed;
   logic slot_take;
   logic slot_any;
   slot_t slot_next;
 
+  assign slot_any  = (slot_used_q != SlotCountW'(DestSlots));
+  assign slot_next = slot_t'(slot_tail_q);
+
   always_comb begin
-    slot_any  = 1'b0;
-    slot_next = '0;
-    for (int s = DestSlots - 1; s >= 0; s--) begin
-      if (slot_free_q[s]) begin
-        slot_any  = 1'b1;
-        slot_next = slot_t'(s);
-      end
+    slot_freed = '0;
+    for (int r = 0; r < RetireWidth; r++) begin
+      slot_freed = slot_freed + SlotCountW'(slot_free_valid_i[r]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_free_q <= '1;
+      slot_tail_q <= '0;
+      slot_head_q <= '0;
+      slot_used_q <= '0;
     end else begin
-      for (int r = 0; r < RetireWidth; r++) begin
-        if (slot_free_valid_i[r]) begin
-          slot_free_q[slot_free_i[r][$clog2(DestSlots)-1:0]] <= 1'b1;
-        end
-      end
       if (slot_take) begin
-        slot_free_q[slot_next[$clog2(DestSlots)-1:0]] <= 1'b0;
+        slot_tail_q <= slot_tail_q + SlotIdxW'(1);
+      end
+      slot_head_q <= slot_head_q + SlotIdxW'(slot_freed);
+      slot_used_q <= slot_used_q + SlotCountW'(slot_take) - slot_freed;
+    end
+  end
+
+  // the k-th slot freed in a cycle is the k-th oldest in use
+  logic [RetireWidth-1:0] free_out_of_order;
+  always_comb begin
+    logic [SlotIdxW-1:0] expect_slot;
+    expect_slot = slot_head_q;
+    free_out_of_order = '0;
+    for (int r = 0; r < RetireWidth; r++) begin
+      if (slot_free_valid_i[r]) begin
+        free_out_of_order[r] = (slot_free_i[r] != slot_t'(expect_slot));
+        expect_slot = expect_slot + SlotIdxW'(1);
       end
     end
   end
@@ -725,9 +743,9 @@ module abx_csr_walker
   `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
   `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
   `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
-  `ABX_ASSERT_NEVER(take_used_slot, slot_take && !slot_free_q[slot_next[$clog2(DestSlots)-1:0]])
-  `ABX_ASSERT_NEVER(free_unused_slot, slot_free_valid_i[0] && slot_free_q[slot_free_i[0][$clog2
-                    (DestSlots)-1:0]])
+  `ABX_ASSERT_NEVER(take_without_slot, slot_take && !slot_any)
+  `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
+  `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
   `ABX_ASSERT_NEVER(pop_unready_line, cons_pop && !line_ready)
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))

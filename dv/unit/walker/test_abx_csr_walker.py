@@ -126,12 +126,12 @@ class Walker:
         while True:
             dut.item_ready_i.value = int(self.rng.random() < 0.8)
             dut.so_ready_i.value = int(self.rng.random() < 0.8)
+            # slots retire in the order they were handed out
             frees = []
-            for held in list(self.held):
+            for held in self.held:
                 held[0] -= 1
-                if held[0] <= 0 and len(frees) < 8:
-                    frees.append(held[1])
-                    self.held.remove(held)
+            while self.held and self.held[0][0] <= 0 and len(frees) < 8:
+                frees.append(self.held.pop(0)[1])
             valid = 0
             value = 0
             for k, slot in enumerate(frees):
@@ -245,7 +245,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency):
         if span is not None and items[-1]["err"] == ERR_NONE:
             assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
     slots = [i["slot"] for i in walker.items]
-    assert all(s < 64 for s in slots)
+    assert slots == [k % 64 for k in range(len(slots))], "slots not handed out in ring order"
     dut._log.info("%d items, %d line requests", total, walker.requests)
 
 
