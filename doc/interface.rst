@@ -512,7 +512,9 @@ increasing address order, are cut into INCR bursts greedily. A burst is
 extended by the next line only if that line is the next consecutive line, is
 in the same 4 KB page and the burst has fewer than 16 beats. A burst never
 holds lines of two jobs. Burst boundaries therefore depend only on addresses
-and job boundaries, never on timing.
+and job boundaries, never on timing. A burst starts in the cycle in which
+its AWVALID is first raised. An AW already presented stays presented until
+it is accepted, as AXI requires.
 
 The completion record of a job is one beat with all strobes set (AWLEN 0),
 issued after the last write response of the job's rows.

@@ -84,41 +84,21 @@ module abx_cmd
   logic [LiteAddrW-1:0] rd_addr;
   logic rd_capture;
   logic [LiteDataW-1:0] rd_data;
-  logic [LiteDataW-1:0] wr_cur;
-  logic [LiteDataW-1:0] wr_word;
-  logic [LiteDataW-1:0] wr_ones;
-  logic wr_global;
   logic [NumRings-1:0] wr_ring;
 
-  // control and status registers
-  logic port1_enable_q;
-  logic inval_reg_q;
-  logic [31:6] split_q;
-  logic [IrqBits-1:0] irq_status_q;
-  logic [IrqBits-1:0] irq_enable_q;
-  logic irq_q;
-  logic err_valid_q;
-  logic [1:0] err_ring_q;
-  status_e err_status_q;
-  err_e err_code_q;
-  logic [15:0] err_job_q;
-  logic [15:0] err_ring_index_q;
-  node_t err_node_q;
-  edge_idx_t err_edge_q;
-  logic [31:6] cpl_base_lo_q;
-  logic [15:0] cpl_base_hi_q;
-  logic [4:0] cpl_size_q;
-  logic [15:0] cpl_prod_q;
-  logic [15:0] cpl_cons_q;
+  // settings and status
+  logic inval_reg;
+  logic inval_reg_clear;
+  logic [15:0] cpl_cons;
   logic [15:0] cpl_alloc_q;
-  logic cpl_err_valid_q;
-  logic [1:0] cpl_err_ring_q;
-  logic [15:0] cpl_err_job_q;
-  logic [NumCounters-1:0][31:0] hi_latch_q;
-  logic cnt_clear_q;
   logic [15:0] cpl_mask;
   logic cpl_size_ok;
   logic cpl_room;
+  logic cpl_reset;
+  logic cpl_hold;
+  logic idle;
+  logic [2:0] jobs;
+  logic [NumRings-1:0] aborting;
 
   // rings
   logic [NumRings-1:0][31:0] ring_base_lo;
@@ -227,36 +207,15 @@ module abx_cmd
       .rd_data_i       (rd_data)
   );
 
-  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, cpl_done_i.rows_written, wr_ones[31:4]};
+  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, cpl_done_i.rows_written};
 
   // address decode
-  assign wr_global = wr_en && wr_addr[LiteAddrW-1:8] == '0;
   for (genvar r = 0; r < NumRings; r++) begin : g_ring_sel
     assign wr_ring[r] = wr_en && wr_addr[LiteAddrW-1:7] == RegRingBase[LiteAddrW-1:7]
         && wr_addr[6:5] == 2'(r);
   end
 
-  // current value of a written register, for byte strobes
-  always_comb begin
-    unique case (wr_addr)
-      RegCtrl: wr_cur = {31'b0, port1_enable_q};
-      RegSplit: wr_cur = {split_q, 6'b0};
-      RegIrqEnable: wr_cur = {28'b0, irq_enable_q};
-      RegCplBaseLo: wr_cur = {cpl_base_lo_q, 6'b0};
-      RegCplBaseHi: wr_cur = {16'b0, cpl_base_hi_q};
-      RegCplSize: wr_cur = {27'b0, cpl_size_q};
-      RegCplCons: wr_cur = {16'b0, cpl_cons_q};
-      default: wr_cur = '0;
-    endcase
-  end
-
-  assign wr_word = (wr_cur & ~wr_mask) | (wr_data & wr_mask);
-  assign wr_ones = wr_data & wr_mask;
-  assign abort_mask = (wr_global && wr_addr == RegAbort) ? wr_ones[NumRings-1:0] : '0;
-
-  assign cpl_size_ok = cpl_size_q != '0 && cpl_size_q <= 5'd16;
-  assign cpl_mask = cpl_size_ok ? 16'(~(17'h1ffff << cpl_size_q)) : 16'h0000;
-  assign cpl_room = cpl_size_ok && ((cpl_alloc_q - cpl_cons_q) & cpl_mask) != cpl_mask;
+  assign cpl_room = cpl_size_ok && ((cpl_alloc_q - cpl_cons) & cpl_mask) != cpl_mask;
 
   // rings
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
@@ -378,7 +337,7 @@ module abx_cmd
   end
 
   // a register write takes the cycle, so aborts and ring writes never meet a dispatch
-  assign dispatch_go = any_eligible && tag_free && cpl_room && !busy_q && !wr_en;
+  assign dispatch_go = any_eligible && tag_free && cpl_room && !cpl_hold && !busy_q && !wr_en;
 
   always_comb begin
     ring_dispatch = '0;
@@ -432,6 +391,8 @@ module abx_cmd
         disp_cpl_q <= cpl_alloc_q & cpl_mask;
         cpl_alloc_q <= (cpl_alloc_q + 16'd1) & cpl_mask;
         rr_last_q[top_prio] <= pick;
+      end else if (cpl_reset) begin
+        cpl_alloc_q <= '0;
       end
 
       if (check_valid) begin
@@ -481,7 +442,7 @@ module abx_cmd
     end
   end
 
-  assign inval_block = inval_state_q != INV_IDLE || inval_reg_q || |ring_inval_req;
+  assign inval_block = inval_state_q != INV_IDLE || inval_reg || |ring_inval_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -492,11 +453,11 @@ module abx_cmd
       inval_req_q      <= 1'b0;
     end else begin
       inval_req_q <= 1'b0;
-      unique case (inval_state_q)
+      case (inval_state_q)
         INV_IDLE: begin
-          if (inval_reg_q || |ring_inval_req) begin
+          if (inval_reg || |ring_inval_req) begin
             inval_rings_q    <= ring_inval_req;
-            inval_from_reg_q <= inval_reg_q;
+            inval_from_reg_q <= inval_reg;
             inval_state_q    <= INV_DRAIN;
           end
         end
@@ -524,137 +485,11 @@ module abx_cmd
 
   assign inval_req_o = inval_req_q;
 
-  // registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port1_enable_q   <= FeatPorts > 1;
-      inval_reg_q      <= 1'b0;
-      split_q          <= 26'(DefSplitThreshold >> 6);
-      irq_status_q     <= '0;
-      irq_enable_q     <= '0;
-      irq_q            <= 1'b0;
-      err_valid_q      <= 1'b0;
-      err_ring_q       <= '0;
-      err_status_q     <= STATUS_OK;
-      err_code_q       <= ERR_NONE;
-      err_job_q        <= '0;
-      err_ring_index_q <= '0;
-      err_node_q       <= '0;
-      err_edge_q       <= '0;
-      cpl_base_lo_q    <= '0;
-      cpl_base_hi_q    <= '0;
-      cpl_size_q       <= '0;
-      cpl_prod_q       <= '0;
-      cpl_cons_q       <= '0;
-      cpl_err_valid_q  <= 1'b0;
-      cpl_err_ring_q   <= '0;
-      cpl_err_job_q    <= '0;
-      hi_latch_q       <= '0;
-      cnt_clear_q      <= 1'b0;
-    end else begin
-      cnt_clear_q <= 1'b0;
-
-      // software writes
-      if (wr_global) begin
-        unique case (wr_addr)
-          RegCtrl: begin
-            if (FeatPorts > 1) begin
-              port1_enable_q <= wr_word[0];
-            end
-            if (wr_ones[1]) begin
-              inval_reg_q <= 1'b1;
-            end
-            cnt_clear_q <= wr_ones[2];
-          end
-          RegSplit: split_q <= wr_word[31:6];
-          RegIrqStatus: irq_status_q <= irq_status_q & ~wr_ones[IrqBits-1:0];
-          RegIrqEnable: irq_enable_q <= wr_word[IrqBits-1:0];
-          RegErrInfo: begin
-            if (wr_ones[0]) begin
-              err_valid_q <= 1'b0;
-            end
-          end
-          RegCplBaseLo: cpl_base_lo_q <= wr_word[31:6];
-          RegCplBaseHi: cpl_base_hi_q <= wr_word[15:0];
-          RegCplSize: cpl_size_q <= wr_word[4:0];
-          RegCplCons: cpl_cons_q <= wr_word[15:0];
-          RegCplErr: begin
-            if (wr_ones[0]) begin
-              cpl_err_valid_q <= 1'b0;
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      if (inval_state_q == INV_WAIT && (inval_done_i || !HasCache) && inval_from_reg_q) begin
-        inval_reg_q <= 1'b0;
-      end
-
-      // completions; a status set here wins over a clear in the same cycle
-      if (cpl_done_valid_i) begin
-        if (cpl_done_i.record_ok) begin
-          cpl_prod_q <= (done_ctx.cpl_index + 16'd1) & cpl_mask;
-          if (done_ctx.irq_en) begin
-            irq_status_q[IrqDone] <= 1'b1;
-          end
-          if (cpl_done_i.status != STATUS_OK) begin
-            irq_status_q[IrqError] <= 1'b1;
-            if (!err_valid_q || (wr_global && wr_addr == RegErrInfo && wr_ones[0])) begin
-              err_valid_q      <= 1'b1;
-              err_ring_q       <= done_ctx.ring;
-              err_status_q     <= cpl_done_i.status;
-              err_code_q       <= cpl_done_i.err;
-              err_job_q        <= done_ctx.job_id;
-              err_ring_index_q <= done_ctx.ring_index;
-              err_node_q       <= cpl_done_i.err_node;
-              err_edge_q       <= cpl_done_i.err_edge;
-            end
-          end
-          if (done_ctx.fetch_error) begin
-            irq_status_q[IrqFetchErr] <= 1'b1;
-          end
-        end else begin
-          irq_status_q[IrqCplWriteErr] <= 1'b1;
-          if (!cpl_err_valid_q || (wr_global && wr_addr == RegCplErr && wr_ones[0])) begin
-            cpl_err_valid_q <= 1'b1;
-            cpl_err_ring_q  <= done_ctx.ring;
-            cpl_err_job_q   <= done_ctx.job_id;
-          end
-        end
-      end
-
-      irq_q <= |(irq_status_q & irq_enable_q);
-
-      // reading a counter's low word latches its high word
-      if (rd_capture && rd_addr[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8] && !rd_addr[2]
-          && rd_addr[7:3] < CounterIdxW'(NumCounters)) begin
-        hi_latch_q[rd_addr[7:3]] <= cnt_rd_data_i[63:32];
-      end
-    end
-  end
-
-  assign irq_o = irq_q;
-  assign port1_enable_o = port1_enable_q;
-  assign split_threshold_o = (split_q == '0) ? 32'd64 : {split_q, 6'b0};
-  assign cpl_base_o = {cpl_base_hi_q, cpl_base_lo_q, 6'b0};
-  assign cpl_size_log2_o = cpl_size_q;
-  assign cnt_rd_idx_o = rd_addr[7:3];
-  assign cnt_clear_o = cnt_clear_q;
+  // register file
+  assign inval_reg_clear = inval_state_q == INV_WAIT && (inval_done_i || !HasCache)
+      && inval_from_reg_q;
 
   always_comb begin
-    events_o = '0;
-    events_o.active = in_use_q != '0;
-  end
-
-  // read data
-  always_comb begin
-    logic [1:0] r;
-    logic [3:0] aborting;
-    logic [2:0] jobs;
-    logic idle;
-
-    r = rd_addr[6:5];
     aborting = '0;
     jobs = '0;
     for (int t = 0; t < NumJobs; t++) begin
@@ -663,50 +498,68 @@ module abx_cmd
       end
       jobs = jobs + 3'(in_use_q[t]);
     end
-    idle = in_use_q == '0 && !busy_q && ring_work == '0 && inval_state_q == INV_IDLE
-        && !inval_reg_q;
+  end
 
-    rd_data = '0;
-    if (rd_addr[LiteAddrW-1:8] == '0) begin
-      unique case (rd_addr)
-        RegId: rd_data = IdValue;
-        RegVersion: rd_data = VersionValue;
-        RegCtrl:
-        rd_data = {
-          30'b0, inval_reg_q || (inval_state_q != INV_IDLE && inval_from_reg_q), port1_enable_q
-        };
-        RegStatus:
-        rd_data = {24'b0, 1'b0, jobs, 1'b0, inval_state_q != INV_IDLE, idle, port1_active_i};
-        RegSplit: rd_data = {split_q, 6'b0};
-        RegAbort: rd_data = {28'b0, aborting};
-        RegIrqStatus: rd_data = {28'b0, irq_status_q};
-        RegIrqEnable: rd_data = {28'b0, irq_enable_q};
-        RegErrInfo: rd_data = {err_job_q, err_code_q, err_status_q, 1'b0, err_ring_q, err_valid_q};
-        RegErrRingIndex: rd_data = {16'b0, err_ring_index_q};
-        RegErrNode: rd_data = err_node_q;
-        RegErrEdge: rd_data = err_edge_q;
-        RegCplBaseLo: rd_data = {cpl_base_lo_q, 6'b0};
-        RegCplBaseHi: rd_data = {16'b0, cpl_base_hi_q};
-        RegCplSize: rd_data = {27'b0, cpl_size_q};
-        RegCplProd: rd_data = {16'b0, cpl_prod_q};
-        RegCplCons: rd_data = {16'b0, cpl_cons_q};
-        RegCplErr: rd_data = {cpl_err_job_q, 13'b0, cpl_err_ring_q, cpl_err_valid_q};
-        default: rd_data = '0;
-      endcase
-    end else if (rd_addr[LiteAddrW-1:7] == RegRingBase[LiteAddrW-1:7]) begin
-      unique case (rd_addr[4:0])
-        RingBaseLo[4:0]: rd_data = ring_base_lo[r];
-        RingBaseHi[4:0]: rd_data = {16'b0, ring_base_hi[r]};
-        RingSize[4:0]: rd_data = {27'b0, ring_size[r]};
-        RingCtrl[4:0]: rd_data = {26'b0, ring_prio[r], 3'b0, ring_enable[r]};
-        RingTail[4:0]: rd_data = {16'b0, ring_tail[r]};
-        RingHead[4:0]: rd_data = {16'b0, ring_head[r]};
-        default: rd_data = '0;
-      endcase
-    end else if (rd_addr[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8]
-                 && rd_addr[7:3] < CounterIdxW'(NumCounters)) begin
-      rd_data = rd_addr[2] ? hi_latch_q[rd_addr[7:3]] : cnt_rd_data_i[31:0];
-    end
+  assign idle = in_use_q == '0 && !busy_q && ring_work == '0 && inval_state_q == INV_IDLE
+      && !inval_reg;
+
+  abx_cmd_regs #(
+      .FeatPorts(FeatPorts)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_en_i           (wr_en),
+      .wr_addr_i         (wr_addr),
+      .wr_data_i         (wr_data),
+      .wr_mask_i         (wr_mask),
+      .rd_addr_i         (rd_addr),
+      .rd_capture_i      (rd_capture),
+      .rd_data_o         (rd_data),
+      .ring_base_lo_i    (ring_base_lo),
+      .ring_base_hi_i    (ring_base_hi),
+      .ring_size_i       (ring_size),
+      .ring_enable_i     (ring_enable),
+      .ring_prio_i       (ring_prio),
+      .ring_tail_i       (ring_tail),
+      .ring_head_i       (ring_head),
+      .port1_active_i    (port1_active_i),
+      .idle_i            (idle),
+      .jobs_i            (jobs),
+      .inval_busy_i      (inval_state_q != INV_IDLE),
+      .inval_reg_busy_i  (inval_state_q != INV_IDLE && inval_from_reg_q),
+      .inval_reg_clear_i (inval_reg_clear),
+      .aborting_i        (aborting),
+      .done_valid_i      (cpl_done_valid_i),
+      .done_ok_i         (cpl_done_i.record_ok),
+      .done_status_i     (cpl_done_i.status),
+      .done_err_i        (cpl_done_i.err),
+      .done_node_i       (cpl_done_i.err_node),
+      .done_edge_i       (cpl_done_i.err_edge),
+      .done_ring_i       (done_ctx.ring),
+      .done_job_id_i     (done_ctx.job_id),
+      .done_ring_index_i (done_ctx.ring_index),
+      .done_irq_en_i     (done_ctx.irq_en),
+      .done_fetch_error_i(done_ctx.fetch_error),
+      .cnt_rd_idx_o      (cnt_rd_idx_o),
+      .cnt_rd_data_i     (cnt_rd_data_i),
+      .cnt_clear_o       (cnt_clear_o),
+      .port1_enable_o    (port1_enable_o),
+      .inval_reg_o       (inval_reg),
+      .split_threshold_o (split_threshold_o),
+      .cpl_base_o        (cpl_base_o),
+      .cpl_size_log2_o   (cpl_size_log2_o),
+      .cpl_size_ok_o     (cpl_size_ok),
+      .cpl_mask_o        (cpl_mask),
+      .cpl_cons_o        (cpl_cons),
+      .cpl_reset_o       (cpl_reset),
+      .cpl_hold_o        (cpl_hold),
+      .abort_o           (abort_mask),
+      .irq_o             (irq_o)
+  );
+
+  always_comb begin
+    events_o = '0;
+    events_o.active = in_use_q != '0;
   end
 
   `ABX_ASSERT_HANDSHAKE(DescReqHeld, desc_req_valid_o, desc_req_ready_i, desc_req_o)
@@ -718,6 +571,5 @@ module abx_cmd
                     desc_rsp_valid_i && desc_rsp_i.dest[DescDestW-1:RingSlotW+2] != '0)
   `ABX_ASSERT_NEVER(CheckWhileIdle, check_valid && !busy_q)
   `ABX_ASSERT_NEVER(AbortOfFreeTag, |(job_abort_o & ~in_use_q))
-  `ABX_ASSERT_KNOWN(IrqKnown, irq_o)
 
 endmodule

@@ -54,12 +54,12 @@ module abx_cmd_check
 
   // field decode
   always_comb begin
-    unique case (desc.in_fmt)
+    case (desc.in_fmt)
       2'd0: elem_shift = 2'd2;
       2'd1: elem_shift = 2'd1;
       default: elem_shift = 2'd0;
     endcase
-    unique case (desc.out_fmt)
+    case (desc.out_fmt)
       2'd1: out_shift = 2'd1;
       default: out_shift = 2'd2;
     endcase
@@ -71,7 +71,7 @@ module abx_cmd_check
   assign chunks = chunks_of(desc.row_len);
   assign row_slot = row_slot_of(desc.row_len);
   always_comb begin
-    unique case (row_slot)
+    case (row_slot)
       6'd8: rows_per_group = 4'd8;
       6'd16: rows_per_group = 4'd4;
       6'd32: rows_per_group = 4'd2;

@@ -134,7 +134,7 @@ module abx_cmd_lite
       ar_addr_q  <= '0;
       r_data_q   <= '0;
     end else begin
-      unique case (rd_state_q)
+      case (rd_state_q)
         RD_IDLE: begin
           if (ar_take) begin
             ar_addr_q  <= s_axil_araddr_i[LiteAddrW-1:2];

@@ -65,6 +65,7 @@ module abx_cmd_ring
 
   logic size_ok;
   logic [15:0] index_mask;
+  logic [15:0] tail_mask;
   logic reset_pointers;
   logic flush;
   logic [15:0] head_next;
@@ -89,10 +90,11 @@ module abx_cmd_ring
 
   assign size_ok = size_q != 5'd0 && size_q <= 5'd16;
   assign index_mask = size_ok ? 16'(~(17'h1ffff << size_q)) : 16'h0000;
+  assign tail_mask = 16'(~(17'h1ffff << size_q));
 
   // registers, written under byte strobes
   always_comb begin
-    unique case (wr_off_i)
+    case (wr_off_i)
       RingBaseLo[4:0]: cur_word = {base_lo_q, 6'b0};
       RingBaseHi[4:0]: cur_word = {16'b0, base_hi_q};
       RingSize[4:0]: cur_word = {27'b0, size_q};
@@ -122,7 +124,7 @@ module abx_cmd_ring
       fetch_q   <= '0;
     end else begin
       if (wr_en_i) begin
-        unique case (wr_off_i)
+        case (wr_off_i)
           RingBaseLo[4:0]: base_lo_q <= wr_word[31:6];
           RingBaseHi[4:0]: base_hi_q <= wr_word[15:0];
           RingSize[4:0]: size_q <= wr_word[4:0];
@@ -130,7 +132,7 @@ module abx_cmd_ring
             enable_q <= wr_word[0];
             prio_q   <= wr_word[5:4];
           end
-          RingTail[4:0]: tail_q <= wr_word[15:0];
+          RingTail[4:0]: tail_q <= wr_word[15:0] & tail_mask;
           default: ;
         endcase
       end

@@ -4,4 +4,5 @@
 ../../../rtl/abx_cmd_lite.sv
 ../../../rtl/abx_cmd_ring.sv
 ../../../rtl/abx_cmd_check.sv
+../../../rtl/abx_cmd_regs.sv
 ../../../rtl/abx_cmd.sv

@@ -40,24 +40,20 @@ async def read_write_random_order(dut):
     await bench.start()
     rng = random.Random(2)
     # implemented bits of each read-write register
+    # RING_TAIL and CPL_CONS are stored modulo the ring size, checked below
     fields = {
         REG["SPLIT"]: 0xFFFFFFC0, REG["IRQ_ENABLE"]: 0xF, REG["CPL_BASE_LO"]: 0xFFFFFFC0,
-        REG["CPL_BASE_HI"]: 0xFFFF, REG["CPL_CONS"]: 0xFFFF,
+        REG["CPL_BASE_HI"]: 0xFFFF,
     }
     for ring in range(4):
         fields[ring_reg(ring, RING_BASE_LO)] = 0xFFFFFFC0
         fields[ring_reg(ring, RING_BASE_HI)] = 0xFFFF
-        fields[ring_reg(ring, RING_TAIL)] = 0xFFFF
     shadow = {addr: (RESET.get(addr, 0)) for addr in fields}
     for _ in range(60):
         addr = rng.choice(list(fields))
         value = rng.getrandbits(32)
         strb = rng.choice([0xF, 0xF, 0xF, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC])
         mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
-        if addr in [ring_reg(r, RING_BASE_LO) for r in range(4)] + \
-                [ring_reg(r, RING_BASE_HI) for r in range(4)]:
-            # writing a ring base while disabled clears head and tail
-            shadow[ring_reg((addr - 0x100) // 0x20, RING_TAIL)] = 0
         await bench.write(addr, value, strb)
         shadow[addr] = ((shadow[addr] & ~mask) | (value & mask)) & fields[addr]
         probe = rng.choice(list(fields))
@@ -84,6 +80,31 @@ async def read_write_random_order(dut):
     await bench.write(REG["CTRL"], 0)
     assert int(dut.port1_enable_o.value) == 0
     assert await bench.read(REG["CTRL"]) == 0
+    # tail and consumer index modulo the ring sizes
+    await bench.write(ring_reg(3, RING_TAIL), 0xABCD)
+    assert await bench.read(ring_reg(3, RING_TAIL)) == 0
+    await bench.write(ring_reg(3, RING_SIZE), 5)
+    await bench.write(ring_reg(3, RING_TAIL), 0xABCD)
+    assert await bench.read(ring_reg(3, RING_TAIL)) == 0xD
+    await bench.write(ring_reg(1, RING_SIZE), 16)
+    await bench.write(ring_reg(1, RING_TAIL), 0xABCD)
+    assert await bench.read(ring_reg(1, RING_TAIL)) == 0xABCD
+    await bench.write(REG["CPL_SIZE"], 5)
+    await bench.write(REG["CPL_CONS"], 0xABCD)
+    assert await bench.read(REG["CPL_CONS"]) == 0xD
+    # an accepted completion ring write restarts CPL_CONS
+    await bench.write(REG["CPL_SIZE"], 16)
+    assert await bench.read(REG["CPL_CONS"]) == 0
+    await bench.write(REG["CPL_CONS"], 0xABCD)
+    assert await bench.read(REG["CPL_CONS"]) == 0xABCD
+    # completion ring writes are ignored while a ring is enabled
+    base = await bench.read(REG["CPL_BASE_LO"])
+    await bench.write(ring_reg(0, RING_CTRL), 1)
+    await bench.write(REG["CPL_BASE_LO"], base ^ 0x40)
+    await bench.write(REG["CPL_SIZE"], 3)
+    assert await bench.read(REG["CPL_BASE_LO"]) == base
+    assert await bench.read(REG["CPL_SIZE"]) == 16
+    assert await bench.read(REG["CPL_CONS"]) == 0xABCD
 
 
 @cocotb.test()
@@ -111,20 +132,28 @@ async def counter_reads(dut):
         value = rng.getrandbits(64)
         bench.counters[index] = value
         assert await bench.read(counter_reg(index, False)) == value & 0xFFFFFFFF
-        # the high word is the one latched by the low read
+        # the high word is the one latched by the low read, whichever HI is read
         bench.counters[index] = rng.getrandbits(64)
         assert await bench.read(counter_reg(index, True)) == value >> 32
+        assert await bench.read(counter_reg(rng.randrange(24), True)) == value >> 32
     # counter clear pulses and reads 0
     before = bench.clear_pulses
     await bench.write(REG["CTRL"], 0x5)
     await ClockCycles(dut.clk_i, 2)
     assert bench.clear_pulses == before + 1
     assert await bench.read(REG["CTRL"]) & 0x4 == 0
+    # the clear also empties the latch
+    assert await bench.read(counter_reg(3, True)) == 0
 
 
 async def setup_rings(bench, cpl_size, rings):
+    # the completion ring is set up while every ring is disabled, and CPL_CONS
+    # one slot ahead makes it look full, so nothing is dispatched until every
+    # ring's first descriptor has been read
     await bench.write(REG["CPL_BASE_LO"], 0x8000)
     await bench.write(REG["CPL_BASE_HI"], 0x1)
+    await bench.write(REG["CPL_SIZE"], cpl_size)
+    await bench.write(REG["CPL_CONS"], 1)
     for ring, (base, size, prio, descs) in rings.items():
         for index, d in enumerate(descs):
             bench.memory[base + 64 * index] = encode_desc(d)
@@ -134,7 +163,7 @@ async def setup_rings(bench, cpl_size, rings):
         await bench.write(ring_reg(ring, RING_TAIL), len(descs) % (1 << size))
         await bench.write(ring_reg(ring, RING_CTRL), 1 | (prio << 4))
     await ClockCycles(bench.dut.clk_i, 200)
-    await bench.write(REG["CPL_SIZE"], cpl_size)
+    await bench.write(REG["CPL_CONS"], 0)
 
 
 @cocotb.test()
@@ -236,7 +265,7 @@ async def fetch_error_and_error_record(dut):
 
 
 @cocotb.test()
-async def completion_ring_full_and_record_error(dut):
+async def completion_ring_full(dut):
     bench = Bench(dut, seed=8)
     bench.auto_complete = False
     await bench.start()
@@ -247,23 +276,70 @@ async def completion_ring_full_and_record_error(dut):
     assert len(bench.starts) == 3
     assert await bench.read(REG["STATUS"]) >> 4 & 0xF == 3
     assert int(dut.events_o.value) >> (len(dut.events_o) - 1) == 1
-    # first record fails: PROD stays, CPL_ERR and IRQ bit 2
-    bench.done_override[bench.starts[0]["ctx"]["job_id"]] = dict(record_ok=0)
-    bench.done_queue.append((0, bench.starts[0]["tag"]))
-    await ClockCycles(dut.clk_i, 5)
-    assert await bench.read(REG["CPL_PROD"]) == 0
-    cpl_err = await bench.read(REG["CPL_ERR"])
-    assert cpl_err & 1 and cpl_err >> 16 == 0
-    assert await bench.read(REG["IRQ_STATUS"]) & 0x4
-    # still full: software has not consumed anything
+    for job in bench.starts[:2]:
+        bench.done_queue.append((0, job["tag"]))
     await ClockCycles(dut.clk_i, 50)
+    assert await bench.read(REG["CPL_PROD"]) == 2
+    # still full: software has not consumed anything
     assert len(bench.starts) == 3
     await bench.write(REG["CPL_CONS"], 1)
     await bench.wait_until(lambda: len(bench.starts) == 4)
+    assert bench.starts[3]["ctx"]["cpl_index"] == 3
+    await ClockCycles(dut.clk_i, 50)
+    assert len(bench.starts) == 4
+
+
+@cocotb.test()
+async def completion_record_error(dut):
+    bench = Bench(dut, seed=11)
+    bench.auto_complete = False
+    await bench.start()
+    descs = [default_desc(job_id=0x50 + i) for i in range(7)]
+    await bench.write(REG["IRQ_ENABLE"], 0xF)
+    # 8 slots, so only the four job tags limit dispatch
+    await setup_rings(bench, 3, {1: (0xE_0000, 3, 0, descs)})
+    await bench.wait_until(lambda: len(bench.starts) == 4)
+    # the first record fails and the second is answered OKAY
+    bench.done_override[0x50] = dict(record_ok=0)
+    bench.done_queue.append((0, bench.starts[0]["tag"]))
     bench.done_queue.append((0, bench.starts[1]["tag"]))
+    await ClockCycles(dut.clk_i, 10)
+    cpl_err = await bench.read(REG["CPL_ERR"])
+    assert cpl_err & 1 and (cpl_err >> 1) & 3 == 1 and cpl_err >> 16 == 0x50
+    assert await bench.read(REG["IRQ_STATUS"]) == 0b0100
+    # PROD stays on the failed slot, the OKAY record waits, and nothing is
+    # dispatched although two tags and six slots are free
+    assert await bench.read(REG["CPL_PROD"]) == 0
+    await ClockCycles(dut.clk_i, 100)
+    assert len(bench.starts) == 4
+    # giving up the slot publishes the waiting record
+    await bench.write(REG["CPL_ERR"], 1)
     await ClockCycles(dut.clk_i, 5)
     assert await bench.read(REG["CPL_PROD"]) == 2
-    assert bench.starts[3]["ctx"]["cpl_index"] == 3
+    assert await bench.read(REG["CPL_ERR"]) & 1 == 0
+    assert await bench.read(REG["IRQ_STATUS"]) == 0b0101
+    await bench.wait_until(lambda: len(bench.starts) == 6)
+    # two more answered OKAY, failed, OKAY: PROD stops at the failed one
+    bench.done_override[0x53] = dict(record_ok=0)
+    for job in bench.starts[2:5]:
+        bench.done_queue.append((0, job["tag"]))
+    await ClockCycles(dut.clk_i, 10)
+    assert await bench.read(REG["CPL_PROD"]) == 3
+    cpl_err = await bench.read(REG["CPL_ERR"])
+    assert cpl_err & 1 and cpl_err >> 16 == 0x53
+    await bench.write(REG["CPL_ERR"], 1)
+    await ClockCycles(dut.clk_i, 5)
+    assert await bench.read(REG["CPL_PROD"]) == 5
+    await bench.wait_until(lambda: len(bench.starts) == 7)
+    # a given-up slot sets neither done nor error
+    await bench.write(REG["IRQ_STATUS"], 0xF)
+    bench.done_override[0x55] = dict(record_ok=0)
+    bench.done_queue.append((0, bench.starts[5]["tag"]))
+    await ClockCycles(dut.clk_i, 10)
+    await bench.write(REG["CPL_ERR"], 1)
+    await ClockCycles(dut.clk_i, 5)
+    assert await bench.read(REG["CPL_PROD"]) == 6
+    assert await bench.read(REG["IRQ_STATUS"]) == 0b0100
 
 
 @cocotb.test()

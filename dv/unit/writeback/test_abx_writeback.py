@@ -1,0 +1,489 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+CLOCK_NS = 2.5
+MAX_BEATS = 16
+DRAIN_CYCLES = 64
+MAX_OUTSTANDING = 16
+
+# packed layouts from abx_pkg, most significant field first
+JOB_CTX = [
+    ("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
+    ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
+    ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
+    ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
+    ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
+    ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
+    ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
+    ("invalid", 1), ("bad", 12), ("fetch_error", 1),
+]
+OUT_PIECE = [
+    ("kind", 2), ("tag", 2), ("node", 32), ("row_off", 13), ("nbytes", 7), ("data", 512),
+    ("row_last", 1), ("status", 4), ("err", 8), ("err_node", 32), ("err_edge", 32),
+]
+CPL_DONE = [
+    ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
+    ("err_edge", 32), ("rows_written", 32),
+]
+EVENTS = ([("active", 1), ("edges", 3), ("rows", 4)]
+          + [(n, 1) for n in ("tree_busy", "feat_beat0", "feat_beat1", "index_stall",
+                              "cache_lookup", "cache_hit", "cache_miss", "cache_merge",
+                              "cache_bypass")]
+          + [(n, 2) for n in ("pf_n", "pf_p", "pf_a", "pf_alpha", "pf_b", "pf_beta", "pf_d",
+                              "pf_delta", "pf_md", "pf_mf", "pf_mp", "pf_m")])
+# counter_e order
+COUNTERS = ["active", "feat_beat0", "feat_beat1", "tree_busy", "index_stall", "edges", "rows",
+            "cache_lookup", "cache_hit", "cache_miss", "cache_merge", "cache_bypass", "pf_n",
+            "pf_p", "pf_a", "pf_alpha", "pf_b", "pf_beta", "pf_d", "pf_delta", "pf_md", "pf_mf",
+            "pf_mp", "pf_m"]
+STATUS_OK, STATUS_INVALID, STATUS_ERROR, STATUS_ABORTED = range(4)
+ERR_DESC_FETCH, ERR_DESC_CHECK, ERR_FEAT_READ, ERR_OUT_WRITE, ERR_ABORT = 1, 2, 8, 9, 10
+CPL_BASE = 0x7_0000_0000
+
+
+def width(layout):
+    return sum(w for _, w in layout)
+
+
+def pack(layout, fields):
+    value = 0
+    for name, w in layout:
+        value = (value << w) | (fields.get(name, 0) & ((1 << w) - 1))
+    return value
+
+
+def unpack(layout, value):
+    out = {}
+    shift = width(layout)
+    for name, w in layout:
+        shift -= w
+        out[name] = (value >> shift) & ((1 << w) - 1)
+    return out
+
+
+class Job:
+    def __init__(self, rng, tag, job_id, base, stride, row_bytes, first, count, cpl_index,
+                 end_status=STATUS_OK, end_err=0, end_node=0, abort_after=None, invalid=False,
+                 fetch_error=False):
+        self.tag = tag
+        self.ctx = dict(job_id=job_id, ring=job_id % 4, ring_index=job_id * 3 % 65536,
+                        cpl_index=cpl_index, out_base=base, out_stride=stride,
+                        out_row_bytes=row_bytes, invalid=int(invalid),
+                        bad=0x21 if invalid else 0, fetch_error=int(fetch_error))
+        self.first = first
+        self.count = 0 if (invalid or fetch_error) else count
+        self.rows = {n: bytes(rng.getrandbits(8) for _ in range(row_bytes))
+                     for n in range(first, first + self.count)}
+        self.end = dict(status=end_status, err=end_err, err_node=end_node, err_edge=0)
+        self.abort_after = abort_after
+
+    def row_addr(self, node):
+        return self.ctx["out_base"] + node * self.ctx["out_stride"]
+
+    def pieces(self, rng, size=None):
+        out = []
+        for node, data in self.rows.items():
+            offset = 0
+            while offset < len(data):
+                take = min(len(data) - offset, size or rng.choice([64, 64, rng.randint(1, 64)]))
+                out.append(dict(kind=0, tag=self.tag, node=node, row_off=offset, nbytes=take,
+                                data=int.from_bytes(data[offset:offset + take], "little"),
+                                row_last=int(offset + take == len(data))))
+                offset += take
+        out.append(dict(kind=1, tag=self.tag, **self.end))
+        return out
+
+    def expected_bursts(self):
+        """Runs of consecutive lines of this job, cut at 4 KB and at 16 beats."""
+        lines = sorted({(self.row_addr(n) + b) >> 6 for n, d in self.rows.items()
+                        for b in range(len(d))})
+        bursts = []
+        for line in lines:
+            if (bursts and line == bursts[-1][0] + bursts[-1][1] and line % 64 != 0
+                    and bursts[-1][1] < MAX_BEATS):
+                bursts[-1][1] += 1
+            else:
+                bursts.append([line, 1])
+        return [(start << 6, length - 1) for start, length in bursts]
+
+
+class Bench:
+    def __init__(self, dut, seed, jobs, aw_pause=0.2, w_pause=0.2, b_delay=(1, 40),
+                 error_lines=()):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.jobs = jobs
+        self.aw_pause = aw_pause
+        self.w_pause = w_pause
+        self.b_delay = b_delay
+        self.error_lines = set(error_lines)
+        self.memory = {}
+        self.writes_per_byte = {}
+        self.aw_queue = []
+        self.w_queue = []
+        self.b_queue = []
+        self.aw_log = []
+        self.b_log = []
+        self.done = []
+        self.cycle = 0
+        self.aw_start = None
+        self.max_outstanding = 0
+        self.abort = 0
+        self.abort_cycle = {}
+        self.events = {}
+
+    async def start(self):
+        dut = self.dut
+        for name in ["job_ctx_i", "job_abort_i", "out_valid_i", "out_i", "cpl_base_i",
+                     "cpl_size_log2_i", "events_i", "cnt_rd_idx_i", "cnt_clear_i",
+                     "m_axi_awready_i", "m_axi_wready_i", "m_axi_bid_i", "m_axi_bresp_i",
+                     "m_axi_bvalid_i"]:
+            getattr(dut, name).value = 0
+        dut.cpl_base_i.value = CPL_BASE
+        dut.cpl_size_log2_i.value = 4
+        dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        assert int(dut.m_axi_awvalid_o.value) == 0 and int(dut.m_axi_wvalid_o.value) == 0
+        assert int(dut.m_axi_bready_o.value) == 0
+        dut.rst_ni.value = 1
+        self.set_contexts()
+        cocotb.start_soon(self._subordinate())
+
+    def set_contexts(self):
+        flat = 0
+        w = width(JOB_CTX)
+        for job in self.jobs:
+            flat |= pack(JOB_CTX, job.ctx) << (w * job.tag)
+        self.dut.job_ctx_i.value = flat
+
+    async def _subordinate(self):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            dut.m_axi_awready_i.value = int(rng.random() >= self.aw_pause)
+            dut.m_axi_wready_i.value = int(rng.random() >= self.w_pause)
+            dut.m_axi_bvalid_i.value = 0
+            if self.b_queue and self.b_queue[0][0] <= self.cycle:
+                dut.m_axi_bvalid_i.value = 1
+                dut.m_axi_bresp_i.value = self.b_queue[0][1]
+            dut.job_abort_i.value = self.abort
+            await ReadOnly()
+            if int(dut.m_axi_bvalid_i.value) and int(dut.m_axi_bready_o.value):
+                self.b_log.append((self.cycle, self.b_queue.pop(0)))
+            # a burst starts in the cycle its AWVALID is first raised
+            if int(dut.m_axi_awvalid_o.value) and self.aw_start is None:
+                self.aw_start = self.cycle
+            if int(dut.m_axi_awvalid_o.value) and int(dut.m_axi_awready_i.value):
+                aw = dict(addr=int(dut.m_axi_awaddr_o.value), len=int(dut.m_axi_awlen_o.value),
+                          size=int(dut.m_axi_awsize_o.value), burst=int(dut.m_axi_awburst_o.value),
+                          id=int(dut.m_axi_awid_o.value), cycle=self.cycle, start=self.aw_start)
+                self.aw_queue.append(aw)
+                self.aw_log.append(aw)
+                self.aw_start = None
+            if int(dut.m_axi_wvalid_o.value) and int(dut.m_axi_wready_i.value):
+                self.w_queue.append((int(dut.m_axi_wdata_o.value), int(dut.m_axi_wstrb_o.value),
+                                     int(dut.m_axi_wlast_o.value)))
+            self.max_outstanding = max(self.max_outstanding, len(self.aw_log) - len(self.b_log))
+            if int(dut.cpl_done_valid_o.value):
+                self.done.append((self.cycle, unpack(CPL_DONE, int(dut.cpl_done_o.value))))
+            self._apply()
+
+    def _apply(self):
+        while self.aw_queue and len(self.w_queue) > self.aw_queue[0]["len"]:
+            aw = self.aw_queue.pop(0)
+            error = False
+            for beat in range(aw["len"] + 1):
+                data, strb, last = self.w_queue.pop(0)
+                assert last == int(beat == aw["len"]), "WLAST out of place"
+                line = (aw["addr"] >> 6) + beat
+                error |= line in self.error_lines
+                for b in range(64):
+                    if strb >> b & 1:
+                        addr = (line << 6) + b
+                        self.memory[addr] = (data >> (8 * b)) & 0xFF
+                        self.writes_per_byte[addr] = self.writes_per_byte.get(addr, 0) + 1
+            delay = self.rng.randint(*self.b_delay)
+            due = max(self.cycle + delay, self.b_queue[-1][0] + 1 if self.b_queue else 0)
+            self.b_queue.append((due, 2 if error else 0, aw["addr"], aw["len"]))
+
+    async def drive(self, pieces, gap=0.2):
+        dut = self.dut
+        for piece in pieces:
+            while self.rng.random() < gap:
+                await FallingEdge(dut.clk_i)
+                dut.out_valid_i.value = 0
+            dut.out_i.value = pack(OUT_PIECE, piece)
+            dut.out_valid_i.value = 1
+            while True:
+                await ReadOnly()
+                fire = int(dut.out_ready_o.value)
+                await FallingEdge(dut.clk_i)
+                if fire:
+                    break
+            dut.out_valid_i.value = 0
+            for job in self.jobs:
+                if job.abort_after is not None and piece.get("node") == job.abort_after \
+                        and piece["tag"] == job.tag and job.tag not in self.abort_cycle:
+                    self.abort |= 1 << job.tag
+                    self.abort_cycle[job.tag] = self.cycle
+                    dut.job_abort_i.value = self.abort
+
+    async def wait_done(self, count, limit=20000):
+        for _ in range(limit):
+            if len(self.done) >= count:
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError(f"{len(self.done)} of {count} completions")
+
+    def record(self, job):
+        base = CPL_BASE + 64 * job.ctx["cpl_index"]
+        raw = bytes(self.memory.get(base + i, 0xEE) for i in range(64))
+        return [int.from_bytes(raw[4 * k:4 * k + 4], "little") for k in range(16)]
+
+
+def row_bursts(bench, job):
+    lo = job.ctx["out_base"] + job.first * job.ctx["out_stride"]
+    hi = lo + max(job.count, 1) * job.ctx["out_stride"] + 64
+    return [a for a in bench.aw_log if lo - 64 < a["addr"] < hi]
+
+
+def check_job(bench, job, status, err, node=0, edge=0, rows=None, check_memory=True):
+    words = bench.record(job)
+    ctx = job.ctx
+    assert words[0] == ctx["job_id"] | ctx["ring"] << 16 | status << 20 | err << 24, hex(words[0])
+    assert words[1] == ctx["ring_index"]
+    assert words[2] == node and words[3] == edge, (words[2], words[3])
+    if rows is not None:
+        assert words[4] == rows, (words[4], rows)
+    assert words[5] == ctx["bad"]
+    assert all(w == 0 for w in words[6:])
+    done = [d for _, d in bench.done if d["tag"] == job.tag]
+    assert done and done[-1]["status"] == status and done[-1]["err"] == err
+    assert done[-1]["rows_written"] == words[4] and done[-1]["record_ok"] == 1
+    if check_memory:
+        for n, data in job.rows.items():
+            base = job.row_addr(n)
+            got = bytes(bench.memory.get(base + i, 0xEE) for i in range(len(data)))
+            assert got == data, f"row {n} of job {ctx['job_id']}"
+
+
+def check_protocol(bench, jobs):
+    assert bench.max_outstanding <= MAX_OUTSTANDING, bench.max_outstanding
+    for aw in bench.aw_log:
+        assert aw["size"] == 6 and aw["burst"] == 1 and aw["id"] == 0
+        assert aw["len"] < MAX_BEATS
+        assert (aw["addr"] >> 12) == ((aw["addr"] + 64 * aw["len"]) >> 12), "4 KB crossed"
+    assert all(v == 1 for v in bench.writes_per_byte.values()), "byte written twice"
+    # nothing outside the rows and the records
+    allowed = set()
+    for job in jobs:
+        for n, d in job.rows.items():
+            allowed.update(range(job.row_addr(n), job.row_addr(n) + len(d)))
+        allowed.update(range(CPL_BASE + 64 * job.ctx["cpl_index"],
+                             CPL_BASE + 64 * job.ctx["cpl_index"] + 64))
+    stray = [a for a in bench.writes_per_byte if a not in allowed]
+    assert not stray, hex(stray[0])
+
+
+def layout(rng, count):
+    """Jobs with a mix of row sizes, strides and alignments in separate regions."""
+    jobs = []
+    cases = [(256, 256), (24, 24), (100, 100), (4096, 4096), (8, 40), (2, 2), (60, 68),
+             (130, 200), (64, 64), (4, 4)]
+    for i in range(count):
+        row_bytes, stride = cases[i % len(cases)]
+        base = 0x1_0000_0000 * (i + 1) + rng.randrange(0, 4096, 2) + 2048 * (i % 2)
+        jobs.append(dict(base=base, stride=stride, row_bytes=row_bytes,
+                         first=rng.randrange(0, 50), count=rng.randint(1, 60)))
+    return jobs
+
+
+@cocotb.test()
+async def rows_records_and_bursts(dut):
+    rng = random.Random(11)
+    specs = layout(rng, 10)
+    jobs = [Job(rng, i % 4, 0x100 + i, s["base"], s["stride"], s["row_bytes"], s["first"],
+                s["count"], i) for i, s in enumerate(specs)]
+    # jobs run four at a time, since tags are reused only after completion
+    bench = Bench(dut, 11, jobs[:4])
+    await bench.start()
+    done = 0
+    for start in range(0, len(jobs), 4):
+        group = jobs[start:start + 4]
+        bench.jobs = group
+        bench.set_contexts()
+        for job in group:
+            await bench.drive(job.pieces(rng))
+        done += len(group)
+        await bench.wait_done(done)
+        for job in group:
+            check_job(bench, job, STATUS_OK, 0, rows=job.count)
+            assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] \
+                == job.expected_bursts(), job.ctx["job_id"]
+    bench.jobs = jobs
+    check_protocol(bench, jobs)
+    assert [d["tag"] for _, d in bench.done] == [j.tag for j in jobs]
+
+
+@cocotb.test()
+async def full_rate_stream(dut):
+    rng = random.Random(12)
+    job = Job(rng, 1, 7, 0x2_0000_0000, 256, 256, 0, 400, 3)
+    bench = Bench(dut, 12, [job], aw_pause=0.0, w_pause=0.0, b_delay=(20, 20))
+    await bench.start()
+    pieces = job.pieces(rng, size=64)
+    start = bench.cycle
+    await bench.drive(pieces, gap=0.0)
+    await bench.wait_done(1)
+    beats = sum(a["len"] + 1 for a in bench.aw_log)
+    cycles = bench.cycle - start
+    check_job(bench, job, STATUS_OK, 0, rows=400)
+    dut._log.info("%d beats in %d cycles", beats, cycles)
+    # pipeline fill, one B round trip and the record are the only overhead
+    assert cycles < beats + 120, (beats, cycles)
+
+
+@cocotb.test()
+async def long_write_latency(dut):
+    rng = random.Random(21)
+    # one-beat bursts against a slow memory reach the outstanding limit
+    job = Job(rng, 0, 0x41, 0xC_0000_0000 + 1000, 128, 20, 0, 100, 9)
+    bench = Bench(dut, 21, [job], aw_pause=0.0, w_pause=0.0, b_delay=(200, 200))
+    await bench.start()
+    await bench.drive(job.pieces(rng), gap=0.0)
+    await bench.wait_done(1)
+    check_job(bench, job, STATUS_OK, 0, rows=100)
+    check_protocol(bench, [job])
+    assert bench.max_outstanding == MAX_OUTSTANDING
+
+
+@cocotb.test()
+async def special_jobs(dut):
+    rng = random.Random(13)
+    jobs = [
+        Job(rng, 0, 0x10, 0x3_0000_0000, 48, 40, 5, 30, 0, end_status=STATUS_ERROR,
+            end_err=ERR_FEAT_READ, end_node=35),
+        Job(rng, 1, 0x11, 0x4_0000_0000, 64, 64, 0, 10, 1, invalid=True),
+        Job(rng, 2, 0, 0x5_0000_0000, 64, 64, 0, 10, 2, fetch_error=True),
+        Job(rng, 3, 0x13, 0x6_0000_0000, 64, 64, 0, 0, 3),
+    ]
+    bench = Bench(dut, 13, jobs)
+    await bench.start()
+    for job in jobs:
+        await bench.drive(job.pieces(rng))
+    await bench.wait_done(4)
+    check_job(bench, jobs[0], STATUS_ERROR, ERR_FEAT_READ, node=35, rows=30)
+    check_job(bench, jobs[1], STATUS_INVALID, 2, rows=0)
+    check_job(bench, jobs[2], STATUS_ERROR, ERR_DESC_FETCH, rows=0)
+    check_job(bench, jobs[3], STATUS_OK, 0, rows=0)
+    check_protocol(bench, jobs)
+
+
+async def run_write_error(dut, seed, stride, row_bytes, b_delay, aw_pause):
+    rng = random.Random(seed)
+    job = Job(rng, 2, 0x21, 0x8_0000_0000 + 1000, stride, row_bytes, 0, 200, 5)
+    other = Job(rng, 3, 0x22, 0x9_0000_0000, 128, 128, 0, 50, 6)
+    bursts = job.expected_bursts()
+    failing = bursts[4]
+    bad_line = (failing[0] >> 6) + failing[1]
+    bench = Bench(dut, seed, [job, other], error_lines={bad_line}, b_delay=b_delay,
+                  aw_pause=aw_pause)
+    await bench.start()
+    await bench.drive(job.pieces(rng))
+    await bench.drive(other.pieces(rng))
+    await bench.wait_done(2)
+    # first node with a byte in the failing burst
+    lo, hi = failing[0], failing[0] + 64 * (failing[1] + 1)
+    first_node = min(n for n in job.rows if job.row_addr(n) + job.ctx["out_row_bytes"] > lo
+                     and job.row_addr(n) < hi)
+    error_seen = [c for c, b in bench.b_log if b[1] == 2][0]
+    issued = row_bursts(bench, job)
+    assert all(a["start"] <= error_seen for a in issued), "burst after the error response"
+    # rows whose every byte lies in bursts answered OKAY
+    ok_bytes = set()
+    for c, (_, resp, addr, length) in bench.b_log:
+        if resp == 0:
+            ok_bytes.update(range(addr, addr + 64 * (length + 1)))
+    rows = sum(all(job.row_addr(n) + b in ok_bytes for b in range(len(d)))
+               for n, d in job.rows.items())
+    check_job(bench, job, STATUS_ERROR, ERR_OUT_WRITE, node=first_node, rows=rows,
+              check_memory=False)
+    check_job(bench, other, STATUS_OK, 0, rows=50)
+    check_protocol(bench, [job, other])
+
+
+@cocotb.test()
+async def write_error(dut):
+    await run_write_error(dut, 14, 200, 130, (30, 60), 0.2)
+
+
+@cocotb.test()
+async def write_error_short_bursts(dut):
+    # one-beat bursts leave the AW channel every cycle, so one is due in the
+    # very cycle of the error response
+    for seed in range(17, 21):
+        await run_write_error(dut, seed, 128, 20, (8, 12), 0.0)
+
+
+@cocotb.test()
+async def abort_drain(dut):
+    rng = random.Random(15)
+    job = Job(rng, 1, 0x31, 0xA_0000_0000, 256, 256, 0, 300, 7, abort_after=40)
+    other = Job(rng, 2, 0x32, 0xB_0000_0000, 256, 256, 0, 30, 8)
+    bench = Bench(dut, 15, [job, other], aw_pause=0.5)
+    await bench.start()
+    # the closing marker arrives later, as the pipeline drains
+    pieces = job.pieces(rng)
+    cut = [i for i, p in enumerate(pieces) if p.get("node") == 60][0]
+    await bench.drive(pieces[:cut] + [pieces[-1]])
+    await bench.drive(other.pieces(rng))
+    await bench.wait_done(2)
+    aborted_at = bench.abort_cycle[job.tag]
+    late = [a for a in row_bursts(bench, job) if a["start"] > aborted_at + DRAIN_CYCLES]
+    assert not late, late
+    ok_bytes = set()
+    for _, (_, resp, addr, length) in bench.b_log:
+        if resp == 0:
+            ok_bytes.update(range(addr, addr + 64 * (length + 1)))
+    rows = sum(all(job.row_addr(n) + b in ok_bytes for b in range(256)) for n in job.rows)
+    check_job(bench, job, STATUS_ABORTED, ERR_ABORT, rows=rows, check_memory=False)
+    check_job(bench, other, STATUS_OK, 0, rows=30)
+
+
+@cocotb.test()
+async def counters(dut):
+    rng = random.Random(16)
+    bench = Bench(dut, 16, [])
+    await bench.start()
+    totals = [0] * len(COUNTERS)
+    for cycle in range(300):
+        fields = {}
+        for name, w in EVENTS:
+            if name == "rows":
+                continue
+            fields[name] = rng.getrandbits(w) if rng.random() < 0.4 else 0
+        dut.events_i.value = pack(EVENTS, fields)
+        for i, name in enumerate(COUNTERS):
+            value = fields.get(name, 0)
+            totals[i] += value
+        await FallingEdge(dut.clk_i)
+        if cycle == 150:
+            # clear takes effect with this cycle's events dropped
+            dut.cnt_clear_i.value = 1
+            await FallingEdge(dut.clk_i)
+            dut.cnt_clear_i.value = 0
+            totals = [0] * len(COUNTERS)
+    dut.events_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    for i in range(len(COUNTERS)):
+        await FallingEdge(dut.clk_i)
+        dut.cnt_rd_idx_i.value = i
+        await FallingEdge(dut.clk_i)
+        assert int(dut.cnt_rd_data_o.value) == totals[i], COUNTERS[i]
