@@ -385,7 +385,7 @@ package abx_pkg;
     logic err;
   } desc_rsp_t;
 
-  // event strobes for the counters
+  // counter events: each field is the number of events in the cycle
   typedef struct packed {
     logic active;
     logic [2:0] edges;
@@ -394,11 +394,11 @@ package abx_pkg;
     logic feat_beat0;
     logic feat_beat1;
     logic index_stall;
-    logic cache_lookup;
-    logic cache_hit;
-    logic cache_miss;
-    logic cache_merge;
-    logic cache_bypass;
+    logic [2:0] cache_lookup;
+    logic [3:0] cache_hit;
+    logic [3:0] cache_miss;
+    logic [3:0] cache_merge;
+    logic [3:0] cache_bypass;
     logic [1:0] pf_n;
     logic [1:0] pf_p;
     logic [1:0] pf_a;
