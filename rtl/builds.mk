@@ -1,5 +1,5 @@
-# shipped builds: the feature cache is not built yet, so every shipped build
-# leaves it out; the plan's default has a 128 KB cache
-BUILDS := nocache nocache_one_port
+# the shipped build is the default; the cache-less build is linted too,
+# because its generate branch is otherwise unchecked
+BUILDS := default nocache
+BUILD_default :=
 BUILD_nocache := -GCACHE_KB=0
-BUILD_nocache_one_port := -GCACHE_KB=0 -GFEAT_PORTS=1
