@@ -206,7 +206,7 @@ module abx_gather_issue
     decide_err_edge = '0;
     decide_fail = 1'b0;
     decide_dropping = dropping_q;
-    unique case (queue_head.head.kind)
+    case (queue_head.head.kind)
       ITEM_NODE: begin
         if (dropping_q) begin
           decide_closes   = 1'b0;
@@ -527,27 +527,40 @@ module abx_gather_issue
   assign alloc_valid_o = alloc_valid_q;
   assign alloc_meta_o  = alloc_meta_q;
 
-  // feature port queues
+  // feature port queues; a one-port build has no port-1 queue and holds its
+  // outputs at 0
   for (genvar p = 0; p < 2; p++) begin : g_port
-    logic [$clog2(PortDepth+1)-1:0] count;
+    if (p < FeatPorts) begin : g_queue
+      logic [$clog2(PortDepth+1)-1:0] count;
 
-    abx_fifo #(
-        .Width($bits(feat_req_t)),
-        .Depth(PortDepth)
-    ) u_port_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(port_push[p]),
-        .push_ready_o(port_push_ready[p]),
-        .push_data_i (port_push_data[p]),
-        .pop_valid_o (bypass_req_valid_o[p]),
-        .pop_ready_i (bypass_req_ready_i[p]),
-        .pop_data_o  (bypass_req_o[p]),
-        .count_o     (count)
-    );
+      abx_fifo #(
+          .Width($bits(feat_req_t)),
+          .Depth(PortDepth)
+      ) u_port_fifo (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .push_valid_i(port_push[p]),
+          .push_ready_o(port_push_ready[p]),
+          .push_data_i (port_push_data[p]),
+          .pop_valid_o (bypass_req_valid_o[p]),
+          .pop_ready_i (bypass_req_ready_i[p]),
+          .pop_data_o  (bypass_req_o[p]),
+          .count_o     (count)
+      );
 
-    assign port_empty[p] = count == '0;
+      assign port_empty[p] = count == '0;
+    end else begin : g_absent
+      logic unused_port;
 
+      assign port_push_ready[p] = 1'b0;
+      assign port_empty[p] = 1'b1;
+      assign bypass_req_valid_o[p] = 1'b0;
+      assign bypass_req_o[p] = '0;
+      assign unused_port = ^{bypass_req_ready_i[p], port_push_data[p]};
+    end
+
+    `ABX_ASSERT_KNOWN(BypassValidKnown, bypass_req_valid_o[p])
+    `ABX_ASSERT_IMPLIES(BypassKnown, bypass_req_valid_o[p], !$isunknown(bypass_req_o[p]))
     `ABX_ASSERT_HANDSHAKE(BypassStable, bypass_req_valid_o[p], bypass_req_ready_i[p],
                           bypass_req_o[p])
     `ABX_ASSERT_NEVER(PushFull, port_push[p] && !port_push_ready[p])
@@ -658,6 +671,10 @@ module abx_gather_issue
   end
 
   `ABX_ASSERT_HANDSHAKE(EdgeStable, edge_valid_i, edge_ready_o, edge_i)
+  `ABX_ASSERT_KNOWN(EdgeReadyKnown, edge_ready_o)
+  `ABX_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+  `ABX_ASSERT_KNOWN(CacheValidKnown, cache_req_valid_o)
+  `ABX_ASSERT_KNOWN(PortActiveKnown, port1_active_o)
   `ABX_ASSERT_NEVER(QueueOverflow, pipe_valid_q[AddrStages-1] && !queue_push_ready)
   `ABX_ASSERT_NEVER(AllocPastFree, FreeW'(emit_count) > free_q)
   `ABX_ASSERT_NEVER(FreeOverflow, 32'(free_q) + 32'(retired_count_i) > 32'(RobEntries))

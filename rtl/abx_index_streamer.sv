@@ -151,8 +151,10 @@ module abx_index_streamer
   beat_t bg_beat;
   logic a_ready;
 
+  // the item fields count only under a valid, so that the ready never follows
+  // stale or unknown data
   assign item_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == item_i.tag;
-  assign item_ok = item_i.kind != ITEM_NODE || item_match;
+  assign item_ok = !item_valid_i || item_i.kind != ITEM_NODE || item_match;
 
   // the first beat of a stream ends at its first line end, so that a beat
   // never enters two new lines of one stream
@@ -646,6 +648,10 @@ module abx_index_streamer
       b_lines[0].last_line == prev_line_q[0] || b_lines[0].last_line == prev_line_q[0] + LineNumW'(1))
   `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_count > 3'(EdgesPerBeat))
   `ABX_ASSERT_KNOWN(EdgeValidKnown, edge_valid_o)
+  `ABX_ASSERT_KNOWN(ItemReadyKnown, item_ready_o)
+  `ABX_ASSERT_KNOWN(SoReadyKnown, so_ready_o)
+  `ABX_ASSERT_KNOWN(IxReqValidKnown, ix_req_valid_o)
+  `ABX_ASSERT_KNOWN(WtReqValidKnown, wt_req_valid_o)
   `ABX_ASSERT_IMPLIES(EdgeKnown, edge_valid_o, !$isunknown(edge_o))
 
 endmodule

@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ENT_DATA, ENT_MARKER = 0, 1
@@ -126,12 +126,45 @@ def lane(value, width, i):
     return (value >> (width * i)) & ((1 << width) - 1)
 
 
+def known_lane(handle, width, i):
+    """Lane i of a packed output, read alone: the lanes of an idle port may be unknown."""
+    bits = str(handle.value)
+    text = bits[len(bits) - width * (i + 1):len(bits) - width * i]
+    assert set(text) <= {"0", "1"}, f"{handle._name} lane {i} is not known: {text}"
+    return int(text, 2)
+
+
+def drive_beat(dut, pending):
+    dut.edge_valid_i.value = int(pending is not None)
+    if pending is not None:
+        job, beat = pending
+        dut.edge_kind_i.value = beat["kind"]
+        dut.edge_tag_i.value = job.tag
+        dut.edge_slot_i.value = beat["slot"]
+        dut.edge_pos_i.value = beat["pos"]
+        dut.edge_num_i.value = beat["edge_num"]
+        dut.edge_count_i.value = beat["count"]
+        dut.edge_index_i.value = pack(beat["index"], 32)
+        dut.edge_weight_i.value = pack(beat["weight"], 32)
+        dut.edge_first_i.value = beat["first"]
+        dut.edge_last_i.value = beat["last"]
+        dut.edge_err_i.value = beat["err"]
+
+
 async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, ready=0.8,
-              latency=(5, 200), max_cycles=100_000):
+              latency=(5, 200), max_cycles=100_000, clock=True, stop_after=None,
+              first_cycle=False):
+    """Reset, then feed the jobs and check every entry and read against the model.
+
+    With stop_after the run ends after that many cycles with traffic still in
+    flight. With first_cycle the first beat is presented in the cycle of the
+    reset release.
+    """
     if two_ports is None:
         two_ports = int(dut.FeatPorts.value) == 2
     rng = random.Random(seed)
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    if clock:
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     dut.edge_valid_i.value = 0
     for name in ("edge_kind_i", "edge_tag_i", "edge_slot_i", "edge_pos_i", "edge_num_i",
@@ -147,7 +180,13 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     dut.feat_stride_i.value = pack([j.stride for j in jobs[:4]], 16)
     dut.feat_rows_i.value = pack([j.rows for j in jobs[:4]], 32)
     dut.row_bytes_i.value = pack([j.row_bytes for j in jobs[:4]], 13)
-    await ClockCycles(dut.clk_i, 3)
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        assert int(dut.req_valid_o.value) == 0, "feature read offered in reset"
+        assert int(dut.alloc_valid_o.value) == 0, "reorder entry allocated in reset"
+        assert int(dut.port1_active_o.value) == int(two_ports), "port-1 setting not reset"
+    await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
     beats = deque((job, beat) for job in jobs for beat in job.beats)
@@ -163,8 +202,21 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     switches = 0
     active = int(two_ports)
     want_edges = sum(b["count"] for job in jobs for b in job.beats if b["kind"] == ITEM_NODE)
+    if first_cycle:
+        pending = beats.popleft()
+        drive_beat(dut, pending)
+        await ReadOnly()
+        assert int(dut.edge_ready_o.value), "first beat after reset refused"
+        if pending[1]["kind"] == ITEM_NODE:
+            edges_in += pending[1]["count"]
+        pending = None
     for cycle in range(max_cycles):
         await RisingEdge(dut.clk_i)
+        if cycle == stop_after:
+            assert any(outstanding) or len(allocated) < len(expected), "traffic had drained"
+            dut._log.info("stopped after %d cycles with %d of %d entries allocated", cycle,
+                          len(allocated), len(expected))
+            return 0
         # returns complete their entries
         for p in range(2):
             for entry, due in list(outstanding[p].items()):
@@ -183,20 +235,7 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             dut.port1_enable_i.value = enable
         if pending is None and beats:
             pending = beats.popleft()
-        dut.edge_valid_i.value = int(pending is not None)
-        if pending is not None:
-            job, beat = pending
-            dut.edge_kind_i.value = beat["kind"]
-            dut.edge_tag_i.value = job.tag
-            dut.edge_slot_i.value = beat["slot"]
-            dut.edge_pos_i.value = beat["pos"]
-            dut.edge_num_i.value = beat["edge_num"]
-            dut.edge_count_i.value = beat["count"]
-            dut.edge_index_i.value = pack(beat["index"], 32)
-            dut.edge_weight_i.value = pack(beat["weight"], 32)
-            dut.edge_first_i.value = beat["first"]
-            dut.edge_last_i.value = beat["last"]
-            dut.edge_err_i.value = beat["err"]
+        drive_beat(dut, pending)
         dut.req_ready_i.value = int(rng.random() < ready) | (int(rng.random() < ready) << 1)
 
         await ReadOnly()
@@ -232,8 +271,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             assert number - retired < rob_entries, f"entry {number} past the free space"
         for p in range(2):
             if int(dut.req_valid_o.value) >> p & 1 and int(dut.req_ready_i.value) >> p & 1:
-                addr = lane(int(dut.req_addr_o.value), 48, p)
-                dest = lane(int(dut.req_dest_o.value), 11, p)
+                addr = known_lane(dut.req_addr_o, 48, p)
+                dest = known_lane(dut.req_dest_o, 11, p)
                 assert dest < rob_entries, f"dest {dest} outside the reorder buffer"
                 # requests may lead the allocation output by a cycle
                 number = next(n for n in range(retired, len(expected))
@@ -286,3 +325,14 @@ async def port_one_toggle(dut):
     jobs = [Job(rng, t) for t in range(3)]
     switches = await run(dut, 23, jobs, int(dut.RobEntries.value), toggle_every=300)
     assert switches >= 4, f"only {switches} port-1 switches took effect"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with reads and entries in flight, then a fresh run from the first cycle after it."""
+    rng = random.Random(24)
+    rob = int(dut.RobEntries.value)
+    first = [Job(rng, t) for t in range(2)]
+    await run(dut, 24, first, rob, latency=(100, 300), stop_after=120)
+    second = [Job(rng, t) for t in range(3)]
+    await run(dut, 25, second, rob, clock=False, first_cycle=True)
