@@ -126,9 +126,14 @@ module abx_csr_walker
         if (req_stop) begin
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
+          // the final pointer's line also closes the stream, so it is read only once
           req_count_d = req_count_q + 32'd1;
           req_line_d  = first_ptr_of(req_ctx);
-          req_state_d = REQ_STREAM;
+          if (first_ptr_of(req_ctx) == req_last_q) begin
+            req_state_d = REQ_IDLE;
+          end else begin
+            req_state_d = REQ_STREAM;
+          end
         end
       end
       REQ_STREAM: begin
@@ -137,7 +142,7 @@ module abx_csr_walker
         end else if (req_fire) begin
           req_count_d = req_count_q + 32'd1;
           req_line_d  = req_line_q + line_addr_t'(1);
-          if (req_line_q == req_last_q) begin
+          if (req_line_q + line_addr_t'(1) == req_last_q) begin
             req_state_d = REQ_IDLE;
           end
         end
@@ -330,6 +335,11 @@ module abx_csr_walker
   logic [31:0] c_zero_run_q, c_zero_run_d;
   err_e c_err_q, c_err_d;
   node_t c_err_node_q, c_err_node_d;
+  logic c_fin_q, c_fin_d;
+  logic [31:0] c_buf_left_q, c_buf_left_d;
+  logic [WordsPerLine-1:0][31:0] final_line_q;
+  logic final_load;
+  logic advance;
 
   job_ctx_t c_ctx;
   logic line_ready;
@@ -348,9 +358,11 @@ module abx_csr_walker
   assign c_ctx = job_ctx_i[c_tag_q];
   assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN) && (c_err_q != ERR_NONE);
   assign c_abort = job_abort_i[c_tag_q];
-  assign line_ready = &buf_valid_q[cons_slot];
-  assign line_err = buf_err_q[cons_slot];
-  assign word_value = buf_data_q[cons_slot][c_word_q[3]][c_word_q[2:0]*32+:32];
+  // once the buffered stream lines are used up, the current line is the saved final one
+  assign line_ready = c_fin_q || (&buf_valid_q[cons_slot]);
+  assign line_err = !c_fin_q && buf_err_q[cons_slot];
+  assign word_value = c_fin_q ? final_line_q[c_word_q]
+      : buf_data_q[cons_slot][c_word_q[3]][c_word_q[2:0]*32+:32];
   assign threshold = (split_threshold_i[31:6] == '0) ? 32'd64 : {split_threshold_i[31:6], 6'b0};
   assign degree = word_value - c_prev_q;
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
@@ -377,6 +389,10 @@ module abx_csr_walker
     c_zero_run_d = c_zero_run_q;
     c_err_d = c_err_q;
     c_err_node_d = c_err_node_q;
+    c_fin_d = c_fin_q;
+    c_buf_left_d = c_buf_left_q;
+    final_load = 1'b0;
+    advance = 1'b0;
     cq_pop_ready = 1'b0;
     rc_pop_ready = 1'b0;
     cons_pop = 1'b0;
@@ -397,6 +413,7 @@ module abx_csr_walker
           c_zero_d = 1'b0;
           c_err_d = ERR_NONE;
           c_err_node_d = '0;
+          c_fin_d = 1'b0;
           c_node_d = job_ctx_i[cq_tag].node_first;
           c_left_d = job_ctx_i[cq_tag].node_count;
           c_word_d = 4'(final_word_of(job_ctx_i[cq_tag]));
@@ -415,10 +432,13 @@ module abx_csr_walker
           c_err_node_d = c_node_q;
           c_state_d = C_END;
         end else if (line_ready) begin
-          cons_pop  = 1'b1;
+          cons_pop = 1'b1;
+          final_load = 1'b1;
           c_lines_d = c_lines_q + 32'd1;
           c_final_d = word_value;
-          c_word_d  = 4'(first_word_of(c_ctx));
+          c_word_d = 4'(first_word_of(c_ctx));
+          c_buf_left_d = 32'(final_ptr_line_of(c_ctx) - first_ptr_of(c_ctx));
+          c_fin_d = (final_ptr_line_of(c_ctx) == first_ptr_of(c_ctx));
           if (line_err) begin
             c_err_d = ERR_ROWPTR_READ;
             c_err_node_d = c_node_q;
@@ -437,10 +457,7 @@ module abx_csr_walker
         end else if (line_ready && !so_busy) begin
           c_word_d = c_word_q + 4'd1;
           c_prev_d = word_value;
-          if (last_word) begin
-            cons_pop  = 1'b1;
-            c_lines_d = c_lines_q + 32'd1;
-          end
+          advance  = 1'b1;
           if (line_err) begin
             c_err_d = ERR_ROWPTR_READ;
             c_err_node_d = c_node_q;
@@ -492,10 +509,7 @@ module abx_csr_walker
               c_node_d = c_node_q + 32'd1;
               c_left_d = c_left_q - 32'd1;
               c_word_d = c_word_q + 4'd1;
-              if (last_word || c_left_q == 32'd1) begin
-                cons_pop  = 1'b1;
-                c_lines_d = c_lines_q + 32'd1;
-              end
+              advance = 1'b1;
               if (c_left_q == 32'd1) begin
                 c_state_d = C_END;
               end
@@ -523,10 +537,7 @@ module abx_csr_walker
           c_node_d = c_node_q + 32'd1;
           c_left_d = c_left_q - 32'd1;
           c_word_d = c_word_q + 4'd1;
-          if (last_word || c_left_q == 32'd1) begin
-            cons_pop  = 1'b1;
-            c_lines_d = c_lines_q + 32'd1;
-          end
+          advance  = 1'b1;
           if (c_left_q == 32'd1) begin
             c_state_d = C_END;
           end
@@ -562,10 +573,7 @@ module abx_csr_walker
               c_node_d = c_node_q + 32'd1;
               c_left_d = c_left_q - 32'd1;
               c_word_d = c_word_q + 4'd1;
-              if (last_word || c_left_q == 32'd1) begin
-                cons_pop  = 1'b1;
-                c_lines_d = c_lines_q + 32'd1;
-              end
+              advance = 1'b1;
               if (c_left_q == 32'd1) begin
                 c_state_d = C_END;
               end
@@ -622,7 +630,21 @@ module abx_csr_walker
 
       default: c_state_d = C_IDLE;
     endcase
+
+    // leaving a buffered line at its last word frees it
+    if (advance && last_word && !c_fin_q) begin
+      cons_pop = 1'b1;
+      c_lines_d = c_lines_q + 32'd1;
+      c_buf_left_d = c_buf_left_q - 32'd1;
+      c_fin_d = (c_buf_left_q == 32'd1);
+    end
   end
+
+  function automatic line_addr_t final_ptr_line_of(input job_ctx_t ctx);
+    addr_t a;
+    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00}) + AddrW'({ctx.node_count, 2'b00});
+    return a[AddrW-1:6];
+  endfunction
 
   function automatic logic [3:0] first_word_of(input job_ctx_t ctx);
     addr_t a;
@@ -668,6 +690,8 @@ module abx_csr_walker
       c_zero_run_q <= '0;
       c_err_q <= ERR_NONE;
       c_err_node_q <= '0;
+      c_fin_q <= 1'b0;
+      c_buf_left_q <= '0;
     end else begin
       c_state_q <= c_state_d;
       c_tag_q <= c_tag_d;
@@ -685,6 +709,14 @@ module abx_csr_walker
       c_zero_run_q <= c_zero_run_d;
       c_err_q <= c_err_d;
       c_err_node_q <= c_err_node_d;
+      c_fin_q <= c_fin_d;
+      c_buf_left_q <= c_buf_left_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (final_load) begin
+      final_line_q <= buf_data_q[cons_slot];
     end
   end
 
@@ -747,6 +779,9 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
   `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
   `ABX_ASSERT_NEVER(pop_unready_line, cons_pop && !line_ready)
+  `ABX_ASSERT_NEVER(pop_saved_line, cons_pop && c_fin_q)
+  `ABX_ASSERT_NEVER(job_ends_off_final_line,
+                    advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)

@@ -89,6 +89,7 @@ class Walker:
         self.opens = []
         self.held = []
         self.requests = 0
+        self.lines = []
 
     def read_word(self, addr):
         return self.memory.get(addr, 0)
@@ -103,6 +104,7 @@ class Walker:
             if int(dut.rp_req_valid_o.value) and int(dut.rp_req_ready_i.value):
                 req = unpack(DESC_REQ, int(dut.rp_req_o.value))
                 self.requests += 1
+                self.lines.append(req["addr"])
                 due = cycle + self.rng.randint(2, self.max_latency)
                 pending.append([due, req, 0])
             await RisingEdge(dut.clk_i)
@@ -197,8 +199,10 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency):
     contexts = 0
     expect = []
     base = 0x10000
+    bases = []
     for tag, (rowptr, first, count) in enumerate(jobs):
         job_base = base + 0x100000 * tag + 4 * rng.randint(0, 15)
+        bases.append(job_base)
         for i, v in enumerate(rowptr):
             memory[job_base + 4 * i] = v & 0xFFFFFFFF
         ctx = dict(job_id=tag, node_first=first, node_count=count, rowptr_base=job_base)
@@ -244,6 +248,17 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency):
         assert tag in opens, f"no stream open for job {tag}"
         if span is not None and items[-1]["err"] == ERR_NONE:
             assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
+    # a job that ends normally reads each line of its pointer range exactly once
+    for tag, (rowptr, first, count) in enumerate(jobs):
+        window = base + 0x100000 * tag
+        got_lines = sorted(a for a in walker.lines if window <= a < window + 0x100000)
+        if expect[tag][1][-1]["err"] != ERR_NONE:
+            assert len(got_lines) == len(set(got_lines)), f"job {tag} read a line twice"
+            continue
+        lo = (bases[tag] + 4 * first) & ~63
+        hi = (bases[tag] + 4 * (first + count)) & ~63
+        want_lines = list(range(lo, hi + 64, 64)) if count else []
+        assert got_lines == want_lines, f"job {tag}: lines {got_lines} != {want_lines}"
     slots = [i["slot"] for i in walker.items]
     assert slots == [k % 64 for k in range(len(slots))], "slots not handed out in ring order"
     dut._log.info("%d items, %d line requests", total, walker.requests)
