@@ -1380,7 +1380,7 @@ each lane is:
 
 The degree reciprocal is an exact integer function of the degree:
 ``L = floor(log2(d))`` and ``M = floor(2^(31+L) / d)``, so M lies in
-(2^30, 2^31] and equals 2^31 when d is a power of two. Products are exact
+[2^30, 2^31] and equals 2^31 when d is a power of two. Products are exact
 (A and M as integers or binary32 values, int8_scale as a binary32 value).
 A NaN in A or int8_scale gives a NaN, Inf times 0 gives a NaN, and a zero
 keeps the sign that exact multiplication gives it.

@@ -1,0 +1,359 @@
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import reduce_model as model
+
+GRP_LONG, GRP_SHORT, GRP_MARKER = range(3)
+ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = range(3)
+OUT_ROW, OUT_JOB_END = range(2)
+STATUS_OK, STATUS_ERROR, STATUS_ABORTED = 0, 2, 3
+ERR_NONE, ERR_FEAT_READ, ERR_ABORT = 0, 8, 10
+LANES = 64
+PIECE_PORTS = ["grp_kind_i", "grp_info_kind_i", "grp_tag_i", "grp_node_i", "grp_degree_i", "grp_zero_run_i",
+               "grp_info_err_i", "grp_lanes_i", "grp_lane_valid_i", "grp_group_i", "grp_chunk_i",
+               "grp_row_valid_i", "grp_weight_i", "grp_node_last_i", "grp_err_i", "grp_err_edge_i"]
+
+
+class Stimulus:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.next_node = 100
+
+    def value(self, integer, special_rate):
+        rng = self.rng
+        if integer:
+            if rng.random() < 0.1:
+                return rng.getrandbits(32)
+            return rng.randrange(-128, 128) & 0xFFFFFFFF
+        if rng.random() < special_rate:
+            return rng.choice([0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x00000001,
+                               0x807FFFFF, 0x00400000, 0x7F7FFFFF, 0xFF7FFFFF])
+        return (rng.getrandbits(1) << 31) | (rng.randrange(112, 142) << 23) | rng.getrandbits(23)
+
+    def row(self, job, special_rate):
+        integer = job["in_fmt"] == model.IN_INT8
+        return np.array([self.value(integer, special_rate) for _ in range(job["row_len"])], dtype=np.uint32)
+
+    def weight(self):
+        return (self.rng.getrandbits(1) << 31) | (self.rng.randrange(118, 134) << 23) | self.rng.getrandbits(23)
+
+    def job(self, tag, op, row_len, degrees, in_fmt=model.IN_FP32, out_fmt=model.OUT_FP32, relu=0,
+            special_rate=0.02, error_node=None, zero_runs=()):
+        job = {"tag": tag, "op": op, "in_fmt": in_fmt, "out_fmt": out_fmt, "relu": relu, "row_len": row_len,
+               "items": []}
+        for position, degree in enumerate(degrees):
+            if position in zero_runs:
+                job["items"].append(("zeros", self.next_node, zero_runs[position]))
+                self.next_node += zero_runs[position]
+            rows = [self.row(job, special_rate) for _ in range(degree)]
+            weights = [self.weight() for _ in range(degree)]
+            job["items"].append(("node", self.next_node, rows, weights, position == error_node))
+            self.next_node += 1
+        return job
+
+
+def ctx_ports(jobs_by_tag):
+    ports = {"ctx_op_i": 0, "ctx_in_fmt_i": 0, "ctx_out_fmt_i": 0, "ctx_relu_i": 0, "ctx_row_len_i": 0}
+    for tag, job in jobs_by_tag.items():
+        ports["ctx_op_i"] |= job["op"] << (3 * tag)
+        ports["ctx_in_fmt_i"] |= job["in_fmt"] << (2 * tag)
+        ports["ctx_out_fmt_i"] |= job["out_fmt"] << (2 * tag)
+        ports["ctx_relu_i"] |= job["relu"] << tag
+        ports["ctx_row_len_i"] |= job["row_len"] << (11 * tag)
+    return ports
+
+
+def pack_lanes(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (int(value) & 0xFFFFFFFF) << (32 * lane)
+    return word
+
+
+def pieces_of(job, rng):
+    """Lane groups for one job, as unpack would send them, with half chunks in either order."""
+    pieces = []
+    tag = job["tag"]
+    row_len = job["row_len"]
+    chunks, slot, per_group, _ = model.row_shape(row_len)
+
+    def garbage():
+        return rng.getrandbits(32)
+
+    for item in job["items"]:
+        if item[0] == "zeros":
+            _, node, count = item
+            pieces.append({"grp_kind_i": GRP_MARKER, "grp_info_kind_i": ITEM_ZERO, "grp_tag_i": tag,
+                           "grp_node_i": node, "grp_zero_run_i": count, "grp_node_last_i": 1})
+            continue
+        _, node, rows, weights, failing = item
+        degree = len(rows)
+        base = {"grp_info_kind_i": ITEM_NODE, "grp_tag_i": tag, "grp_node_i": node, "grp_degree_i": degree}
+        node_pieces = []
+        if slot:
+            for group, start in enumerate(range(0, degree, per_group)):
+                lanes = [garbage() for _ in range(LANES)]
+                row_valid = 0
+                weight_word = 0
+                for index, row in enumerate(rows[start:start + per_group]):
+                    lanes[index * slot:index * slot + row_len] = [int(v) for v in row]
+                    row_valid |= 1 << index
+                    weight_word |= weights[start + index] << (32 * index)
+                node_pieces.append(dict(base, grp_kind_i=GRP_SHORT, grp_lanes_i=pack_lanes(lanes),
+                                        grp_row_valid_i=row_valid, grp_weight_i=weight_word, grp_group_i=group,
+                                        grp_lane_valid_i=(1 << LANES) - 1))
+        else:
+            for edge, row in enumerate(rows):
+                for chunk in range(chunks):
+                    count = min(LANES, row_len - LANES * chunk)
+                    lanes = [int(v) for v in row[LANES * chunk:LANES * chunk + count]]
+                    lanes += [garbage() for _ in range(LANES - count)]
+                    mask = (1 << count) - 1
+                    common = dict(base, grp_kind_i=GRP_LONG, grp_lanes_i=pack_lanes(lanes), grp_group_i=edge,
+                                  grp_chunk_i=chunk, grp_weight_i=weights[edge])
+                    if count > 1 and rng.random() < 0.4:
+                        split = rng.randrange(1, count)
+                        low = mask & ((1 << split) - 1)
+                        halves = [low, mask & ~low]
+                        if rng.random() < 0.3:
+                            halves.reverse()
+                        for half in halves:
+                            masked = [lanes[i] if (half >> i) & 1 else garbage() for i in range(LANES)]
+                            node_pieces.append(dict(common, grp_lane_valid_i=half, grp_lanes_i=pack_lanes(masked)))
+                    else:
+                        node_pieces.append(dict(common, grp_lane_valid_i=mask))
+        node_pieces[-1]["grp_node_last_i"] = 1
+        if failing:
+            node_pieces[-1]["grp_err_i"] = ERR_FEAT_READ
+            node_pieces[-1]["grp_err_edge_i"] = 5000 + node
+        pieces.extend(node_pieces)
+    pieces.append({"grp_kind_i": GRP_MARKER, "grp_info_kind_i": ITEM_JOB_END, "grp_tag_i": tag,
+                   "grp_node_last_i": 1})
+    return pieces
+
+
+def expectations(job, aborted=False):
+    """Rows by node and the job-end fields, from the model."""
+    rows = {}
+    end = (STATUS_OK, ERR_NONE, 0, 0)
+    row_bytes = job["row_len"] * model.output_elem_bytes(job)
+    if aborted:
+        return rows, (STATUS_ABORTED, ERR_ABORT, 0, 0)
+    for item in job["items"]:
+        if item[0] == "zeros":
+            _, node, count = item
+            for offset in range(count):
+                rows[node + offset] = bytes(row_bytes)
+            continue
+        _, node, node_rows, weights, failing = item
+        if failing:
+            end = (STATUS_ERROR, ERR_FEAT_READ, node, 5000 + node)
+            break
+        rows[node] = model.output_bytes(job, model.reduce_node(job, node_rows, weights), len(node_rows))
+    return rows, end
+
+
+async def run_jobs(dut, jobs, seed, aborted_tags=(), bubble_rate=0.2, stall_rate=0.3):
+    rng = random.Random(seed)
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    by_tag = {}
+    for job in jobs:
+        assert job["tag"] not in by_tag, "one job per tag in a run"
+        by_tag[job["tag"]] = job
+    for name, value in ctx_ports(by_tag).items():
+        getattr(dut, name).value = value
+    dut.abort_i.value = sum(1 << tag for tag in aborted_tags)
+    dut.rst_ni.value = 0
+    dut.grp_valid_i.value = 0
+    dut.out_ready_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    pieces = [piece for job in jobs for piece in pieces_of(job, rng)]
+    got_rows = {}
+    partial_rows = {}
+    ends = []
+    index = 0
+    idle = 0
+    offered = False
+    while len(ends) < len(jobs):
+        await FallingEdge(dut.clk_i)
+        # a group once offered stays offered until it is taken
+        driving = index < len(pieces) and (offered or rng.random() >= bubble_rate)
+        offered = driving
+        if driving:
+            for name in PIECE_PORTS:
+                getattr(dut, name).value = pieces[index].get(name, 0)
+        dut.grp_valid_i.value = int(driving)
+        dut.out_ready_i.value = int(rng.random() >= stall_rate)
+        await ReadOnly()
+        if driving and int(dut.grp_ready_o.value):
+            index += 1
+            offered = False
+        if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+            idle = 0
+            if int(dut.out_kind_o.value) == OUT_JOB_END:
+                ends.append((int(dut.out_tag_o.value), (int(dut.out_status_o.value), int(dut.out_err_o.value),
+                                                        int(dut.out_err_node_o.value),
+                                                        int(dut.out_err_edge_o.value))))
+            else:
+                node = int(dut.out_node_o.value)
+                offset = int(dut.out_row_off_o.value)
+                count = int(dut.out_nbytes_o.value)
+                data = int(dut.out_data_o.value).to_bytes(64, "little")[:count]
+                assert node not in got_rows, f"node {node} written twice"
+                row = partial_rows.setdefault(node, {})
+                assert offset not in row, f"node {node} offset {offset} written twice"
+                row[offset] = data
+                if int(dut.out_row_last_o.value):
+                    got_rows[node] = b"".join(row[key] for key in sorted(row))
+                    del partial_rows[node]
+        else:
+            idle += 1
+            assert idle < 5000, f"no output for 5000 cycles, {index} of {len(pieces)} groups sent"
+    assert not partial_rows, f"rows left unfinished: {sorted(partial_rows)}"
+
+    checked = 0
+    for job, (tag, end) in zip(jobs, ends):
+        assert tag == job["tag"], f"job end of tag {tag}, expected {job['tag']}"
+        rows, expected_end = expectations(job, job["tag"] in aborted_tags)
+        assert end == expected_end, f"job end {end}, expected {expected_end}"
+        for node, data in rows.items():
+            assert node in got_rows, f"node {node} not written"
+            if got_rows[node] != data:
+                got = np.frombuffer(got_rows[node], dtype=np.uint8)
+                want = np.frombuffer(data, dtype=np.uint8)
+                first = int(np.nonzero(got != want)[0][0]) if len(got) == len(want) else -1
+                raise AssertionError(f"node {node} of tag {tag} differs at byte {first}: "
+                                     f"got {got_rows[node][first & ~3:(first & ~3) + 8].hex()} "
+                                     f"want {data[first & ~3:(first & ~3) + 8].hex()}")
+            checked += 1
+        job_nodes = {item[1] for item in job["items"]}
+        extra = [node for node in got_rows if node in job_nodes and node not in rows]
+        assert not extra, f"rows written for nodes {extra} of a failed or aborted job"
+    dut._log.info("%d rows checked over %d jobs", checked, len(jobs))
+    return checked
+
+
+def degrees(rng, count, high):
+    return [rng.randrange(1, high + 1) for _ in range(count)]
+
+
+@cocotb.test()
+async def sum_long_rows(dut):
+    stimulus = Stimulus(101)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 64, degrees(rng, 12, 20), zero_runs={3: 2}),
+            stimulus.job(1, model.OP_SUM, 100, degrees(rng, 10, 12)),
+            stimulus.job(2, model.OP_SUM, 300, degrees(rng, 6, 9)),
+            stimulus.job(3, model.OP_SUM, 520, degrees(rng, 4, 4) + [1, 1, 1])]
+    await run_jobs(dut, jobs, seed=102)
+
+
+@cocotb.test()
+async def sum_short_rows(dut):
+    stimulus = Stimulus(111)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 5, degrees(rng, 20, 70), zero_runs={0: 1, 7: 3}),
+            stimulus.job(1, model.OP_SUM, 12, degrees(rng, 20, 40)),
+            stimulus.job(2, model.OP_SUM, 32, degrees(rng, 20, 20)),
+            stimulus.job(3, model.OP_SUM, 8, [1] * 16 + [2, 3, 9, 64, 65])]
+    await run_jobs(dut, jobs, seed=112)
+
+
+@cocotb.test()
+async def max_min_signed_zero_nan(dut):
+    stimulus = Stimulus(121)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MAX, 70, degrees(rng, 10, 10), special_rate=0.3),
+            stimulus.job(1, model.OP_MIN, 70, degrees(rng, 10, 10), special_rate=0.3),
+            stimulus.job(2, model.OP_MAX, 16, degrees(rng, 12, 20), special_rate=0.3),
+            stimulus.job(3, model.OP_MIN, 3, degrees(rng, 12, 20), special_rate=0.3)]
+    await run_jobs(dut, jobs, seed=122)
+
+
+@cocotb.test()
+async def weighted_sum(dut):
+    stimulus = Stimulus(131)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_WSUM, 130, degrees(rng, 8, 10)),
+            stimulus.job(1, model.OP_WSUM, 20, degrees(rng, 12, 20)),
+            stimulus.job(2, model.OP_SUM, 20, degrees(rng, 6, 20)),
+            stimulus.job(3, model.OP_WSUM, 7, degrees(rng, 12, 30))]
+    await run_jobs(dut, jobs, seed=132)
+
+
+@cocotb.test()
+async def bf16_output_and_relu(dut):
+    stimulus = Stimulus(141)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 96, degrees(rng, 8, 8), out_fmt=model.OUT_BF16, relu=1,
+                         zero_runs={2: 2}),
+            stimulus.job(1, model.OP_MAX, 10, degrees(rng, 10, 12), out_fmt=model.OUT_BF16, special_rate=0.2),
+            stimulus.job(2, model.OP_SUM, 33, degrees(rng, 6, 6), relu=1, special_rate=0.1),
+            stimulus.job(3, model.OP_SUM, 1024, [2, 1])]
+    await run_jobs(dut, jobs, seed=142)
+
+
+@cocotb.test()
+async def int32_lanes(dut):
+    stimulus = Stimulus(151)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 80, degrees(rng, 8, 12), in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32),
+            stimulus.job(1, model.OP_MAX, 16, degrees(rng, 10, 20), in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32),
+            stimulus.job(2, model.OP_MIN, 64, degrees(rng, 8, 9), in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32,
+                         relu=1),
+            stimulus.job(3, model.OP_SUM, 4, degrees(rng, 10, 40), in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32)]
+    await run_jobs(dut, jobs, seed=152)
+
+
+@cocotb.test()
+async def failed_node_and_abort(dut):
+    stimulus = Stimulus(161)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 70, degrees(rng, 8, 6), error_node=4),
+            stimulus.job(1, model.OP_SUM, 12, degrees(rng, 8, 20), error_node=0),
+            stimulus.job(2, model.OP_SUM, 100, degrees(rng, 5, 5), zero_runs={1: 2}),
+            stimulus.job(3, model.OP_MAX, 40, degrees(rng, 6, 6))]
+    await run_jobs(dut, jobs, seed=162, aborted_tags=(2,))
+
+
+@cocotb.test()
+async def mean_by_degree_reciprocal(dut):
+    stimulus = Stimulus(171)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MEAN, 100, degrees(rng, 8, 13) + [1, 3, 7]),
+            stimulus.job(1, model.OP_MEAN, 9, degrees(rng, 14, 40), out_fmt=model.OUT_BF16, zero_runs={2: 1}),
+            stimulus.job(2, model.OP_MEAN, 64, [1] * 6 + degrees(rng, 6, 24), relu=1, special_rate=0.1),
+            stimulus.job(3, model.OP_MEAN, 600, degrees(rng, 3, 6), out_fmt=model.OUT_BF16)]
+    await run_jobs(dut, jobs, seed=172)
+
+
+@cocotb.test()
+async def one_group_per_cycle(dut):
+    """With no bubbles and no output stalls the tree takes a lane group nearly every cycle."""
+    stimulus = Stimulus(181)
+    jobs = [stimulus.job(0, model.OP_SUM, 64, [16] * 12),
+            stimulus.job(1, model.OP_SUM, 16, [16] * 24)]
+    taken = []
+
+    async def count():
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.rst_ni.value) and int(dut.grp_valid_i.value) and int(dut.grp_ready_o.value):
+                taken.append(cycle)
+
+    counter = cocotb.start_soon(count())
+    await run_jobs(dut, jobs, seed=182, bubble_rate=0.0, stall_rate=0.0)
+    counter.cancel()
+    span = taken[-1] - taken[0] + 1
+    dut._log.info("%d groups taken over %d cycles", len(taken), span)
+    assert len(taken) >= 0.9 * span, f"{len(taken)} groups in {span} cycles"

@@ -1,0 +1,582 @@
+`include "abx_assert.svh"
+
+module abx_norm_pack
+  import abx_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  job_ctx_t     [NumJobs-1:0]            job_ctx_i,
+    input  logic         [NumJobs-1:0]            job_abort_i,
+    input  logic                                  node_valid_i,
+    output logic                                  node_ready_o,
+    input  node_result_t                          node_i,
+    output logic                                  pool_rd_en_o,
+    output logic         [        5:0]            pool_rd_addr_o,
+    input  logic         [  Lanes-1:0][LaneW-1:0] pool_rd_data_i,
+    output logic                                  pool_release_valid_o,
+    output logic         [        6:0]            pool_release_words_o,
+    output logic                                  out_valid_o,
+    input  logic                                  out_ready_i,
+    output out_piece_t                            out_o
+);
+
+  localparam int unsigned PoolAddrW = 6;
+  localparam int unsigned Levels = 3;
+  localparam int unsigned OpLatency = 4;
+  localparam int unsigned CombineLatency = Levels * OpLatency;
+  localparam int unsigned ChunkQueueDepth = 16;
+  localparam int unsigned ChunkQueueCountW = $clog2(ChunkQueueDepth + 1);
+
+  typedef enum logic [1:0] {
+    ENTRY_CHUNK,
+    ENTRY_ZEROS,
+    ENTRY_END
+  } entry_kind_e;
+
+  typedef struct packed {
+    entry_kind_e kind;
+    job_tag_t tag;
+    node_t node;
+    logic [3:0] chunk;
+    logic [6:0] lanes;
+    logic row_last;
+    logic [31:0] count;
+    status_e status;
+    err_e err;
+    node_t err_node;
+    edge_idx_t err_edge;
+  } entry_meta_t;
+
+  typedef struct packed {
+    entry_meta_t meta;
+    logic [Lanes-1:0][LaneW-1:0] payload;
+  } entry_t;
+
+  function automatic logic [2:0] lane_kind(input op_e op, input in_fmt_e in_fmt);
+    logic [1:0] kind;
+    unique case (op)
+      OP_MAX:  kind = 2'd1;
+      OP_MIN:  kind = 2'd2;
+      default: kind = 2'd0;
+    endcase
+    return {in_fmt == IN_INT8, kind};
+  endfunction
+
+  function automatic logic [31:0] identity(input logic [2:0] kind);
+    unique case (kind)
+      3'd1: return 32'hFF80_0000;
+      3'd2: return 32'h7F80_0000;
+      3'd4: return 32'h0000_0000;
+      3'd5: return 32'h8000_0000;
+      3'd6: return 32'h7FFF_FFFF;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  // job state, first failure in CSR order
+  logic [NumJobs-1:0] failed_q;
+  err_e [NumJobs-1:0] fail_err_q;
+  node_t [NumJobs-1:0] fail_node_q;
+  edge_idx_t [NumJobs-1:0] fail_edge_q;
+
+  // node being read
+  logic cur_valid_q;
+  node_result_t cur_q;
+  logic [3:0] cur_chunk_q;
+  logic [2:0] cur_partial_q;
+
+  // waiver: the context is read for its row shape, formats and status fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t cur_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cur_short;
+  logic [4:0] cur_chunks;
+  logic [6:0] cur_words;
+  logic cur_row;
+  logic cur_zeros;
+  logic cur_end;
+  logic cur_needs_entry;
+  logic cur_last_read;
+  logic cur_done;
+  logic credit_ok;
+  logic start_entry;
+  logic read;
+
+  assign cur_ctx = job_ctx_i[cur_q.info.tag];
+  assign cur_short = cur_ctx.row_slot != '0;
+  assign cur_chunks = cur_short ? 5'd1 : cur_ctx.chunks;
+  assign cur_words = 7'(cur_q.partials_used) * 7'(cur_chunks);
+
+  // rows of a failed or aborted job are dropped here, their words released
+  assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
+      && cur_q.partials_used != '0 && !failed_q[cur_q.info.tag] && !job_abort_i[cur_q.info.tag];
+  assign cur_zeros = cur_q.info.kind == ITEM_ZERO && !failed_q[cur_q.info.tag]
+      && !job_abort_i[cur_q.info.tag];
+  assign cur_end = cur_q.info.kind == ITEM_JOB_END;
+  assign cur_needs_entry = cur_row ? (cur_partial_q == '0) : (cur_zeros || cur_end);
+  assign cur_last_read = 4'(cur_partial_q) == cur_q.partials_used - 4'd1
+      && 5'(cur_chunk_q) == cur_chunks - 5'd1;
+
+  always_comb begin
+    read = 1'b0;
+    cur_done = 1'b0;
+    if (cur_valid_q && (!cur_needs_entry || credit_ok)) begin
+      read = cur_row;
+      cur_done = !cur_row || cur_last_read;
+    end
+  end
+
+  assign start_entry  = cur_valid_q && cur_needs_entry && credit_ok;
+  assign node_ready_o = !cur_valid_q || cur_done;
+
+  assign pool_rd_en_o = read;
+  always_comb begin
+    logic [PoolAddrW-1:0] offset;
+    offset = PoolAddrW'(cur_partial_q) * PoolAddrW'(cur_chunks) + PoolAddrW'(cur_chunk_q);
+    pool_rd_addr_o = cur_q.pool_base + offset;
+  end
+
+  assign pool_release_valid_o = cur_done && cur_words != '0;
+  assign pool_release_words_o = cur_words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q   <= 1'b0;
+      cur_chunk_q   <= '0;
+      cur_partial_q <= '0;
+    end else begin
+      if (node_valid_i && node_ready_o) begin
+        cur_valid_q   <= 1'b1;
+        cur_chunk_q   <= '0;
+        cur_partial_q <= '0;
+      end else if (cur_done) begin
+        cur_valid_q <= 1'b0;
+      end else if (read) begin
+        if (4'(cur_partial_q) == cur_q.partials_used - 4'd1) begin
+          cur_partial_q <= '0;
+          cur_chunk_q   <= cur_chunk_q + 4'd1;
+        end else begin
+          cur_partial_q <= cur_partial_q + 3'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_valid_i && node_ready_o) begin
+      cur_q <= node_i;
+    end
+  end
+
+  // failures and job end status
+  entry_meta_t new_meta;
+
+  always_comb begin
+    job_tag_t tag;
+    tag = cur_q.info.tag;
+    new_meta = '0;
+    new_meta.tag = tag;
+    new_meta.node = cur_q.info.node;
+    new_meta.chunk = cur_chunk_q;
+    new_meta.count = cur_q.info.zero_run;
+    if (cur_short) begin
+      new_meta.lanes = 7'(cur_ctx.row_len);
+    end else if (cur_ctx.row_len - {cur_chunk_q, 6'd0} >= RowLenW'(Lanes)) begin
+      new_meta.lanes = 7'(Lanes);
+    end else begin
+      new_meta.lanes = 7'(cur_ctx.row_len - {cur_chunk_q, 6'd0});
+    end
+    new_meta.row_last = 5'(cur_chunk_q) == cur_chunks - 5'd1;
+    if (cur_zeros) begin
+      new_meta.kind = ENTRY_ZEROS;
+    end else if (cur_end) begin
+      new_meta.kind = ENTRY_END;
+    end else begin
+      new_meta.kind = ENTRY_CHUNK;
+    end
+    new_meta.status = STATUS_OK;
+    new_meta.err = ERR_NONE;
+    if (cur_ctx.invalid) begin
+      new_meta.status = STATUS_INVALID;
+      new_meta.err = ERR_DESC_CHECK;
+    end else if (cur_ctx.fetch_error) begin
+      new_meta.status = STATUS_ERROR;
+      new_meta.err = ERR_DESC_FETCH;
+    end else if (failed_q[tag]) begin
+      new_meta.status = STATUS_ERROR;
+      new_meta.err = fail_err_q[tag];
+      new_meta.err_node = fail_node_q[tag];
+      new_meta.err_edge = fail_edge_q[tag];
+    end else if (job_abort_i[tag] || cur_q.info.err == ERR_ABORT) begin
+      new_meta.status = STATUS_ABORTED;
+      new_meta.err = ERR_ABORT;
+    end else if (cur_q.info.err != ERR_NONE) begin
+      new_meta.status = STATUS_ERROR;
+      new_meta.err = cur_q.info.err;
+      new_meta.err_node = cur_q.info.node;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+      fail_err_q <= '{default: ERR_NONE};
+      fail_node_q <= '0;
+      fail_edge_q <= '0;
+    end else if (cur_done) begin
+      if (cur_end) begin
+        failed_q[cur_q.info.tag] <= 1'b0;
+      end else if (cur_q.err != ERR_NONE && !failed_q[cur_q.info.tag]
+                   && !job_abort_i[cur_q.info.tag]) begin
+        failed_q[cur_q.info.tag] <= 1'b1;
+        fail_err_q[cur_q.info.tag] <= cur_q.err;
+        fail_node_q[cur_q.info.tag] <= cur_q.info.node;
+        fail_edge_q[cur_q.info.tag] <= cur_q.err_edge;
+      end
+    end
+  end
+
+  // word stream into the combine tree
+  logic word_valid_q;
+  logic [2:0] word_index_q;
+  logic word_last_q;
+  logic [2:0] word_kind_q;
+  logic entry_valid_q;
+  entry_meta_t entry_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q  <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= read;
+      entry_valid_q <= (read && cur_partial_q == 3'(cur_q.partials_used - 4'd1))
+          || (start_entry && !cur_row);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    word_index_q <= cur_partial_q;
+    word_last_q  <= 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
+    word_kind_q  <= lane_kind(cur_ctx.op, cur_ctx.in_fmt);
+    entry_meta_q <= new_meta;
+  end
+
+  // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials adding the identity
+  logic [Levels:0] level_valid;
+  logic [Levels-1:0][2:0] level_index;
+  logic [Levels:0] level_last;
+  logic [Levels-1:0][2:0] level_kind;
+  logic [Levels-1:0][2:0] level_kind_out;
+  logic [Levels:0][Lanes-1:0][LaneW-1:0] level_data;
+
+  assign level_valid[0] = word_valid_q;
+  assign level_index[0] = word_index_q;
+  assign level_last[0]  = word_last_q;
+  assign level_kind[0]  = word_kind_q;
+  assign level_data[0]  = pool_rd_data_i;
+
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    logic [Lanes-1:0][LaneW-1:0] held_q;
+    logic odd;
+    logic fire;
+    logic [Lanes-1:0] lane_valid;
+    logic [OpLatency-1:0] valid_q;
+    logic [OpLatency-1:0][2:0] index_q;
+    logic [OpLatency-1:0] last_q;
+    logic [OpLatency-1:0][2:0] kind_q;
+
+    assign odd  = level_index[level][level];
+    assign fire = level_valid[level] && (odd || level_last[level]);
+
+    always_ff @(posedge clk_i) begin
+      if (level_valid[level] && !odd) begin
+        held_q <= level_data[level];
+      end
+    end
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      abx_lane_op u_op (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .valid_i (fire),
+          .kind_i  (level_kind[level]),
+          .a_i     (odd ? held_q[lane] : level_data[level][lane]),
+          .b_i     (odd ? level_data[level][lane] : identity(level_kind[level])),
+          .valid_o (lane_valid[lane]),
+          .result_o(level_data[level+1][lane])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= {valid_q[OpLatency-2:0], fire};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      index_q <= {index_q[OpLatency-2:0], level_index[level]};
+      last_q  <= {last_q[OpLatency-2:0], level_last[level]};
+      kind_q  <= {kind_q[OpLatency-2:0], level_kind[level]};
+    end
+
+    assign level_valid[level+1]  = valid_q[OpLatency-1];
+    assign level_last[level+1]   = last_q[OpLatency-1];
+    assign level_kind_out[level] = kind_q[OpLatency-1];
+    if (level + 1 < Levels) begin : g_next
+      assign level_index[level+1] = index_q[OpLatency-1];
+      assign level_kind[level+1]  = kind_q[OpLatency-1];
+    end else begin : g_root
+      `ABX_ASSERT_IMPLIES(RootIsLast, level_valid[level+1], last_q[OpLatency-1])
+      `ABX_ASSERT_IMPLIES(RootIndexKnown, level_valid[level+1], !$isunknown(index_q[OpLatency-1]))
+    end
+
+    logic held_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_valid_q <= 1'b0;
+      end else if (level_valid[level]) begin
+        held_valid_q <= !odd && !level_last[level];
+      end
+    end
+
+    `ABX_ASSERT_IMPLIES(OddHasPartner, level_valid[level] && odd, held_valid_q)
+    `ABX_ASSERT_IMPLIES(EvenNotOverwritten, level_valid[level] && !odd, !held_valid_q)
+    `ABX_ASSERT(LanesAgree, lane_valid == '0 || lane_valid == '1)
+  end
+
+  // entries wait out the tree, one register and the scaling
+  localparam int unsigned ScaleLatency = 5;
+  localparam int unsigned MetaLatency = CombineLatency + 1 + ScaleLatency;
+
+  logic [MetaLatency-1:0] meta_valid_q;
+  entry_meta_t [MetaLatency-1:0] meta_q;
+  logic tree_valid;
+  entry_meta_t tree_meta;
+  logic post_valid;
+  entry_meta_t post_meta;
+  logic push_valid;
+  entry_meta_t push_meta;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[MetaLatency-2:0], entry_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    meta_q <= {meta_q[MetaLatency-2:0], entry_meta_q};
+  end
+
+  assign tree_valid = meta_valid_q[CombineLatency-1];
+  assign tree_meta  = meta_q[CombineLatency-1];
+  assign post_valid = meta_valid_q[CombineLatency];
+  assign post_meta  = meta_q[CombineLatency];
+  assign push_valid = meta_valid_q[MetaLatency-1];
+  assign push_meta  = meta_q[MetaLatency-1];
+
+  // relu on the combined value, ahead of the one rounding
+  // waiver: only the output settings of the job are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t tree_ctx;
+  job_ctx_t post_ctx;
+  job_ctx_t push_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Lanes-1:0][LaneW-1:0] post_q;
+  logic post_integer_q;
+
+  assign tree_ctx = job_ctx_i[tree_meta.tag];
+  assign post_ctx = job_ctx_i[post_meta.tag];
+  assign push_ctx = job_ctx_i[push_meta.tag];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_relu
+    logic [31:0] value;
+    logic is_nan;
+
+    assign value  = level_data[Levels][lane];
+    assign is_nan = value[30:23] == 8'hFF && value[22:0] != '0;
+
+    always_ff @(posedge clk_i) begin
+      post_q[lane] <= value;
+      if (tree_ctx.relu && value[31] && (level_kind_out[Levels-1][2] || !is_nan)) begin
+        post_q[lane] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    post_integer_q <= level_kind_out[Levels-1][2];
+  end
+
+  // degree reciprocal of every mean node, in node order
+  logic recip_start;
+  logic recip_valid;
+  logic [31:0] recip_factor;
+  logic [5:0] recip_shift;
+  logic recip_ready;
+  logic recip_head_valid;
+  logic [37:0] recip_head;
+  logic recip_pop;
+  logic [ChunkQueueCountW-1:0] recip_count;
+  logic post_mean;
+  logic [31:0] scale_factor;
+  logic [5:0] scale_shift;
+
+  assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN;
+
+  abx_degree_recip u_recip (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (recip_start),
+      .degree_i(cur_q.info.degree),
+      .valid_o (recip_valid),
+      .factor_o(recip_factor),
+      .shift_o (recip_shift)
+  );
+
+  abx_fifo #(
+      .Width(38),
+      .Depth(ChunkQueueDepth)
+  ) u_recip_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(recip_valid),
+      .push_ready_o(recip_ready),
+      .push_data_i ({recip_shift, recip_factor}),
+      .pop_valid_o (recip_head_valid),
+      .pop_ready_i (recip_pop),
+      .pop_data_o  (recip_head),
+      .count_o     (recip_count)
+  );
+
+  // a mean node uses its factor for every chunk and frees it with the last
+  assign post_mean = post_valid && post_meta.kind == ENTRY_CHUNK && post_ctx.op == OP_MEAN;
+  assign recip_pop = post_mean && post_meta.row_last;
+  assign scale_factor = post_mean ? recip_head[31:0] : 32'h8000_0000;
+  assign scale_shift = post_mean ? recip_head[37:32] : 6'd31;
+
+  // scaling and rounding to the output precision, integers passing untouched
+  logic [Lanes-1:0][LaneW-1:0] scaled;
+  logic [Lanes-1:0] scaled_valid;
+  logic [Lanes-1:0][15:0] narrowed;
+  entry_t push_entry;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_post
+    abx_fp32_scale u_scale (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (post_valid && post_meta.kind == ENTRY_CHUNK),
+        .raw_i   (post_integer_q),
+        .bf16_i  (post_ctx.out_fmt == OUT_BF16),
+        .x_i     (post_q[lane]),
+        .factor_i(scale_factor),
+        .shift_i (scale_shift),
+        .valid_o (scaled_valid[lane]),
+        .result_o(scaled[lane])
+    );
+
+    // exact here, the value is already rounded to eight bits
+    abx_fp32_to_bf16 u_narrow (
+        .fp32_i(scaled[lane]),
+        .bf16_o(narrowed[lane])
+    );
+  end
+
+  always_comb begin
+    push_entry.meta = push_meta;
+    push_entry.payload = scaled;
+    if (push_ctx.out_fmt == OUT_BF16) begin
+      push_entry.payload = {(Lanes * 16)'(0), narrowed};
+    end
+    if (push_meta.kind != ENTRY_CHUNK) begin
+      push_entry.payload = '0;
+    end
+  end
+
+  `ABX_ASSERT_IMPLIES(FactorReady, post_mean, recip_head_valid)
+  `ABX_ASSERT_IMPLIES(FactorQueueRoom, recip_valid, recip_ready)
+  `ABX_ASSERT(ScaledLanesAgree, scaled_valid == '0 || scaled_valid == '1)
+  `ABX_ASSERT_IMPLIES(ScaledInStep, push_valid && push_meta.kind == ENTRY_CHUNK, scaled_valid[0])
+
+  // finished entries
+  logic queue_pop_valid;
+  logic queue_pop;
+  entry_t queue_head;
+  logic [ChunkQueueCountW-1:0] queue_count;
+  logic [ChunkQueueCountW-1:0] in_flight_q;
+  logic queue_push_ready;
+
+  assign credit_ok = 32'(queue_count) + 32'(in_flight_q) < ChunkQueueDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + ChunkQueueCountW'(start_entry) - ChunkQueueCountW'(push_valid);
+    end
+  end
+
+  abx_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(ChunkQueueDepth)
+  ) u_chunk_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_ready_o(queue_push_ready),
+      .push_data_i (push_entry),
+      .pop_valid_o (queue_pop_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
+      .count_o     (queue_count)
+  );
+
+  abx_norm_pack_out u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_ctx_i       (job_ctx_i),
+      .job_abort_i     (job_abort_i),
+      .entry_valid_i   (queue_pop_valid),
+      .entry_ready_o   (queue_pop),
+      .entry_kind_i    (queue_head.meta.kind),
+      .entry_tag_i     (queue_head.meta.tag),
+      .entry_node_i    (queue_head.meta.node),
+      .entry_chunk_i   (queue_head.meta.chunk),
+      .entry_lanes_i   (queue_head.meta.lanes),
+      .entry_row_last_i(queue_head.meta.row_last),
+      .entry_count_i   (queue_head.meta.count),
+      .entry_status_i  (queue_head.meta.status),
+      .entry_err_i     (queue_head.meta.err),
+      .entry_err_node_i(queue_head.meta.err_node),
+      .entry_err_edge_i(queue_head.meta.err_edge),
+      .entry_payload_i (queue_head.payload),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_o           (out_o)
+  );
+
+  `ABX_ASSERT_KNOWN(NodeValidKnown, node_valid_i)
+  `ABX_ASSERT_KNOWN(OutReadyKnown, out_ready_i)
+  `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_i, node_ready_o, node_i)
+  `ABX_ASSERT_IMPLIES(QueueHasRoom, push_valid, queue_push_ready)
+  `ABX_ASSERT_IMPLIES(TreeResultInStep, tree_valid && tree_meta.kind == ENTRY_CHUNK,
+                      level_valid[Levels] && level_last[Levels])
+  `ABX_ASSERT_IMPLIES(TreeResultExpected, level_valid[Levels] && level_last[Levels],
+                      tree_valid && tree_meta.kind == ENTRY_CHUNK)
+  `ABX_ASSERT_IMPLIES(PartialsFit, node_valid_i, node_i.partials_used <= 4'd8)
+  `ABX_ASSERT_NEVER(FactorsOutnumberEntries, recip_count > in_flight_q)
+  `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > ChunkQueueDepth)
+
+  // INT8 scaling and INT8 weighted sum are not built yet, so such jobs stop here
+  `ABX_ASSERT_NEVER(
+      Int8ScaleNotBuilt,
+      cur_valid_q && cur_row && cur_ctx.in_fmt == IN_INT8 && cur_ctx.out_fmt != OUT_INT32)
+  `ABX_ASSERT_NEVER(Int8WeightsNotBuilt,
+                    cur_valid_q && cur_row && cur_ctx.in_fmt == IN_INT8 && cur_ctx.op == OP_WSUM)
+
+endmodule

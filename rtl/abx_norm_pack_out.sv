@@ -1,0 +1,167 @@
+`include "abx_assert.svh"
+
+module abx_norm_pack_out
+  import abx_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  job_ctx_t   [NumJobs-1:0]            job_ctx_i,
+    input  logic       [NumJobs-1:0]            job_abort_i,
+    input  logic                                entry_valid_i,
+    output logic                                entry_ready_o,
+    input  logic       [        1:0]            entry_kind_i,
+    input  job_tag_t                            entry_tag_i,
+    input  node_t                               entry_node_i,
+    input  logic       [        3:0]            entry_chunk_i,
+    input  logic       [        6:0]            entry_lanes_i,
+    input  logic                                entry_row_last_i,
+    input  logic       [       31:0]            entry_count_i,
+    input  status_e                             entry_status_i,
+    input  err_e                                entry_err_i,
+    input  node_t                               entry_err_node_i,
+    input  edge_idx_t                           entry_err_edge_i,
+    input  logic       [  Lanes-1:0][LaneW-1:0] entry_payload_i,
+    output logic                                out_valid_o,
+    input  logic                                out_ready_i,
+    output out_piece_t                          out_o
+);
+
+  localparam logic [1:0] EntryChunk = 2'd0;
+  localparam logic [1:0] EntryZeros = 2'd1;
+  localparam logic [1:0] EntryEnd = 2'd2;
+  localparam int unsigned PieceBytes = LineBytes;
+
+  // waiver: only the output settings of the job are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] elem_bytes;
+  logic [RowBytesW-1:0] span_bytes;
+  logic [RowBytesW-1:0] left_bytes;
+  logic [RowBytesW-1:0] offset_q;
+  logic [31:0] zero_index_q;
+  logic skip_q;
+  logic row_start;
+  logic drop;
+  logic span_end;
+  logic load;
+  logic advance;
+
+  assign ctx = job_ctx_i[entry_tag_i];
+  assign elem_bytes = (ctx.out_fmt == OUT_BF16) ? 3'd2 : 3'd4;
+
+  // a chunk entry covers its own lanes, a zero entry one whole row at a time
+  assign span_bytes = (entry_kind_i == EntryChunk)
+      ? RowBytesW'(entry_lanes_i) * RowBytesW'(elem_bytes)
+      : RowBytesW'(ctx.row_len) * RowBytesW'(elem_bytes);
+  assign left_bytes = span_bytes - offset_q;
+  assign span_end = left_bytes <= RowBytesW'(PieceBytes);
+
+  // the abort is sampled only where a row begins, so no row is cut short
+  assign row_start = offset_q == '0 && (entry_kind_i == EntryZeros || entry_chunk_i == '0);
+  assign drop = entry_kind_i != EntryEnd && (row_start ? job_abort_i[entry_tag_i] : skip_q);
+
+  assign load = !out_valid_o || out_ready_i;
+  assign advance = entry_valid_i && (drop || load);
+
+  always_comb begin
+    entry_ready_o = 1'b0;
+    if (advance) begin
+      unique case (entry_kind_i)
+        EntryChunk: entry_ready_o = drop || span_end;
+        EntryZeros: entry_ready_o = drop || (span_end && zero_index_q + 32'd1 >= entry_count_i);
+        default: entry_ready_o = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+      zero_index_q <= '0;
+      skip_q <= 1'b0;
+    end else if (advance) begin
+      if (entry_ready_o) begin
+        offset_q <= '0;
+        zero_index_q <= '0;
+      end else if (span_end) begin
+        offset_q <= '0;
+        zero_index_q <= zero_index_q + 32'd1;
+      end else begin
+        offset_q <= offset_q + RowBytesW'(PieceBytes);
+      end
+      if (entry_kind_i == EntryChunk && row_start) begin
+        skip_q <= drop && !entry_row_last_i;
+      end else if (entry_kind_i == EntryChunk && entry_row_last_i && entry_ready_o) begin
+        skip_q <= 1'b0;
+      end
+    end
+  end
+
+  // piece register
+  out_piece_t piece;
+
+  always_comb begin
+    piece = '0;
+    piece.tag = entry_tag_i;
+    piece.node = entry_node_i;
+    piece.nbytes = span_end ? 7'(left_bytes) : 7'(PieceBytes);
+    piece.status = STATUS_OK;
+    piece.err = ERR_NONE;
+    unique case (entry_kind_i)
+      EntryChunk: begin
+        piece.kind = OUT_ROW;
+        piece.row_off = RowBytesW'(entry_chunk_i) * RowBytesW'(elem_bytes) * RowBytesW'(Lanes)
+            + offset_q;
+        piece.data = entry_payload_i[offset_q[7:6]*(LineW/LaneW)+:(LineW/LaneW)];
+        piece.row_last = entry_row_last_i && span_end;
+      end
+      EntryZeros: begin
+        piece.kind = OUT_ROW;
+        piece.node = entry_node_i + zero_index_q;
+        piece.row_off = offset_q;
+        piece.row_last = span_end;
+      end
+      default: begin
+        piece.kind = OUT_JOB_END;
+        piece.nbytes = '0;
+        piece.status = entry_status_i;
+        piece.err = entry_err_i;
+        piece.err_node = entry_err_node_i;
+        piece.err_edge = entry_err_edge_i;
+      end
+    endcase
+  end
+
+  logic out_valid_q;
+  out_piece_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= entry_valid_i && !drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load && entry_valid_i && !drop) begin
+      out_q <= piece;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o = out_q;
+
+  `ABX_ASSERT_KNOWN(EntryValidKnown, entry_valid_i)
+  `ABX_ASSERT_KNOWN(OutValidKnown, out_valid_o)
+  `ABX_ASSERT_HANDSHAKE(OutStable, out_valid_o, out_ready_i, out_o)
+  `ABX_ASSERT_IMPLIES(PieceSize, out_valid_o && out_o.kind == OUT_ROW,
+                      out_o.nbytes != '0 && out_o.nbytes <= 7'(PieceBytes))
+  `ABX_ASSERT_IMPLIES(EntryKindLegal, entry_valid_i, entry_kind_i != 2'd3)
+  `ABX_ASSERT_IMPLIES(ZeroRunNotEmpty, entry_valid_i && entry_kind_i == EntryZeros,
+                      entry_count_i != '0)
+  `ABX_ASSERT_IMPLIES(ChunkNotEmpty, entry_valid_i && entry_kind_i == EntryChunk,
+                      entry_lanes_i != '0 && entry_lanes_i <= 7'(Lanes))
+
+endmodule

@@ -1,0 +1,555 @@
+`include "abx_assert.svh"
+
+module abx_reduce
+  import abx_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  job_ctx_t     [NumJobs-1:0]            job_ctx_i,
+    input  logic                                  grp_valid_i,
+    output logic                                  grp_ready_o,
+    input  lane_group_t                           grp_i,
+    output logic                                  node_valid_o,
+    input  logic                                  node_ready_i,
+    output node_result_t                          node_o,
+    input  logic                                  pool_rd_en_i,
+    input  logic         [        5:0]            pool_rd_addr_i,
+    output logic         [  Lanes-1:0][LaneW-1:0] pool_rd_data_o,
+    input  logic                                  pool_release_valid_i,
+    input  logic         [        6:0]            pool_release_words_i,
+    output events_t                               events_o
+);
+
+  localparam int unsigned PoolAddrW = 6;
+  localparam int unsigned MaxPathLatency = 16;
+  localparam int unsigned AccLatency = 5;
+  localparam int unsigned NodeQueueDepth = 32;
+  localparam int unsigned NodeQueueCountW = $clog2(NodeQueueDepth + 1);
+  localparam int unsigned LandedW = 6;
+
+  typedef struct packed {
+    logic valid;
+    logic has_data;
+    logic first;
+    logic last;
+    logic [PoolAddrW-1:0] word;
+    logic [2:0] kind;
+  } acc_meta_t;
+
+  function automatic logic [2:0] lane_kind(input op_e op, input in_fmt_e in_fmt);
+    logic [1:0] kind;
+    unique case (op)
+      OP_MAX:  kind = 2'd1;
+      OP_MIN:  kind = 2'd2;
+      default: kind = 2'd0;
+    endcase
+    return {in_fmt == IN_INT8, kind};
+  endfunction
+
+  function automatic logic [31:0] identity(input logic [2:0] kind);
+    unique case (kind)
+      3'd1: return 32'hFF80_0000;
+      3'd2: return 32'h7F80_0000;
+      3'd4: return 32'h0000_0000;
+      3'd5: return 32'h8000_0000;
+      3'd6: return 32'h7FFF_FFFF;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  // tree levels of a short-row job, 0 for long rows
+  function automatic logic [1:0] tree_levels(input logic [5:0] row_slot);
+    unique case (row_slot)
+      6'd32: return 2'd1;
+      6'd16: return 2'd2;
+      6'd8: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [Lanes-1:0] chunk_mask(input logic [RowLenW-1:0] row_len,
+                                                  input logic [3:0] chunk);
+    logic [RowLenW-1:0] remaining;
+    remaining = row_len - {chunk, 6'd0};
+    if (remaining >= RowLenW'(Lanes)) begin
+      return '1;
+    end
+    return (Lanes'(1) << remaining) - Lanes'(1);
+  endfunction
+
+  // incoming piece and its job
+  // waiver: only the row shape and the operation of the job are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_data;
+  logic [1:0] in_levels;
+  logic in_weighted;
+  logic [2:0] in_kind;
+  logic [4:0] in_chunks;
+  logic [3:0] in_partials;
+  logic [3:0] in_used;
+  logic [6:0] in_words;
+  logic [Lanes-1:0] in_expected;
+  logic in_reserves;
+
+  assign ctx = job_ctx_i[grp_i.info.tag];
+  assign in_data = grp_i.kind != GRP_MARKER;
+  assign in_levels = tree_levels(ctx.row_slot);
+  assign in_weighted = ctx.op == OP_WSUM;
+  assign in_kind = lane_kind(ctx.op, ctx.in_fmt);
+  assign in_chunks = (in_levels != 2'd0) ? 5'd1 : ctx.chunks;
+  assign in_partials = ctx.partials;
+  assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
+
+  // partials in use, min(P, G) with G the node's group count
+  always_comb begin
+    logic [31:0] groups;
+    unique case (in_levels)
+      2'd1: groups = (grp_i.info.degree >> 1) + 32'(grp_i.info.degree[0]);
+      2'd2: groups = (grp_i.info.degree >> 2) + 32'(grp_i.info.degree[1:0] != '0);
+      2'd3: groups = (grp_i.info.degree >> 3) + 32'(grp_i.info.degree[2:0] != '0);
+      default: groups = grp_i.info.degree;
+    endcase
+    in_used = (groups >= 32'(in_partials)) ? in_partials : groups[3:0];
+  end
+
+  assign in_words = 7'(in_used) * 7'(in_chunks);
+  assign in_reserves = grp_i.info.kind == ITEM_NODE && grp_i.info.degree != '0
+      && !(grp_i.kind == GRP_MARKER && grp_i.node_last);
+
+  // open node
+  logic node_open_q;
+  logic [PoolAddrW-1:0] node_base_q;
+  logic [3:0] node_used_q;
+  err_e node_err_q;
+  edge_idx_t node_err_edge_q;
+
+  // piece waiting for the rest of its chunk
+  logic pend_valid_q;
+  // waiver: the held piece is a whole group, of which the slot facts are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_group_t pend_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Lanes-1:0] pend_mask_q;
+
+  // pool space
+  logic [PoolAddrW-1:0] alloc_q;
+  logic [6:0] free_q;
+
+  // issue stage
+  logic starting;
+  logic [PoolAddrW-1:0] eff_base;
+  logic [3:0] eff_used;
+  err_e eff_err;
+  edge_idx_t eff_err_edge;
+  logic same_chunk;
+  logic [Lanes-1:0] merged_mask;
+  logic merged_complete;
+  logic alone_complete;
+  logic room;
+
+  assign starting = !node_open_q;
+  assign eff_base = starting ? alloc_q : node_base_q;
+  assign eff_used = starting ? (in_reserves ? in_used : 4'd0) : node_used_q;
+  // the first error of the node is kept
+  assign eff_err = (!starting && node_err_q != ERR_NONE) ? node_err_q : grp_i.err;
+  assign eff_err_edge = (!starting && node_err_q != ERR_NONE) ? node_err_edge_q : grp_i.err_edge;
+  assign room = !starting || !in_reserves || (free_q >= in_words);
+
+  assign same_chunk = grp_i.kind == GRP_LONG && pend_q.group == grp_i.group
+      && pend_q.chunk == grp_i.chunk;
+  assign merged_mask = pend_mask_q | grp_i.lane_valid;
+  assign merged_complete = (merged_mask & in_expected) == in_expected;
+  assign alone_complete = (grp_i.lane_valid & in_expected) == in_expected;
+
+  // path of the ops between issue and the accumulator
+  logic path_weighted_q;
+  logic [1:0] path_levels_q;
+  logic [4:0] pending_ops_q;
+  logic [3:0] path_latency;
+  logic in_path_ok;
+  logic pend_path_ok;
+
+  assign path_latency = (path_weighted_q ? 4'd3 : 4'd0) + {path_levels_q, 2'b00};
+  assign in_path_ok = !in_data || pending_ops_q == '0
+      || (in_weighted == path_weighted_q && in_levels == path_levels_q);
+  assign pend_path_ok = pending_ops_q == '0
+      || (in_weighted == path_weighted_q && in_levels == path_levels_q);
+
+  // node results wait here until their last write has landed
+  logic queue_push;
+  logic queue_ready;
+  logic queue_pop_valid;
+  node_result_t queue_push_data;
+  logic [NodeQueueCountW-1:0] queue_count;
+
+  // decision
+  typedef enum logic [1:0] {
+    ACT_NONE,
+    ACT_HOLD,
+    ACT_ISSUE,
+    ACT_FLUSH
+  } action_e;
+
+  action_e action;
+  logic accept;
+
+  always_comb begin
+    action = ACT_NONE;
+    if (pend_valid_q) begin
+      if (grp_valid_i && same_chunk) begin
+        if (merged_complete || grp_i.node_last) begin
+          action = (in_path_ok && (!grp_i.node_last || queue_ready)) ? ACT_ISSUE : ACT_NONE;
+        end else begin
+          action = ACT_HOLD;
+        end
+      end else if (grp_valid_i) begin
+        action = pend_path_ok ? ACT_FLUSH : ACT_NONE;
+      end
+    end else if (grp_valid_i && room) begin
+      if (grp_i.kind == GRP_LONG && !alone_complete && !grp_i.node_last) begin
+        action = ACT_HOLD;
+      end else if (grp_i.kind == GRP_MARKER && !grp_i.node_last) begin
+        action = ACT_HOLD;
+      end else begin
+        action = (in_path_ok && (!grp_i.node_last || queue_ready)) ? ACT_ISSUE : ACT_NONE;
+      end
+    end
+  end
+
+  assign accept = action == ACT_HOLD || action == ACT_ISSUE;
+  assign grp_ready_o = accept;
+
+  // op being issued
+  grp_kind_e op_src_kind;
+  logic [31:0] op_src_group;
+  logic [3:0] op_src_chunk;
+  logic [MaxRowsPerGroup-1:0] op_src_rows;
+  logic [MaxRowsPerGroup-1:0][31:0] op_src_weight;
+  logic [Lanes-1:0][LaneW-1:0] op_lanes;
+  logic [PoolAddrW-1:0] op_base;
+  logic [PoolAddrW-1:0] op_word;
+  logic op_first;
+  logic op_data;
+  logic op_last;
+
+  assign op_src_kind = (action == ACT_FLUSH) ? pend_q.kind : grp_i.kind;
+  assign op_src_group = (action == ACT_FLUSH) ? pend_q.group : grp_i.group;
+  assign op_src_chunk = (action == ACT_FLUSH) ? pend_q.chunk : grp_i.chunk;
+  assign op_src_rows = (action == ACT_FLUSH) ? pend_q.row_valid : grp_i.row_valid;
+  assign op_src_weight = (action == ACT_FLUSH) ? pend_q.weight : grp_i.weight;
+  assign op_base = (action == ACT_FLUSH) ? node_base_q : eff_base;
+  assign op_data = op_src_kind != GRP_MARKER && eff_used != '0;
+  assign op_last = action == ACT_ISSUE && grp_i.node_last;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge
+    always_comb begin
+      if (action == ACT_FLUSH || (pend_valid_q && !grp_i.lane_valid[lane])) begin
+        op_lanes[lane] = pend_q.lanes[lane];
+      end else begin
+        op_lanes[lane] = grp_i.lanes[lane];
+      end
+    end
+  end
+
+  // partial q = g mod P, chunk c of it at q * C + c
+  always_comb begin
+    logic [3:0] partial;
+    partial = op_src_group[3:0] & (in_partials - 4'd1);
+    op_word = op_base + PoolAddrW'(partial * in_chunks[3:0] + 4'(op_src_chunk));
+    if (in_chunks == 5'd16) begin
+      op_word = op_base + PoolAddrW'(op_src_chunk);
+    end
+    op_first = op_src_group < 32'(in_partials);
+  end
+
+  logic issue;
+  assign issue = action == ACT_ISSUE || action == ACT_FLUSH;
+
+  // op register at the head of the path
+  acc_meta_t op_meta_q;
+  logic [Lanes-1:0][LaneW-1:0] op_lanes_q;
+  logic [MaxRowsPerGroup-1:0] op_rows_q;
+  logic [MaxRowsPerGroup-1:0][31:0] op_weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_meta_q <= '0;
+      path_weighted_q <= 1'b0;
+      path_levels_q <= '0;
+    end else begin
+      op_meta_q.valid <= issue;
+      op_meta_q.has_data <= issue && op_data;
+      op_meta_q.first <= op_first;
+      op_meta_q.last <= op_last;
+      op_meta_q.word <= op_word;
+      op_meta_q.kind <= in_kind;
+      if (issue && op_data) begin
+        path_weighted_q <= in_weighted;
+        path_levels_q   <= in_levels;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      op_lanes_q  <= op_lanes;
+      op_rows_q   <= (in_levels != 2'd0) ? op_src_rows : 8'h01;
+      op_weight_q <= op_src_weight;
+    end
+  end
+
+  // node and pool bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_open_q <= 1'b0;
+      node_base_q <= '0;
+      node_used_q <= '0;
+      node_err_q <= ERR_NONE;
+      node_err_edge_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_mask_q <= '0;
+      alloc_q <= '0;
+      free_q <= 7'(PoolWords);
+    end else begin
+      if (accept) begin
+        node_open_q <= !grp_i.node_last;
+        node_base_q <= eff_base;
+        node_used_q <= eff_used;
+        node_err_q <= eff_err;
+        node_err_edge_q <= eff_err_edge;
+      end
+
+      if (action == ACT_HOLD && grp_i.kind == GRP_LONG) begin
+        pend_valid_q <= 1'b1;
+        pend_mask_q  <= pend_valid_q ? merged_mask : grp_i.lane_valid;
+      end else if (action == ACT_ISSUE || action == ACT_FLUSH) begin
+        pend_valid_q <= 1'b0;
+        pend_mask_q  <= '0;
+      end
+
+      if (accept && starting && in_reserves) begin
+        alloc_q <= alloc_q + PoolAddrW'(in_words);
+      end
+      free_q <= free_q - ((accept && starting && in_reserves) ? in_words : 7'd0)
+          + (pool_release_valid_i ? pool_release_words_i : 7'd0);
+    end
+  end
+
+  // lanes kept while a chunk is still being assembled
+  logic [Lanes-1:0][LaneW-1:0] op_lanes_merge_hold;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_hold
+    assign op_lanes_merge_hold[lane] = grp_i.lane_valid[lane] ? grp_i.lanes[lane]
+                                                              : pend_q.lanes[lane];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (action == ACT_HOLD && grp_i.kind == GRP_LONG) begin
+      pend_q <= grp_i;
+      if (pend_valid_q) begin
+        pend_q.lanes <= op_lanes_merge_hold;
+      end
+    end
+  end
+
+  // weight multiply and short-row tree
+  logic [Lanes-1:0][LaneW-1:0] path_lanes;
+
+  abx_reduce_tree u_tree (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (op_meta_q.has_data),
+      .kind_i     (op_meta_q.kind),
+      .lanes_i    (op_lanes_q),
+      .row_valid_i(op_rows_q),
+      .weight_i   (op_weight_q),
+      .weighted_i (path_weighted_q),
+      .levels_i   (path_levels_q),
+      .lanes_o    (path_lanes)
+  );
+
+  acc_meta_t [MaxPathLatency-1:0] path_meta_q;
+  acc_meta_t acc_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_meta_q <= '0;
+    end else begin
+      // an op leaves the line at its tap, so a longer path taken later never sees it again
+      for (int stage = 0; stage < MaxPathLatency; stage++) begin
+        if (4'(stage) >= path_latency) begin
+          path_meta_q[stage] <= '0;
+        end else if (stage == 0) begin
+          path_meta_q[stage] <= op_meta_q;
+        end else begin
+          path_meta_q[stage] <= path_meta_q[stage-1];
+        end
+      end
+    end
+  end
+
+  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-4'd1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_ops_q <= '0;
+    end else begin
+      pending_ops_q <= pending_ops_q + 5'(issue) - 5'(acc_in.valid);
+    end
+  end
+
+  // accumulate: read the partial, add, write both pool copies
+  logic acc_read;
+  logic [Lanes-1:0][LaneW-1:0] acc_rd_data;
+  acc_meta_t [AccLatency-1:0] acc_meta_q;
+  logic [Lanes-1:0][LaneW-1:0] acc_lanes_q;
+  logic [Lanes-1:0][LaneW-1:0] acc_sum;
+  logic [Lanes-1:0] acc_sum_valid;
+  logic pool_write;
+  logic [PoolAddrW-1:0] pool_wr_addr;
+
+  assign acc_read = acc_in.valid && acc_in.has_data && !acc_in.first;
+
+  abx_ram_1r1w #(
+      .Depth(PoolWords),
+      .Width(Lanes * LaneW)
+  ) u_pool_acc (
+      .clk_i    (clk_i),
+      .wr_en_i  (pool_write),
+      .wr_addr_i(pool_wr_addr),
+      .wr_data_i(acc_sum),
+      .rd_en_i  (acc_read),
+      .rd_addr_i(acc_in.word),
+      .rd_data_o(acc_rd_data)
+  );
+
+  abx_ram_1r1w #(
+      .Depth(PoolWords),
+      .Width(Lanes * LaneW)
+  ) u_pool_norm (
+      .clk_i    (clk_i),
+      .wr_en_i  (pool_write),
+      .wr_addr_i(pool_wr_addr),
+      .wr_data_i(acc_sum),
+      .rd_en_i  (pool_rd_en_i),
+      .rd_addr_i(pool_rd_addr_i),
+      .rd_data_o(pool_rd_data_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_meta_q <= '0;
+    end else begin
+      acc_meta_q <= {acc_meta_q[AccLatency-2:0], acc_in};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_in.has_data) begin
+      acc_lanes_q <= path_lanes;
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_acc
+    abx_lane_op u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (acc_meta_q[0].has_data),
+        .kind_i  (acc_meta_q[0].kind),
+        .a_i     (acc_meta_q[0].first ? identity(acc_meta_q[0].kind) : acc_rd_data[lane]),
+        .b_i     (acc_lanes_q[lane]),
+        .valid_o (acc_sum_valid[lane]),
+        .result_o(acc_sum[lane])
+    );
+  end
+
+  assign pool_write   = acc_meta_q[AccLatency-1].has_data;
+  assign pool_wr_addr = acc_meta_q[AccLatency-1].word;
+
+  // node results
+  always_comb begin
+    queue_push_data = '0;
+    queue_push_data.info = grp_i.info;
+    queue_push_data.pool_base = eff_base;
+    queue_push_data.partials_used = eff_used;
+    queue_push_data.err = eff_err;
+    queue_push_data.err_edge = eff_err_edge;
+  end
+
+  assign queue_push = op_last;
+
+  abx_fifo #(
+      .Width($bits(node_result_t)),
+      .Depth(NodeQueueDepth)
+  ) u_node_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_ready),
+      .push_data_i (queue_push_data),
+      .pop_valid_o (queue_pop_valid),
+      .pop_ready_i (node_valid_o && node_ready_i),
+      .pop_data_o  (node_o),
+      .count_o     (queue_count)
+  );
+
+  logic [LandedW-1:0] landed_q;
+  logic landing;
+
+  assign landing = acc_meta_q[AccLatency-1].valid && acc_meta_q[AccLatency-1].last;
+  assign node_valid_o = queue_pop_valid && landed_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= '0;
+    end else begin
+      landed_q <= landed_q + LandedW'(landing) - LandedW'(node_valid_o && node_ready_i);
+    end
+  end
+
+  always_comb begin
+    events_o = '0;
+    events_o.tree_busy = grp_valid_i && grp_ready_o && in_data;
+  end
+
+  // a partial must never be read while its previous update is still in the adders
+  logic read_hazard;
+
+  always_comb begin
+    read_hazard = 1'b0;
+    for (int stage = 0; stage < AccLatency; stage++) begin
+      if (acc_meta_q[stage].has_data && acc_meta_q[stage].word == acc_in.word) begin
+        read_hazard = 1'b1;
+      end
+    end
+  end
+
+  `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid_i)
+  `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
+  `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
+  `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o, node_ready_i, node_o)
+  `ABX_ASSERT_NEVER(ReadAfterWriteHazard, acc_read && read_hazard)
+  `ABX_ASSERT_NEVER(WriteFirstHazard, acc_in.has_data && acc_in.first && read_hazard)
+  `ABX_ASSERT_IMPLIES(FlushOnlyOnError, action == ACT_FLUSH,
+                      pend_q.err != ERR_NONE || grp_i.err != ERR_NONE || node_err_q != ERR_NONE)
+  `ABX_ASSERT_IMPLIES(ChunkInRange, grp_valid_i && grp_i.kind == GRP_LONG,
+                      5'(grp_i.chunk) < in_chunks || in_chunks == 5'd16)
+  `ABX_ASSERT_IMPLIES(LanesWithinRow, grp_valid_i && grp_i.kind == GRP_LONG,
+                      (grp_i.lane_valid & ~in_expected) == '0)
+  `ABX_ASSERT_IMPLIES(GroupWithinPartials, issue && op_data && eff_err == ERR_NONE,
+                      (op_src_group < 32'(in_partials)) == op_first)
+  `ABX_ASSERT_IMPLIES(DataHasWords, issue && op_src_kind != GRP_MARKER && eff_err == ERR_NONE,
+                      eff_used != '0)
+  `ABX_ASSERT_NEVER(PoolOverflow, free_q > 7'(PoolWords))
+  `ABX_ASSERT_IMPLIES(ReleaseFits, pool_release_valid_i,
+                      free_q + pool_release_words_i <= 7'(PoolWords))
+  `ABX_ASSERT_IMPLIES(PathDrained, issue && op_data && pending_ops_q != '0,
+                      in_weighted == path_weighted_q && in_levels == path_levels_q)
+  `ABX_ASSERT_NEVER(LandedOverrun, landed_q > LandedW'(queue_count))
+  `ABX_ASSERT(AccLanesAgree, acc_sum_valid == '0 || acc_sum_valid == '1)
+  `ABX_ASSERT_IMPLIES(QueueRoom, queue_push, queue_ready)
+  `ABX_COVER(HalfChunkMerged, action == ACT_ISSUE && pend_valid_q)
+
+endmodule

@@ -1,0 +1,240 @@
+`include "abx_assert.svh"
+
+module abx_reduce_tree
+  import abx_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  valid_i,
+    input  logic [                2:0]            kind_i,
+    input  logic [          Lanes-1:0][LaneW-1:0] lanes_i,
+    input  logic [MaxRowsPerGroup-1:0]            row_valid_i,
+    input  logic [MaxRowsPerGroup-1:0][     31:0] weight_i,
+    input  logic                                  weighted_i,
+    input  logic [                1:0]            levels_i,
+    output logic [          Lanes-1:0][LaneW-1:0] lanes_o
+);
+
+  localparam int unsigned MulLatency = 3;
+  localparam int unsigned OpLatency = 4;
+  localparam int unsigned Level1Lanes = Lanes / 2;
+  localparam int unsigned Level2Lanes = Lanes / 4;
+  localparam int unsigned Level3Lanes = Lanes / 8;
+
+  function automatic logic [31:0] identity(input logic [2:0] kind);
+    unique case (kind)
+      3'd1: return 32'hFF80_0000;
+      3'd2: return 32'h7F80_0000;
+      3'd4: return 32'h0000_0000;
+      3'd5: return 32'h8000_0000;
+      3'd6: return 32'h7FFF_FFFF;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  // weight multiply, one rounding per product
+  logic [Lanes-1:0][LaneW-1:0] products;
+  logic [Lanes-1:0] product_valid;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_mul
+    logic [31:0] weight;
+
+    always_comb begin
+      unique case (levels_i)
+        2'd1: weight = weight_i[lane/32];
+        2'd2: weight = weight_i[lane/16];
+        2'd3: weight = weight_i[lane/8];
+        default: weight = weight_i[0];
+      endcase
+    end
+
+    abx_fp32_mul u_mul (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_i && weighted_i),
+        .a_i      (lanes_i[lane]),
+        .b_i      (weight),
+        .valid_o  (product_valid[lane]),
+        .product_o(products[lane])
+    );
+  end
+
+  logic [MulLatency-1:0][MaxRowsPerGroup-1:0] mul_rows_q;
+  logic [MulLatency-1:0][2:0] mul_kind_q;
+  logic [MulLatency-1:0] mul_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= '0;
+    end else begin
+      mul_valid_q <= {mul_valid_q[MulLatency-2:0], valid_i && weighted_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_rows_q <= {mul_rows_q[MulLatency-2:0], row_valid_i};
+    mul_kind_q <= {mul_kind_q[MulLatency-2:0], kind_i};
+  end
+
+  // tree input, straight or through the multipliers
+  logic tree_valid;
+  logic [2:0] tree_kind;
+  logic [MaxRowsPerGroup-1:0] tree_rows;
+  logic [Lanes-1:0][LaneW-1:0] tree_in;
+  logic [31:0] tree_identity;
+
+  assign tree_valid = weighted_i ? mul_valid_q[MulLatency-1] : valid_i;
+  assign tree_kind = weighted_i ? mul_kind_q[MulLatency-1] : kind_i;
+  assign tree_rows = weighted_i ? mul_rows_q[MulLatency-1] : row_valid_i;
+  assign tree_in = weighted_i ? products : lanes_i;
+  assign tree_identity = identity(tree_kind);
+
+  // level 1 adds row 2i to row 2i+1, an absent row adding the identity
+  logic [Level1Lanes-1:0][31:0] level1_out;
+  logic [Level1Lanes-1:0] level1_valid;
+  logic [3:0] pairs_present;
+  logic [OpLatency-1:0][3:0] level1_pairs_q;
+  logic [OpLatency-1:0][2:0] level1_kind_q;
+
+  for (genvar m = 0; m < Level1Lanes; m++) begin : g_level1
+    logic [31:0] left;
+    logic [31:0] right;
+    logic left_present;
+    logic right_present;
+
+    always_comb begin
+      unique case (levels_i)
+        2'd1: begin
+          left = tree_in[m];
+          right = tree_in[32+m];
+          left_present = tree_rows[0];
+          right_present = tree_rows[1];
+        end
+        2'd2: begin
+          left = tree_in[2*(m/16)*16+m%16];
+          right = tree_in[(2*(m/16)+1)*16+m%16];
+          left_present = tree_rows[2*(m/16)];
+          right_present = tree_rows[2*(m/16)+1];
+        end
+        default: begin
+          left = tree_in[2*(m/8)*8+m%8];
+          right = tree_in[(2*(m/8)+1)*8+m%8];
+          left_present = tree_rows[2*(m/8)];
+          right_present = tree_rows[2*(m/8)+1];
+        end
+      endcase
+    end
+
+    abx_lane_op u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (tree_valid && levels_i != 2'd0),
+        .kind_i  (tree_kind),
+        .a_i     (left_present ? left : tree_identity),
+        .b_i     (right_present ? right : tree_identity),
+        .valid_o (level1_valid[m]),
+        .result_o(level1_out[m])
+    );
+  end
+
+  for (genvar p = 0; p < 4; p++) begin : g_pairs
+    assign pairs_present[p] = tree_rows[2*p] || tree_rows[2*p+1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    level1_pairs_q <= {level1_pairs_q[OpLatency-2:0], pairs_present};
+    level1_kind_q  <= {level1_kind_q[OpLatency-2:0], tree_kind};
+  end
+
+  // level 2 adds pairs of pairs
+  logic [Level2Lanes-1:0][31:0] level2_out;
+  logic [Level2Lanes-1:0] level2_valid;
+  logic [1:0] quads_present;
+  logic [OpLatency-1:0][1:0] level2_quads_q;
+  logic [OpLatency-1:0][2:0] level2_kind_q;
+  logic [31:0] level2_identity;
+
+  assign level2_identity  = identity(level1_kind_q[OpLatency-1]);
+  assign quads_present[0] = level1_pairs_q[OpLatency-1][0] || level1_pairs_q[OpLatency-1][1];
+  assign quads_present[1] = level1_pairs_q[OpLatency-1][2] || level1_pairs_q[OpLatency-1][3];
+
+  for (genvar n = 0; n < Level2Lanes; n++) begin : g_level2
+    logic [31:0] left;
+    logic [31:0] right;
+    logic left_present;
+    logic right_present;
+
+    always_comb begin
+      if (levels_i == 2'd3) begin
+        left = level1_out[(2*(n/8))*8+n%8];
+        right = level1_out[(2*(n/8)+1)*8+n%8];
+        left_present = level1_pairs_q[OpLatency-1][2*(n/8)];
+        right_present = level1_pairs_q[OpLatency-1][2*(n/8)+1];
+      end else begin
+        left = level1_out[n];
+        right = level1_out[16+n];
+        left_present = level1_pairs_q[OpLatency-1][0];
+        right_present = level1_pairs_q[OpLatency-1][1];
+      end
+    end
+
+    abx_lane_op u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (level1_valid[0] && levels_i >= 2'd2),
+        .kind_i  (level1_kind_q[OpLatency-1]),
+        .a_i     (left_present ? left : level2_identity),
+        .b_i     (right_present ? right : level2_identity),
+        .valid_o (level2_valid[n]),
+        .result_o(level2_out[n])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    level2_quads_q <= {level2_quads_q[OpLatency-2:0], quads_present};
+    level2_kind_q  <= {level2_kind_q[OpLatency-2:0], level1_kind_q[OpLatency-1]};
+  end
+
+  // level 3 adds the two halves of an eight-row group
+  logic [Level3Lanes-1:0][31:0] level3_out;
+  logic [Level3Lanes-1:0] level3_valid;
+  logic [31:0] level3_identity;
+
+  assign level3_identity = identity(level2_kind_q[OpLatency-1]);
+
+  for (genvar l = 0; l < Level3Lanes; l++) begin : g_level3
+    abx_lane_op u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (level2_valid[0] && levels_i == 2'd3),
+        .kind_i  (level2_kind_q[OpLatency-1]),
+        .a_i     (level2_quads_q[OpLatency-1][0] ? level2_out[l] : level3_identity),
+        .b_i     (level2_quads_q[OpLatency-1][1] ? level2_out[8+l] : level3_identity),
+        .valid_o (level3_valid[l]),
+        .result_o(level3_out[l])
+    );
+  end
+
+  // result at the exit of the path in use
+  always_comb begin
+    lanes_o = '0;
+    unique case (levels_i)
+      2'd0: lanes_o = weighted_i ? products : lanes_i;
+      2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
+      2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
+      default: lanes_o[Level3Lanes-1:0] = level3_out;
+    endcase
+  end
+
+  `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
+  `ABX_ASSERT_IMPLIES(GroupNotEmpty, valid_i && levels_i != 2'd0, row_valid_i != '0)
+  `ABX_ASSERT_IMPLIES(ProductsInStep, mul_valid_q[MulLatency-1], product_valid[0])
+  `ABX_ASSERT_IMPLIES(Level3InStep, level2_valid[0] && levels_i == 2'd3,
+                      level2_quads_q[OpLatency-1] != '0)
+  `ABX_ASSERT(ProductLanesAgree, product_valid == '0 || product_valid == '1)
+  `ABX_ASSERT(Level1LanesAgree, level1_valid == '0 || level1_valid == '1)
+  `ABX_ASSERT(Level2LanesAgree, level2_valid == '0 || level2_valid == '1)
+  `ABX_ASSERT(Level3LanesAgree, level3_valid == '0 || level3_valid == '1)
+  `ABX_COVER(Level3Used, level3_valid[0])
+
+endmodule
