@@ -1,0 +1,429 @@
+==========================
+Abbeyleix-GNN Verification
+==========================
+
+The block is verified at the top level by a cocotb 2.1 testbench that runs on
+the simulator and on Verilator, against one Python transaction model written
+from the Abbeyleix-GNN Interface Specification. The model predicts every
+output row bit for bit, every completion record, the error record and every
+counter that the specification marks exact. NumPy, SciPy and ml-dtypes check
+the model independently.
+
+Expected values
+===============
+
+Transaction model
+-----------------
+
+The model (package ``abx_model`` in ``dv/model``) takes the memory image,
+the descriptors and the register writes. For each job it checks the
+descriptor, reads the row pointers, indices, weights and feature rows from
+the image and reduces each node in the summation order of the specification
+(section Aggregation, Summation order): short rows in groups of k rows with
+the pairing tree, long rows one edge per group, P partial accumulators folded
+from their first group and the fixed combine tree over the partials. The
+FP32 adds and multiplies are NumPy binary32 operations with every NaN
+replaced by 0x7FC00000. Max and min use an integer ordering key in which -0
+lies below +0 and return the canonical NaN for any NaN operand. INT8 jobs
+accumulate in integers and wrap to INT32.
+
+Mean and the INT8 scale are computed exactly on integers (the FP32 value as
+a significand and exponent, M and the scale likewise) and rounded once to
+FP32 or BF16 with round to nearest even, subnormals kept and overflow to
+infinity. ReLU is applied to the exact value before that rounding. The
+degree reciprocal is ``M = floor(2^(31+L) / d)`` with ``L = floor(log2 d)``.
+The split threshold does not enter the model, since edges are numbered
+across segments and a split node has the same bits as an unsplit one.
+
+Errors follow the specification's in-order rule (section Errors and abort):
+the first failing node in node order, the lowest failing edge within it,
+rows of earlier nodes written and nothing of that node or later ones. The
+writeback model cuts a job's rows into lines with byte strobes and the lines
+into bursts of at most 16 beats that stop at 4 KB pages, gaps and job ends.
+For a write error it names the first node with a byte in a failing burst,
+and rows_written is counted from the bursts that the testbench saw answered
+OKAY, because which bursts are issued before the error response depends on
+timing.
+
+The command side of the model arbitrates the rings (priority, then rotation
+after the ring last selected at that priority), reserves completion slots
+with the specification's full rule, and keeps IRQ_STATUS and ERR_INFO.
+
+The model checks at import that NumPy float32 addition rounds to nearest
+even and keeps subnormals on the machine, and refuses to run otherwise.
+
+Independent checks
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Independent check
+   * - sum, weighted sum, mean (FP32, BF16 features)
+     - ``scipy.sparse.csr_matrix @ features`` in float64, with the error
+       bound ``n u (1 + u)^(d+1) sum|w x|`` (n = d - 1 for sums, d for
+       weighted sums, u = 2^-24) plus the output rounding
+   * - max, min
+     - ``numpy.maximum.reduceat`` and ``minimum.reduceat`` with the
+       specification's NaN and signed-zero rules applied on top, degree-0
+       nodes as +0
+   * - BF16 conversions
+     - ml-dtypes ``bfloat16`` casts, every NaN mapped to 0x7FC0
+   * - INT8 sums and weighted sums
+     - NumPy int32 sums (wrap-around), weights by ``numpy.round`` and clip
+   * - exact rounding
+     - float64 to float32 casts for FP32, ml-dtypes for BF16
+   * - mean and INT8 scale
+     - within 1 ulp of the float64 quotient
+
+NumPy maximum behaviour
+-----------------------
+
+The following was seen with NumPy 2.4.6 on the project's machines and is
+asserted by the model's unit tests, so a change shows up there:
+
+- ``maximum(+0, -0)`` returns -0 and ``maximum(-0, +0)`` returns +0, so the
+  second operand wins on equal values and ``maximum.reduce`` of a signed-zero
+  pair depends on the order;
+- ``maximum`` of two NaN scalars returns the first (0x7FC00001 over
+  0x7FC00002), and ``maximum(1.0, NaN 0xFFC00005)`` returns 0xFFC00005
+  unchanged;
+- ``maximum.reduce`` over three elements keeps the payload and sign of the
+  NaN (0xFFC00005), while over 100 elements, where the vector path runs, it
+  returns the canonical NaN 0x7FC00000.
+
+NumPy's results therefore depend on order and length, and the independent
+check replaces any result of a segment holding a NaN by 0x7FC00000 and
+resolves zero results by the presence of +0 (max) or -0 (min).
+
+Testbench
+=========
+
+``dv/tb/abx_tb_top.sv`` instantiates ``abx_top`` with its parameters passed
+through and renames the ports to the names that cocotbext-axi attaches to by
+prefix (``s_axil_*``, ``m_axi_desc_*``, ``m_axi_feat0_*``, ``m_axi_feat1_*``,
+``m_axi_out_*``, ``clk``, ``rst_n``, ``irq``).
+
+The register port is driven by cocotbext-axi's ``AxiLiteMaster`` with random
+pauses on all five channels. The RAM models of cocotbext-axi answer one
+burst at a time and in order, so the memories are built on its lower-level
+channel interfaces instead. The read memory takes AR through an
+``AxiARSink`` and drives R through an ``AxiRSource``. It holds each request
+for a random latency (or a fixed one for throughput runs) and then returns
+any ready request whose ID has no older request pending, so bursts of
+different IDs come back out of order. The write memory takes AW and W, writes
+the strobed bytes, answers SLVERR for bursts that touch a fault line (and
+then writes nothing) and returns B after a random latency. Every channel of
+every port has random pauses. All memories share one image with the model.
+
+Monitors
+--------
+
+Every test runs these checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Invariant
+     - Check
+   * - every edge contributes exactly once
+     - every output row equals the model's bit for bit, and the output
+       region holds a fill pattern wherever no row is due
+   * - every read returns once and is consumed once
+     - AR count equals RLAST count per port, nothing is pending in any
+       memory once STATUS.idle is set, and for bypassed jobs the multiset of
+       feature lines read equals the model's
+   * - descriptor-port reads
+     - for jobs that complete OK without fence, one read of the descriptor
+       and of each line of their row-pointer, index and weight arrays
+   * - no row is written twice
+     - no output byte is written by two bursts
+   * - no read leaves the feature table
+     - every feature read is one aligned 64-byte beat inside a submitted
+       job's table, and every descriptor-port read lies in a ring or an
+       array line
+   * - write bursts
+     - at most 16 beats, AWID 0, full-width, no 4 KB crossing, WLAST right;
+       for clean jobs the bursts equal the model's, and records are one full
+       beat
+   * - RREADY and BREADY
+     - never fall while rst_n is high
+   * - reset
+     - no ready or valid output is high while rst_n is low
+   * - hangs
+     - a cycle watchdog fails the test once its cycle budget is spent, and
+       every wait polls against it
+
+Stimulus
+--------
+
+Graphs come from ``dv/tb/abx_tb/graphs.py``: uniform random graphs with
+Poisson degrees, R-MAT power-law graphs from NumPy, graphs with hubs, and
+directed degree lists. Feature tables are random FP32 values over a wide
+exponent range, BF16 codes or INT8 values, optionally salted with NaNs of
+both signs and payloads, infinities, signed zeros and subnormals. Seeds are
+fixed per test and can be changed with ``ABX_SEED``.
+
+Running
+=======
+
+The model's unit tests run under pytest::
+
+   build/venv/bin/python -m pytest -q dv/model/tests
+
+The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
+``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
+``test_abx_int8`` and ``test_abx_perf``) with toplevel ``abx_tb_top``, the
+file lists ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
+``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and run
+by ``make test``. The throughput test prints a line starting with
+``THROUGHPUT`` with the measured beats per cycle, and does not fail on the
+figure alone.
+
+Test plan
+=========
+
+Status is written (test exists) or not yet written. A cover point is the
+condition that the stimulus of the test is built to reach.
+
+Main path
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - register reset values
+     - ``test_registers_after_reset``
+     - ID, VERSION, CTRL, SPLIT, STATUS.idle
+     - written
+   * - degree 0, degree 1, empty job
+     - ``test_degree_zero_and_one``
+     - all-zero-degree job, node_count 0
+     - written
+   * - long degree-0 runs, 10,000 nodes
+     - ``test_long_degree_zero_run``
+     - 10,000 consecutive degree-0 nodes
+     - written
+   * - rows of 1, 7, 8, 9, 16, 33, 64, 65, 1,024 elements
+     - ``test_row_lengths``
+     - every row slot, P = 8, 4, 1
+     - written
+   * - rows straddling a line and the table's end
+     - ``test_rows_straddle_lines_and_table_end``
+     - last row ending exactly at the table's end
+     - written
+   * - one neighbor repeated within a row and across edges
+     - ``test_repeated_neighbor``
+     - 12 consecutive edges on one line
+     - written
+   * - random graphs on fixed seeds
+     - ``test_random_graphs``
+     - short and long rows, 60 nodes
+     - written
+   * - R-MAT power-law graph
+     - ``test_rmat_graph``
+     - hubs and long degree-0 runs of a 512-node R-MAT graph
+     - written
+   * - mixed degrees 1 to 9, short rows, bit-exact
+     - ``test_mixed_short_rows``
+     - lane-group sharing between nodes
+     - written
+   * - node_first above 0
+     - ``test_node_first_offset``
+     - output at out_base + n * out_stride
+     - written
+   * - random initial state
+     - ``test_random_start`` (registered with the simulator's random
+       two-state start)
+     - reset from random flop contents
+     - written
+
+Rings, completion and reset
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - priority and rotation over four rings
+     - ``test_four_rings_static_priority``
+     - dispatch order equal to the model's
+     - written
+   * - doorbells in mid-traffic on all rings
+     - ``test_doorbells_in_mid_traffic``
+     - four waves of doorbells with jobs in flight
+     - written
+   * - completion ring wrap and full
+     - ``test_completion_ring_wrap_and_full``
+     - CPL_PROD held three ahead of CPL_CONS, wrap of a 4-slot ring
+     - written
+   * - interrupt
+     - ``test_interrupt``
+     - done set and masked, W1C clear
+     - written
+   * - reset in mid-traffic, access in the first cycle after reset
+     - ``test_reset_in_mid_traffic``, ``test_reset_when_idle_then_first_cycle_write``
+     - jobs on all four rings at reset, read and write at edge 1
+     - written
+   * - degree-0 jobs on two rings
+     - ``test_degree_zero_rings``
+     - zero runs interleaved between rings
+     - written
+
+Operations and formats
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - every op on FP32 features, FP32 and BF16 output, ReLU
+     - ``test_fp32_ops``
+     - NaN, infinity, signed zero and subnormal inputs
+     - written
+   * - every op on BF16 features
+     - ``test_bf16_ops``
+     - BF16 output rounding, canonical NaN
+     - written
+   * - INT8 ops, INT32 output, scale, weight fixed point
+     - ``test_int8_ops`` (a module of its own, since an unbuilt feature
+       stops the simulation)
+     - wfrac 6, every allowed output format
+     - written
+   * - canonical NaN on degree-1 and degree-2 nodes
+     - ``test_nan_and_signed_zero_short_nodes``
+     - BF16 0xFFC0 and FP32 0x7F800001 passing alone
+     - written
+   * - split hubs give the bits of an unsplit run
+     - ``test_split_hub_same_bits``
+     - SPLIT 64, a 1,500-edge hub
+     - written
+   * - a hub of 100,000 edges, 1,024-element rows at 16 slots
+     - none
+     - 49 segments over 16 slots
+     - not yet written
+   * - build parameters at their ends (slots 16 and 128, cache none, 32 KB and
+       128 KB, outstanding 32 and 256, one port)
+     - the same tests under other parameter sets
+     - each end
+     - not yet written
+   * - port-1 enable toggled in traffic
+     - none
+     - drain point both ways
+     - not yet written
+   * - cached jobs with heavy reuse
+     - ``test_cached_jobs``
+     - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to
+       the line requests, beats equal to misses plus bypass reads
+     - written
+   * - cache invalidate, fence, fill errors
+     - none
+     - SLVERR on a fill, invalidate with jobs in flight
+     - not yet written
+
+Errors and abort
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - index out of range
+     - ``test_index_out_of_range``
+     - failing node in mid-job, other ring clean, ERR_INFO
+     - written
+   * - SLVERR on a gather
+     - ``test_feature_slverr``
+     - second line of a 64-element row
+     - written
+   * - index, weight and row-pointer read errors
+     - ``test_stream_read_errors``
+     - one faulty line in each stream
+     - written
+   * - decreasing and out-of-range row pointers
+     - ``test_rowptr_checks``
+     - both ERR_ROWPTR_BAD conditions
+     - written
+   * - descriptor check
+     - ``test_invalid_descriptors``
+     - five single-bit masks and one multi-bit mask
+     - written
+   * - descriptor fetch error
+     - ``test_descriptor_fetch_error``
+     - IRQ_STATUS.fetch_err
+     - written
+   * - SLVERR on an output write
+     - ``test_write_error``
+     - no burst of the job starts after the error response (two cycles of
+       slack for the registered error)
+     - written
+   * - abort
+     - ``test_abort``
+     - no burst later than 64 cycles after the abort, prefix of rows
+     - written
+   * - abort while a hub's segments are in flight
+     - ``test_abort_split_hub``
+     - SPLIT 64, hubs of 3,000 and 2,500 edges
+     - written
+   * - completion record write error and CPL_ERR
+     - none
+     - SLVERR on a record
+     - not yet written
+
+Counters and performance
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - exact counters and the specification's identities
+     - ``test_counters``
+     - EDGES, ROWS, PF_N, feature beats and bypass reads equal to the model,
+       m = md + mf and the other identities, counter clear
+     - written
+   * - use case 1: at least 1.8 feature read beats per cycle
+     - ``test_throughput_use_case_1`` (FP32 rows of 64 elements, the four
+       lines per edge of 128 BF16 elements)
+     - 20,000-cycle window at a 150-cycle fixed latency
+     - written, reports the figure
+   * - use case 2: 3.5 edges per cycle on cached max pooling
+     - none
+     - hot set in the cache
+     - not yet written
+   * - use case 3: tree busy 85% on R-MAT with one port
+     - none
+     - port 1 disabled
+     - not yet written
+   * - use case 6: index demand stalls under 1%
+     - none
+     - sequential streams, back-to-back jobs
+     - not yet written
+
+Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
+classification and the prefetch accounting other than N) are checked only
+through the identities of the specification (section Counters).

@@ -1,0 +1,1 @@
+abx_tb_top.sv
