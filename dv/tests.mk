@@ -27,3 +27,41 @@ $(eval $(call cocotb_test,unit_rd_mgr_feat192,abx_axi_rd_mgr,dv/unit/reorder/axi
 $(eval $(call cocotb_test,unit_feature_cache,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,))
 $(eval $(call cocotb_test,unit_feature_cache_32k,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GCacheKb=32))
 $(eval $(call cocotb_test,unit_feature_cache_one_port,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GFeatPorts=1))
+$(eval $(call cocotb_test,arith_fp32_add,abx_fp32_add,dv/unit/arith/arith.f,test_abx_fp32_add,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_fp32_mul,abx_fp32_mul,dv/unit/arith/arith.f,test_abx_fp32_mul,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_fp32_maxmin,abx_fp32_maxmin,dv/unit/arith/arith.f,test_abx_fp32_maxmin,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_bf16_to_fp32,abx_bf16_to_fp32,dv/unit/arith/arith.f,test_abx_bf16_to_fp32,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_fp32_to_bf16,abx_fp32_to_bf16,dv/unit/arith/arith.f,test_abx_fp32_to_bf16,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_fp32_scale,abx_fp32_scale,dv/unit/arith/arith.f,test_abx_fp32_scale,dv/unit/arith,))
+$(eval $(call cocotb_test,arith_degree_recip,abx_degree_recip,dv/unit/arith/arith.f,test_abx_degree_recip,dv/unit/arith,))
+$(eval $(call cocotb_test,unit_reduce_norm,abx_reduce_harness,dv/unit/reduce/reduce.f,test_abx_reduce,dv/unit/reduce dv/unit/arith,))
+
+# top level: every module on the default build on both simulators, the cache-less
+# build and the parameter ends on the simulator, which builds in seconds
+$(eval $(call cocotb_test,top_main,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_rings,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_rings,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_errors,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_errors,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_ops,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_int8,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_int8,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_perf,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_main_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=0,poppy))
+$(eval $(call cocotb_test,top_ops_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,-GCACHE_KB=0,poppy))
+$(eval $(call cocotb_test,top_perf_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,-GCACHE_KB=0,poppy))
+$(eval $(call cocotb_test,top_main_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,poppy))
+$(eval $(call cocotb_test,top_main_slots128,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=128,poppy))
+$(eval $(call cocotb_test,top_main_out32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=32,poppy))
+$(eval $(call cocotb_test,top_main_out256,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=256,poppy))
+$(eval $(call cocotb_test,top_main_one_port,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_PORTS=1,poppy))
+$(eval $(call cocotb_test,top_main_cache32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=32,poppy))
+
+# the reference model's own tests
+TEST_RUNS += build/test/model/pytest
+.PHONY: build/test/model/pytest test-model
+build/test/model/pytest:
+	@rm -rf $@ && mkdir -p $@
+	@cd $@ && PYTHONPATH=$(CURDIR)/dv/model PYTHONPYCACHEPREFIX=$(CURDIR)/build/pycache \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml $(CURDIR)/dv/model/tests \
+	  > log 2>&1; echo $$? > exit_code
+	@$(PYTHON) dv/check_results.py --run $@
+test-model: build/test/model/pytest
+	@$(PYTHON) dv/check_results.py $^

@@ -669,14 +669,24 @@ module abx_top
       .out_o               (out_piece)
   );
 
+  // events seen at the top: feature beats, and reads of bypassed jobs as gather issue hands
+  // them to a port
   always_comb begin
     ev_ports = '0;
     ev_ports.feat_beat0 = feat_beat[0];
     ev_ports.feat_beat1 = feat_beat[1];
+    ev_ports.cache_bypass = 4'(bypass_req_valid[0] && bypass_req_ready[0])
+        + 4'(bypass_req_valid[1] && bypass_req_ready[1]);
   end
 
-  assign events = ev_cmd | ev_walker | ev_streamer | ev_gather | ev_cache | ev_reduce
-      | ev_writeback | ev_ports;
+  // every unit drives its own fields, except the bypass count, which the cache's
+  // non-allocating reads share with the top
+  always_comb begin
+    events = ev_cmd | ev_walker | ev_streamer | ev_gather | ev_cache | ev_reduce | ev_writeback;
+    events.feat_beat0 = ev_ports.feat_beat0;
+    events.feat_beat1 = ev_ports.feat_beat1;
+    events.cache_bypass = ev_cache.cache_bypass + ev_ports.cache_bypass;
+  end
 
   abx_writeback u_writeback (
       .clk_i           (clk_i),
