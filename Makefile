@@ -62,4 +62,4 @@ clean:
 # tree in build/mutants/, outside ci
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV))
+	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(or $(SIM),$(SIM_MAIN))

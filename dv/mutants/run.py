@@ -1,0 +1,380 @@
+#!/usr/bin/env python3
+"""Runs each row of the mutant table against its test, on a copy of the tree.
+
+A row passes when its test fails on the mutated copy (a failed check, a cycle
+watchdog or an assertion), when it is proved equivalent, or when it is waived.
+A survivor without a waiver, a wall-clock time-out and a run that could not be
+judged fail the check. A copy that does not build, or a line that is gone,
+takes the row out of the table, which --update-table records.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "mutants.csv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+MAX_WAIVED = 2
+COPIED = ["Makefile", "tools", "dv", "rtl"]
+SKIPPED = shutil.ignore_patterns("build", "__pycache__", "sim_build", "results.xml", "*.pyc")
+FAILED_TEST = re.compile(r"cocotb\.regression\s+(\S+) failed")
+# the lines that dv/check_results.py counts as an HDL error, such as a failed assertion
+HDL_ERROR = re.compile(r"^ERROR: |%Error")
+
+
+def read_table(path):
+    if not path.exists():
+        sys.exit(f"no mutant table at {path}")
+    with path.open(newline="") as handle:
+        lines = handle.readlines()
+    notes = [line for line in lines if line.startswith("#")]
+    rows = list(csv.DictReader(line for line in lines if not line.startswith("#")))
+    for row in rows:
+        if list(row.keys()) != COLUMNS:
+            sys.exit(f"{path}: columns are {list(row.keys())}, expected {COLUMNS}")
+    return notes, rows
+
+
+def write_table(path, notes, rows):
+    with path.open("w", newline="") as handle:
+        handle.writelines(notes)
+        writer = csv.DictWriter(handle, COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def make_copy(source, dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for name in COPIED:
+        path = source / name
+        if path.is_dir():
+            shutil.copytree(path, dest / name, ignore=SKIPPED, symlinks=True)
+        elif path.exists():
+            shutil.copy2(path, dest / name)
+        else:
+            raise FileNotFoundError(path)
+
+
+def apply(copy, row):
+    """put the row's new text on its line; None, or why it can't be applied"""
+    path = copy / row["file"]
+    if not path.exists():
+        return "line gone: file missing"
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return f"line gone: line {number} no longer reads as the old text"
+    line = lines[number - 1]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def run_test(copy, test, venv, timeout, sim, first_failure=True):
+    """make the test on one simulator in the copy; (outcome, detail, seconds)
+
+    With first_failure the run is stopped at the first failed test or HDL
+    error, which is already a kill, so a fault that hangs several tests costs
+    one watchdog.
+    """
+    command = ["make", "-C", str(copy), "--no-print-directory", f"test-{test}", f"SIM={sim}",
+               f"VENV={venv}", f"TEST_TIMEOUT={timeout}", "VERILATOR_BUILD_JOBS=2", "SEED=1"]
+    folder = copy / "build" / "test" / test / sim
+    start = time.monotonic()
+    stopped = None
+    with (copy / "make.log").open("w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env={**os.environ, "MAKEFLAGS": ""})
+        while process.poll() is None:
+            time.sleep(1)
+            if time.monotonic() - start > timeout + 900:
+                stopped = ("timeout", "make did not finish")
+            elif first_failure and (folder / "log").exists():
+                failed = first_failed_test(folder / "log")
+                if failed:
+                    stopped = ("killed", failed)
+            if stopped:
+                os.killpg(process.pid, signal.SIGTERM)
+                try:
+                    process.wait(timeout=30)
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                break
+    seconds = time.monotonic() - start
+    if stopped:
+        return (*stopped, seconds)
+    if not folder.is_dir():
+        return "error", f"no {sim} run of {test}, see {copy}/make.log", seconds
+    code_file = folder / "exit_code"
+    code = code_file.read_text().strip() if code_file.exists() else "missing"
+    log_text = (folder / "log").read_text(errors="replace") if (folder / "log").exists() else ""
+    results = folder / "results.xml"
+    if code == "build":
+        return "no build", f"see {copy}/build/verilator/*/build.log", seconds
+    # a simulator that compiles in the run fails before cocotb starts
+    if code != "0" and not results.exists() and "cocotb.regression" not in log_text:
+        first = next((line.strip() for line in log_text.splitlines() if "error" in line.lower()), "")
+        return "no build", first[:160] or f"see {folder}/log", seconds
+    if code == "124":
+        failed = first_failed_test(folder / "log")
+        if failed:
+            return "killed", failed, seconds
+        return "timeout", f"wall-clock limit of {timeout} s", seconds
+
+    failures = []
+    passed = 0
+    if results.exists():
+        try:
+            for case in ET.parse(results).getroot().iter("testcase"):
+                problem = case.find("failure")
+                if problem is None:
+                    problem = case.find("error")
+                if problem is None:
+                    passed += case.find("skipped") is None
+                    continue
+                message = (problem.get("message") or problem.text or "").strip().splitlines()
+                failures.append(f"{case.get('name')}: {message[0][:120] if message else 'failed'}")
+        except ET.ParseError:
+            pass
+    hdl_error = next((line.strip() for line in log_text.splitlines() if HDL_ERROR.search(line)), None)
+    if failures:
+        detail = failures[0]
+        if hdl_error:
+            detail += f" ({hdl_error[:120]})"
+        return "killed", detail, seconds
+    if hdl_error:
+        return "killed", hdl_error[:160], seconds
+    if code != "0":
+        return "error", f"simulator exit {code} without a failed test or HDL error, see {folder}/log", seconds
+    if passed:
+        return "survived", f"{passed} tests passed", seconds
+    return "error", f"no test ran, see {folder}/log", seconds
+
+
+def first_failed_test(log_path):
+    """name and message of the first test that the log reports failed, or None"""
+    lines = log_path.read_text(errors="replace").splitlines()
+    for index, line in enumerate(lines):
+        if HDL_ERROR.search(line) and any("cocotb.regression" in other for other in lines[:index]):
+            return line.strip()[:160]
+        match = FAILED_TEST.search(line)
+        if match:
+            message = next((other.strip() for other in lines[index + 1:index + 80]
+                            if re.search(r"\w+(Error|Exception)\b:", other)), "")
+            return f"{match.group(1)}: {message[:160]}"
+    return None
+
+
+def file_list(copy, list_path):
+    """sources and include folders of a Verilator file list, resolved in the copy"""
+    sources, includes = [], []
+    for raw in list_path.read_text().splitlines():
+        entry = raw.split("//")[0].strip()
+        if not entry:
+            continue
+        if entry.startswith("+incdir+"):
+            includes.append((list_path.parent / entry[8:]).resolve())
+        elif entry.startswith("-F ") or entry.startswith("-f "):
+            more_sources, more_includes = file_list(copy, (list_path.parent / entry[3:].strip()).resolve())
+            sources += more_sources
+            includes += more_includes
+        else:
+            sources.append((list_path.parent / entry).resolve())
+    return sources, includes
+
+
+def test_lists(copy, test):
+    """the file lists make gives the test, asked of make itself"""
+    result = subprocess.run(["make", "-C", str(copy), "--no-print-directory", "-pn", "SIM=verilator",
+                             "VENV=/nonexistent", f"test-{test}"], capture_output=True, text=True,
+                            check=False)
+    for line in result.stdout.splitlines():
+        if line.startswith(f"{test}.lists :="):
+            return [copy / name for name in line.split(":=", 1)[1].split()]
+    return None
+
+
+def prove(base, copy, row, seconds):
+    """eqy on the module of the mutated file, unmutated copy against mutated copy"""
+    lists = test_lists(copy, row["test"])
+    if not lists:
+        return "error", f"no file lists for {row['test']}"
+    text = (copy / row["file"]).read_text()
+    module = re.search(r"^\s*module\s+(\w+)", text, re.M)
+    if not module:
+        return "error", f"no module in {row['file']}"
+
+    def read(tree):
+        sources, includes = [], []
+        for path in lists:
+            more_sources, more_includes = file_list(tree, tree / path.relative_to(copy))
+            sources += more_sources
+            includes += more_includes
+        sources = [path for path in sources if path.parent.name != "macros"]
+        sources.append(tree / "rtl" / "macros" / "blackbox_stubs.sv")
+        # every other module is a black box, so only the mutated module is compared
+        others = set()
+        for path in sources:
+            others.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
+        others.discard(module.group(1))
+        flags = " ".join(f"-I {path}" for path in dict.fromkeys(includes))
+        boxes = " ".join(f"--blackboxed-module {name}" for name in sorted(others))
+        return (f"read_slang -D SYNTHESIS {flags} {boxes} --top {module.group(1)} "
+                + " ".join(str(path) for path in dict.fromkeys(sources)))
+
+    job = copy / "equiv"
+    job.mkdir(exist_ok=True)
+    own = HERE / "equiv" / f"{row['id']}.eqy"
+    if own.exists():
+        # a row's own job names its files under {gold} and {gate}, the two rtl/ copies
+        config = own.read_text().replace("{gold}", str(base / "rtl")).replace("{gate}", str(copy / "rtl"))
+    else:
+        config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
+                  f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
+                  "[strategy simple]\nuse sat\ndepth 10\n")
+    (job / "mutant.eqy").write_text(config)
+    with (job / "eqy.log").open("w") as log:
+        process = subprocess.Popen(["eqy", "-f", "-j", "2", "mutant.eqy"], cwd=job, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   env={**os.environ, "TMPDIR": "/tmp"})
+        try:
+            code = process.wait(timeout=seconds)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", f"eqy did not finish in {seconds} s"
+    if code == 0 and "Successfully proved designs equivalent" in (job / "eqy.log").read_text():
+        return "equivalent", "proved by eqy"
+    return "not proved", f"eqy exit {code}, see {job}/eqy.log"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--root", type=Path, default=ROOT, help="tree whose rtl/ and dv/ are copied")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--venv", type=Path, default=Path(os.environ.get("VENV", ROOT / "build" / "venv")))
+    parser.add_argument("--sim", default="verilator", help="simulator of the runs, as make's SIM takes it")
+    parser.add_argument("--units", nargs="*", help="only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--prove", action="store_true", help="also try eqy on every survivor")
+    parser.add_argument("--update-table", nargs="?", type=Path, const=True, metavar="PATH",
+                        help="write each outcome into the status column, of the table or of a copy at PATH")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    build = args.build.resolve()
+    venv = args.venv.resolve()
+    if not (venv / "bin" / "python").exists():
+        sys.exit(f"no Python in {venv}; give --venv or VENV")
+
+    notes, rows = read_table(args.table)
+    chosen = [row for row in rows
+              if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    failed = []
+    if len(waived) > MAX_WAIVED:
+        failed.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    if not chosen:
+        sys.exit("no row to run")
+
+    # every test must pass on the unmutated copy first
+    base = build / "base"
+    make_copy(root, base)
+    baseline = {}
+    for test in sorted({row["test"] for row in chosen if not row["status"].startswith("removed")}):
+        outcome, detail, seconds = run_test(base, test, venv, 3600, args.sim, first_failure=False)
+        baseline[test] = (outcome, seconds)
+        print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
+              + ("" if outcome == "survived" else f" ({detail})"), flush=True)
+
+    results = []
+    for row in chosen:
+        if row["status"].startswith("removed"):
+            results.append((row, "removed", row["status"], 0.0))
+            continue
+        outcome, seconds = baseline[row["test"]]
+        if outcome != "survived":
+            results.append((row, "error", f"{row['test']} does not pass unmutated", 0.0))
+            continue
+        limit = max(300, int(10 * seconds))
+        copy = build / row["id"]
+        make_copy(root, copy)
+        gone = apply(copy, row)
+        if gone:
+            results.append((row, "line gone", gone, 0.0))
+            print(f"{row['id']}: {gone}", flush=True)
+            continue
+        outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim)
+        detail = re.sub(r"\S*/rtl/", "rtl/", detail)
+        if outcome != "no build":
+            shutil.rmtree(copy / "build" / "verilator", ignore_errors=True)
+        if outcome == "survived" and (args.prove or row["status"].startswith("equivalent")):
+            outcome, detail = prove(base, copy, row, 1800)
+            if outcome == "not proved":
+                outcome = "survived"
+        results.append((row, outcome, detail, seconds))
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+              f"{outcome} in {seconds:.0f} s, {detail}", flush=True)
+
+    # verdicts
+    summary = []
+    for row, outcome, detail, seconds in results:
+        status = row["status"]
+        if outcome == "killed":
+            verdict, new_status = "pass", f"killed: {detail}"
+        elif outcome == "equivalent":
+            verdict, new_status = "pass", status if status.startswith("equivalent") else "equivalent: proved by eqy"
+        elif outcome == "survived" and status.startswith("waived"):
+            verdict, new_status = "pass", status
+        elif outcome == "removed":
+            verdict, new_status = "removed", status
+        elif outcome in ("no build", "line gone"):
+            new_status = "removed: does not build" if outcome == "no build" else f"removed: {detail}"
+            verdict = "removed" if args.update_table else "fail"
+            if verdict == "fail":
+                failed.append(f"{row['id']}: {outcome}, record the removal with --update-table")
+        else:
+            verdict, new_status = "fail", f"{outcome}: {detail}"
+            failed.append(f"{row['id']}: {outcome}, {detail}")
+        summary.append((row, outcome, seconds, verdict))
+        if args.update_table and not status.startswith(("waived", "equivalent", "removed")):
+            row["status"] = new_status
+        elif args.update_table and outcome in ("no build", "line gone") and status.startswith("waived"):
+            row["status"] = new_status
+
+    if args.update_table:
+        write_table(args.table if args.update_table is True else args.update_table, notes, rows)
+
+    with (build / "results.csv").open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "test", "outcome", "seconds", "verdict"])
+        for row, outcome, seconds, verdict in summary:
+            writer.writerow([row["id"], row["unit"], row["test"], outcome, f"{seconds:.0f}", verdict])
+
+    ran = [seconds for _, outcome, seconds, _ in summary if seconds]
+    counts = {}
+    for _, outcome, _, _ in summary:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+          + (f"; {sum(ran) / len(ran):.0f} s per mutant" if ran else ""))
+    for line in failed:
+        print(f"FAIL {line}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
