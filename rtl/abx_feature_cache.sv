@@ -82,7 +82,9 @@ module abx_feature_cache
           ahead++;
         end
       end
-      req_ready_o[c] = !hold && ahead + 32'(queue_count[lane_bank[c]]) < QueueDepth;
+      // an idle lane's address is not looked at, so its ready never depends on stale data
+      req_ready_o[c] = !hold
+          && (!req_valid_i[c] || ahead + 32'(queue_count[lane_bank[c]]) < QueueDepth);
       bank_push[lane_bank[c]][c] = req_valid_i[c] && req_ready_o[c];
     end
   end

@@ -29,9 +29,9 @@ CPL_DONE = [
     ("err_edge", 32), ("rows_written", 32),
 ]
 EVENTS = ([("active", 1), ("edges", 3), ("rows", 4)]
-          + [(n, 1) for n in ("tree_busy", "feat_beat0", "feat_beat1", "index_stall",
-                              "cache_lookup", "cache_hit", "cache_miss", "cache_merge",
-                              "cache_bypass")]
+          + [(n, 1) for n in ("tree_busy", "feat_beat0", "feat_beat1", "index_stall")]
+          + [("cache_lookup", 3)]
+          + [(n, 4) for n in ("cache_hit", "cache_miss", "cache_merge", "cache_bypass")]
           + [(n, 2) for n in ("pf_n", "pf_p", "pf_a", "pf_alpha", "pf_b", "pf_beta", "pf_d",
                               "pf_delta", "pf_md", "pf_mf", "pf_mp", "pf_m")])
 # counter_e order
