@@ -349,8 +349,11 @@ module abx_norm_pack
   end
 
   // entries wait out the tree, one register and the scaling
-  localparam int unsigned ScaleLatency = 5;
+  localparam int unsigned ScaleLatency = 6;
   localparam int unsigned MetaLatency = CombineLatency + 1 + ScaleLatency;
+  localparam int unsigned RecipLatency = 13;
+  localparam int unsigned ExpW = 12;
+  localparam int unsigned FactorW = 56;
 
   logic [MetaLatency-1:0] meta_valid_q;
   entry_meta_t [MetaLatency-1:0] meta_q;
@@ -380,37 +383,72 @@ module abx_norm_pack
   assign push_valid = meta_valid_q[MetaLatency-1];
   assign push_meta  = meta_q[MetaLatency-1];
 
-  // relu on the combined value, ahead of the one rounding
+  // combined value, registered ahead of the scaling
   // waiver: only the output settings of the job are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  job_ctx_t tree_ctx;
   job_ctx_t post_ctx;
   job_ctx_t push_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Lanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
 
-  assign tree_ctx = job_ctx_i[tree_meta.tag];
   assign post_ctx = job_ctx_i[post_meta.tag];
   assign push_ctx = job_ctx_i[push_meta.tag];
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_relu
-    logic [31:0] value;
-    logic is_nan;
-
-    assign value  = level_data[Levels][lane];
-    assign is_nan = value[30:23] == 8'hFF && value[22:0] != '0;
-
-    always_ff @(posedge clk_i) begin
-      post_q[lane] <= value;
-      if (tree_ctx.relu && value[31] && (level_kind_out[Levels-1][2] || !is_nan)) begin
-        post_q[lane] <= '0;
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    post_q <= level_data[Levels];
+    post_integer_q <= level_kind_out[Levels-1][2];
   end
 
-  always_ff @(posedge clk_i) begin
-    post_integer_q <= level_kind_out[Levels-1][2];
+  // scale of each job, 1.0 for FP32 and BF16 features
+  typedef struct packed {
+    logic [23:0] sig;
+    logic signed [ExpW-1:0] exp;
+    logic sign;
+    logic is_nan;
+    logic is_inf;
+    logic is_zero;
+  } scale_t;
+
+  function automatic scale_t scale_of(input job_ctx_t job);
+    scale_t scale;
+    logic [7:0] exponent;
+    logic [23:0] sig;
+    logic [4:0] zeros;
+    exponent = job.int8_scale[30:23];
+    sig = {exponent != '0, job.int8_scale[22:0]};
+    zeros = '0;
+    for (int position = 0; position < 24; position++) begin
+      if (sig[position]) begin
+        zeros = 5'(23 - position);
+      end
+    end
+    scale.sig = sig << zeros;
+    scale.exp = ExpW'((exponent == '0) ? 8'd1 : exponent) - ExpW'(150) - ExpW'(zeros)
+        - ((job.op == OP_WSUM) ? ExpW'(job.wfrac) : ExpW'(0));
+    scale.sign = job.int8_scale[31];
+    scale.is_nan = exponent == 8'hFF && job.int8_scale[22:0] != '0;
+    scale.is_inf = exponent == 8'hFF && job.int8_scale[22:0] == '0;
+    scale.is_zero = job.int8_scale[30:0] == '0;
+    if (job.in_fmt != IN_INT8) begin
+      scale = '0;
+      scale.sig = 24'h80_0000;
+      scale.exp = -ExpW'(23);
+    end
+    return scale;
+  endfunction
+
+  // the context of a job in flight does not change, so a registered copy is exact
+  scale_t [NumJobs-1:0] job_scale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_scale_q <= '0;
+    end else begin
+      for (int job = 0; job < NumJobs; job++) begin
+        job_scale_q[job] <= scale_of(job_ctx_i[job]);
+      end
+    end
   end
 
   // degree reciprocal of every mean node, in node order
@@ -418,14 +456,8 @@ module abx_norm_pack
   logic recip_valid;
   logic [31:0] recip_factor;
   logic [5:0] recip_shift;
-  logic recip_ready;
-  logic recip_head_valid;
-  logic [37:0] recip_head;
-  logic recip_pop;
-  logic [ChunkQueueCountW-1:0] recip_count;
-  logic post_mean;
-  logic [31:0] scale_factor;
-  logic [5:0] scale_shift;
+  job_tag_t [RecipLatency-1:0] recip_tag_q;
+  job_tag_t recip_tag;
 
   assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN;
 
@@ -439,28 +471,113 @@ module abx_norm_pack
       .shift_o (recip_shift)
   );
 
-  abx_fifo #(
-      .Width(38),
-      .Depth(ChunkQueueDepth)
-  ) u_recip_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(recip_valid),
-      .push_ready_o(recip_ready),
-      .push_data_i ({recip_shift, recip_factor}),
-      .pop_valid_o (recip_head_valid),
-      .pop_ready_i (recip_pop),
-      .pop_data_o  (recip_head),
-      .count_o     (recip_count)
+  always_ff @(posedge clk_i) begin
+    recip_tag_q <= {recip_tag_q[RecipLatency-2:0], cur_q.info.tag};
+  end
+
+  assign recip_tag = recip_tag_q[RecipLatency-1];
+
+  // node factor, the job scale times M, both normalized so that its top bit is at 54 or 55
+  typedef struct packed {
+    logic signed [ExpW-1:0] exp;
+    logic [FactorW-1:0] factor;
+  } node_factor_t;
+
+  logic [31:0] recip_norm;
+  logic [1:0] node_valid_q;
+  logic [1:0][ExpW-1:0] node_exp_q;
+  logic [FactorW-1:0] node_product;
+  node_factor_t node_factor;
+
+  assign recip_norm = recip_factor[31] ? recip_factor : recip_factor << 1;
+
+  abx_mul_split #(
+      .AWidth(24),
+      .BWidth(32)
+  ) u_node_factor (
+      .clk_i    (clk_i),
+      .a_i      (job_scale_q[recip_tag].sig),
+      .b_i      (recip_norm),
+      .product_o(node_product)
   );
 
-  // a mean node uses its factor for every chunk and frees it with the last
-  assign post_mean = post_valid && post_meta.kind == ENTRY_CHUNK && post_ctx.op == OP_MEAN;
-  assign recip_pop = post_mean && post_meta.row_last;
-  assign scale_factor = post_mean ? recip_head[31:0] : 32'h8000_0000;
-  assign scale_shift = post_mean ? recip_head[37:32] : 6'd31;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_valid_q <= '0;
+    end else begin
+      node_valid_q <= {node_valid_q[0], recip_valid};
+    end
+  end
 
-  // scaling and rounding to the output precision, integers passing untouched
+  always_ff @(posedge clk_i) begin
+    node_exp_q[0] <= job_scale_q[recip_tag].exp - ExpW'(recip_shift)
+        - (recip_factor[31] ? ExpW'(0) : ExpW'(1));
+    node_exp_q[1] <= node_exp_q[0];
+  end
+
+  assign node_factor.exp = node_exp_q[1];
+  assign node_factor.factor = node_product;
+
+  // the scalers take the factor one cycle after the value, straight from the
+  // multiplier when the queue is empty, because a one-partial node gets there
+  // in the cycle its factor is formed
+  logic use_mean_q;
+  logic use_last_q;
+  job_tag_t use_tag_q;
+  logic factor_head_valid;
+  node_factor_t factor_head;
+  node_factor_t mean_factor;
+  logic factor_pop;
+  logic factor_bypass;
+  logic factor_push;
+  logic factor_ready;
+  logic [ChunkQueueCountW-1:0] factor_count;
+  logic post_mean;
+
+  assign post_mean = post_valid && post_meta.kind == ENTRY_CHUNK && post_ctx.op == OP_MEAN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_mean_q <= 1'b0;
+    end else begin
+      use_mean_q <= post_mean;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    use_last_q <= post_meta.row_last;
+    use_tag_q  <= post_meta.tag;
+  end
+
+  assign mean_factor = factor_head_valid ? factor_head : node_factor;
+  assign factor_pop = use_mean_q && use_last_q && factor_head_valid;
+  assign factor_bypass = use_mean_q && use_last_q && !factor_head_valid;
+  assign factor_push = node_valid_q[1] && !factor_bypass;
+
+  abx_fifo #(
+      .Width($bits(node_factor_t)),
+      .Depth(ChunkQueueDepth)
+  ) u_factor_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(factor_push),
+      .push_ready_o(factor_ready),
+      .push_data_i (node_factor),
+      .pop_valid_o (factor_head_valid),
+      .pop_ready_i (factor_pop),
+      .pop_data_o  (factor_head),
+      .count_o     (factor_count)
+  );
+
+  scale_t use_scale;
+  logic [FactorW-1:0] lane_factor;
+  logic signed [ExpW-1:0] lane_factor_exp;
+
+  assign use_scale = job_scale_q[use_tag_q];
+  assign lane_factor = use_mean_q ? mean_factor.factor : {use_scale.sig, 32'd0};
+  assign lane_factor_exp = use_mean_q ? mean_factor.exp : use_scale.exp - ExpW'(32);
+
+  // scaling and rounding to the output precision, INT32 output passing untouched
   logic [Lanes-1:0][LaneW-1:0] scaled;
   logic [Lanes-1:0] scaled_valid;
   logic [Lanes-1:0][15:0] narrowed;
@@ -468,16 +585,22 @@ module abx_norm_pack
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_post
     abx_fp32_scale u_scale (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (post_valid && post_meta.kind == ENTRY_CHUNK),
-        .raw_i   (post_integer_q),
-        .bf16_i  (post_ctx.out_fmt == OUT_BF16),
-        .x_i     (post_q[lane]),
-        .factor_i(scale_factor),
-        .shift_i (scale_shift),
-        .valid_o (scaled_valid[lane]),
-        .result_o(scaled[lane])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (post_valid && post_meta.kind == ENTRY_CHUNK),
+        .raw_i        (post_ctx.out_fmt == OUT_INT32),
+        .integer_i    (post_integer_q),
+        .bf16_i       (post_ctx.out_fmt == OUT_BF16),
+        .relu_i       (post_ctx.relu),
+        .x_i          (post_q[lane]),
+        .factor_i     (lane_factor),
+        .factor_exp_i (lane_factor_exp),
+        .factor_sign_i(use_scale.sign),
+        .factor_nan_i (use_scale.is_nan),
+        .factor_inf_i (use_scale.is_inf),
+        .factor_zero_i(use_scale.is_zero),
+        .valid_o      (scaled_valid[lane]),
+        .result_o     (scaled[lane])
     );
 
     // exact here, the value is already rounded to eight bits
@@ -498,8 +621,9 @@ module abx_norm_pack
     end
   end
 
-  `ABX_ASSERT_IMPLIES(FactorReady, post_mean, recip_head_valid)
-  `ABX_ASSERT_IMPLIES(FactorQueueRoom, recip_valid, recip_ready)
+  `ABX_ASSERT_IMPLIES(FactorReady, use_mean_q, factor_head_valid || node_valid_q[1])
+  `ABX_ASSERT_IMPLIES(FactorQueueRoom, factor_push, factor_ready)
+  `ABX_ASSERT_IMPLIES(RecipTagKnown, recip_valid, !$isunknown(recip_tag))
   `ABX_ASSERT(ScaledLanesAgree, scaled_valid == '0 || scaled_valid == '1)
   `ABX_ASSERT_IMPLIES(ScaledInStep, push_valid && push_meta.kind == ENTRY_CHUNK, scaled_valid[0])
 
@@ -569,14 +693,7 @@ module abx_norm_pack
   `ABX_ASSERT_IMPLIES(TreeResultExpected, level_valid[Levels] && level_last[Levels],
                       tree_valid && tree_meta.kind == ENTRY_CHUNK)
   `ABX_ASSERT_IMPLIES(PartialsFit, node_valid_i, node_i.partials_used <= 4'd8)
-  `ABX_ASSERT_NEVER(FactorsOutnumberEntries, recip_count > in_flight_q)
+  `ABX_ASSERT_NEVER(FactorsOutnumberEntries, factor_count > in_flight_q)
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > ChunkQueueDepth)
-
-  // INT8 scaling and INT8 weighted sum are not built yet, so such jobs stop here
-  `ABX_ASSERT_NEVER(
-      Int8ScaleNotBuilt,
-      cur_valid_q && cur_row && cur_ctx.in_fmt == IN_INT8 && cur_ctx.out_fmt != OUT_INT32)
-  `ABX_ASSERT_NEVER(Int8WeightsNotBuilt,
-                    cur_valid_q && cur_row && cur_ctx.in_fmt == IN_INT8 && cur_ctx.op == OP_WSUM)
 
 endmodule

@@ -78,7 +78,7 @@ module abx_reduce
   endfunction
 
   // incoming piece and its job
-  // waiver: only the row shape and the operation of the job are used here
+  // waiver: only the row shape, the operation and the weight format of the job are used here
   /* verilator lint_off UNUSEDSIGNAL */
   job_ctx_t ctx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -272,6 +272,7 @@ module abx_reduce
   logic [Lanes-1:0][LaneW-1:0] op_lanes_q;
   logic [MaxRowsPerGroup-1:0] op_rows_q;
   logic [MaxRowsPerGroup-1:0][31:0] op_weight_q;
+  logic [3:0] op_wfrac_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,6 +298,7 @@ module abx_reduce
       op_lanes_q  <= op_lanes;
       op_rows_q   <= (in_levels != 2'd0) ? op_src_rows : 8'h01;
       op_weight_q <= op_src_weight;
+      op_wfrac_q  <= ctx.wfrac;
     end
   end
 
@@ -366,6 +368,7 @@ module abx_reduce
       .row_valid_i(op_rows_q),
       .weight_i   (op_weight_q),
       .weighted_i (path_weighted_q),
+      .wfrac_i    (op_wfrac_q),
       .levels_i   (path_levels_q),
       .lanes_o    (path_lanes)
   );

@@ -11,6 +11,7 @@ module abx_reduce_tree
     input  logic [MaxRowsPerGroup-1:0]            row_valid_i,
     input  logic [MaxRowsPerGroup-1:0][     31:0] weight_i,
     input  logic                                  weighted_i,
+    input  logic [                3:0]            wfrac_i,
     input  logic [                1:0]            levels_i,
     output logic [          Lanes-1:0][LaneW-1:0] lanes_o
 );
@@ -32,6 +33,32 @@ module abx_reduce_tree
     endcase
   endfunction
 
+  function automatic logic [15:0] fixed_weight(input logic [31:0] weight, input logic [3:0] frac);
+    logic nan;
+    logic saturate;
+    logic [23:0] sig;
+    logic [9:0] right;
+    logic [47:0] spread;
+    logic [23:0] kept;
+    logic [16:0] magnitude;
+    nan = weight[30:23] == 8'hFF && weight[22:0] != '0;
+    sig = {weight[30:23] != '0, weight[22:0]};
+
+    // weight * 2^frac = sig * 2^-right, and a right of 8 or less is at least 2^15
+    right = 10'd150 - 10'(weight[30:23]) - 10'(frac);
+    saturate = weight[30:23] == 8'hFF || $signed(right) <= 10'sd8;
+    spread = {sig, 24'd0} >> (($signed(right) > 10'sd25) ? 10'd25 : right);
+    kept = spread[47:24];
+    magnitude = 17'(kept) + 17'(spread[23] && (spread[22:0] != '0 || kept[0]));
+    if (nan) return 16'h0000;
+    if (saturate) return weight[31] ? 16'h8000 : 16'h7FFF;
+    if (weight[31]) return (magnitude >= 17'd32768) ? 16'h8000 : -magnitude[15:0];
+    return (magnitude >= 17'd32767) ? 16'h7FFF : magnitude[15:0];
+  endfunction
+
+  logic int_weighted;
+  assign int_weighted = valid_i && weighted_i && kind_i[2];
+
   // weight multiply, one rounding per product
   logic [Lanes-1:0][LaneW-1:0] products;
   logic [Lanes-1:0] product_valid;
@@ -51,12 +78,47 @@ module abx_reduce_tree
     abx_fp32_mul u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (valid_i && weighted_i),
+        .valid_i  (valid_i && weighted_i && !kind_i[2]),
         .a_i      (lanes_i[lane]),
         .b_i      (weight),
         .valid_o  (product_valid[lane]),
         .product_o(products[lane])
     );
+  end
+
+  // exact INT8 products on fixed-point weights
+  logic [MaxRowsPerGroup-1:0][15:0] fixed_q;
+  logic [Lanes-1:0][7:0] int_lanes_q;
+  logic [Lanes-1:0][LaneW-1:0] int_products_q;
+  logic [Lanes-1:0][LaneW-1:0] int_products_d;
+
+  always_ff @(posedge clk_i) begin
+    if (int_weighted) begin
+      for (int row = 0; row < MaxRowsPerGroup; row++) begin
+        fixed_q[row] <= fixed_weight(weight_i[row], wfrac_i);
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        int_lanes_q[lane] <= lanes_i[lane][7:0];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_int_mul
+    logic [15:0] weight;
+
+    always_comb begin
+      unique case (levels_i)
+        2'd1: weight = fixed_q[lane/32];
+        2'd2: weight = fixed_q[lane/16];
+        2'd3: weight = fixed_q[lane/8];
+        default: weight = fixed_q[0];
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      int_products_q[lane] <= LaneW'($signed(int_lanes_q[lane]) * $signed(weight));
+      int_products_d[lane] <= int_products_q[lane];
+    end
   end
 
   logic [MulLatency-1:0][MaxRowsPerGroup-1:0] mul_rows_q;
@@ -86,7 +148,7 @@ module abx_reduce_tree
   assign tree_valid = weighted_i ? mul_valid_q[MulLatency-1] : valid_i;
   assign tree_kind = weighted_i ? mul_kind_q[MulLatency-1] : kind_i;
   assign tree_rows = weighted_i ? mul_rows_q[MulLatency-1] : row_valid_i;
-  assign tree_in = weighted_i ? products : lanes_i;
+  assign tree_in = !weighted_i ? lanes_i : mul_kind_q[MulLatency-1][2] ? int_products_d : products;
   assign tree_identity = identity(tree_kind);
 
   // level 1 adds row 2i to row 2i+1, an absent row adding the identity
@@ -219,7 +281,7 @@ module abx_reduce_tree
   always_comb begin
     lanes_o = '0;
     unique case (levels_i)
-      2'd0: lanes_o = weighted_i ? products : lanes_i;
+      2'd0: lanes_o = tree_in;
       2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
       2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
       default: lanes_o[Level3Lanes-1:0] = level3_out;
@@ -228,7 +290,9 @@ module abx_reduce_tree
 
   `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
   `ABX_ASSERT_IMPLIES(GroupNotEmpty, valid_i && levels_i != 2'd0, row_valid_i != '0)
-  `ABX_ASSERT_IMPLIES(ProductsInStep, mul_valid_q[MulLatency-1], product_valid[0])
+  `ABX_ASSERT_IMPLIES(ProductsInStep, mul_valid_q[MulLatency-1] && !mul_kind_q[MulLatency-1][2],
+                      product_valid[0])
+  `ABX_ASSERT_IMPLIES(IntWeightsOnlyForSums, int_weighted, kind_i == 3'd4)
   `ABX_ASSERT_IMPLIES(Level3InStep, level2_valid[0] && levels_i == 2'd3,
                       level2_quads_q[OpLatency-1] != '0)
   `ABX_ASSERT(ProductLanesAgree, product_valid == '0 || product_valid == '1)

@@ -114,8 +114,13 @@ async def test_cached_jobs(dut):
     lines = sum(len(j.result.feature_lines) for j in jobs)
     beats = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
     problems = []
-    if got["CACHE_LOOKUP"] != lines:
-        problems.append(f"CACHE_LOOKUP {got['CACHE_LOOKUP']}, model {lines} line requests")
+    # without a cache every job reads as a bypassed job does
+    cached = int(dut.CACHE_KB.value) > 0
+    if got["CACHE_LOOKUP"] != (lines if cached else 0):
+        problems.append(f"CACHE_LOOKUP {got['CACHE_LOOKUP']}, model {lines} line requests, "
+                        f"cache {'built' if cached else 'absent'}")
+    if not cached and got["CACHE_BYPASS"] != lines:
+        problems.append(f"CACHE_BYPASS {got['CACHE_BYPASS']} without a cache, model {lines}")
     if got["CACHE_HIT"] + got["CACHE_MISS"] + got["CACHE_MERGE"] > got["CACHE_LOOKUP"]:
         problems.append("hits + misses + merges exceed lookups")
     if beats != got["CACHE_MISS"] + got["CACHE_BYPASS"]:

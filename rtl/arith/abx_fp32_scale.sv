@@ -1,46 +1,45 @@
 `include "abx_assert.svh"
 
 module abx_fp32_scale (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        valid_i,
-    input  logic        raw_i,
-    input  logic        bf16_i,
-    input  logic [31:0] x_i,
-    input  logic [31:0] factor_i,
-    input  logic [ 5:0] shift_i,
-    output logic        valid_o,
-    output logic [31:0] result_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               valid_i,
+    input  logic               raw_i,
+    input  logic               integer_i,
+    input  logic               bf16_i,
+    input  logic               relu_i,
+    input  logic        [31:0] x_i,
+    // the factor is sampled one cycle after valid_i
+    input  logic        [55:0] factor_i,
+    input  logic signed [11:0] factor_exp_i,
+    input  logic               factor_sign_i,
+    input  logic               factor_nan_i,
+    input  logic               factor_inf_i,
+    input  logic               factor_zero_i,
+    output logic               valid_o,
+    output logic        [31:0] result_o
 );
 
-  localparam int unsigned Latency = 5;
-  localparam int unsigned SigW = 24;
-  localparam int unsigned ProdW = SigW + 32;
-  localparam int unsigned ExpW = 11;
+  localparam int unsigned Latency = 6;
+  localparam int unsigned XW = 32;
+  localparam int unsigned FactorW = 56;
+  localparam int unsigned ProdW = XW + FactorW;
+  localparam int unsigned ExpW = 12;
+  localparam int unsigned PadW = ProdW + 2;
+  localparam int unsigned Tops = 3;
+  localparam int unsigned LowestTop = ProdW - Tops;
+  localparam int unsigned MaxCut = ProdW + 1;
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
 
-  function automatic logic [4:0] leading_zeros(input logic [SigW-1:0] value);
+  function automatic logic [4:0] leading_zeros(input logic [XW-1:0] value);
     logic [4:0] count;
-    count = 5'(SigW);
-    for (int position = 0; position < SigW; position++) begin
+    count = '0;
+    for (int position = 0; position < XW; position++) begin
       if (value[position]) begin
-        count = 5'(SigW - 1 - position);
+        count = 5'(XW - 1 - position);
       end
     end
     return count;
-  endfunction
-
-  // rounding position for a product whose top bit is at top
-  function automatic logic [5:0] cut(input int top, input logic signed [ExpW-1:0] exp_base,
-                                     input logic narrow);
-    logic signed [ExpW-1:0] exponent;
-    logic signed [ExpW-1:0] position;
-    exponent = exp_base + ExpW'(top);
-    position = ExpW'(top) - (narrow ? ExpW'(7) : ExpW'(23));
-    if (exponent < 1) begin
-      position = position + ExpW'(1) - exponent;
-    end
-    return (position > 63) ? 6'd63 : 6'(position);
   endfunction
 
   logic [Latency-1:0] valid_q;
@@ -53,113 +52,165 @@ module abx_fp32_scale (
     end
   end
 
-  // stage 1: classify, normalize the significand, exponent of the product
-  logic [7:0] exp_eff;
-  logic [SigW-1:0] sig;
-  logic [4:0] zeros;
-  logic signed [ExpW-1:0] exp_base;
+  // stage 1: classify, magnitude and the exponent of its bit 0
+  logic x_nan;
+  logic x_inf;
+  logic x_zero;
+  logic x_sign;
+  logic [XW-1:0] magnitude;
+  logic signed [ExpW-1:0] x_exp;
 
-  assign exp_eff = (x_i[30:23] == '0) ? 8'd1 : x_i[30:23];
-  assign sig = {x_i[30:23] != '0, x_i[22:0]};
-  assign zeros = leading_zeros(sig);
-  assign exp_base = ExpW'(exp_eff) - ExpW'(23) - ExpW'(zeros) - ExpW'(shift_i);
-
-  logic [SigW-1:0] sig_q;
-  logic [31:0] factor_q;
-  logic [5:0] cut_low_q[1:3];
-  logic [5:0] cut_high_q[1:3];
-  logic signed [ExpW-1:0] exp_base_q[1:3];
-  logic [3:0] narrow_q;
-  logic [3:0] sign_q;
-  logic [3:0] nan_q;
-  logic [3:0] inf_q;
-  logic [3:0] zero_q;
-  logic [3:0] raw_q;
-  logic [31:0] x_q[1:4];
-
-  always_ff @(posedge clk_i) begin
-    sig_q <= sig << zeros;
-    factor_q <= factor_i;
-    cut_low_q[1] <= cut(53, exp_base, bf16_i);
-    cut_high_q[1] <= cut(54, exp_base, bf16_i);
-    exp_base_q[1] <= exp_base;
-    narrow_q <= {narrow_q[2:0], bf16_i};
-    sign_q <= {sign_q[2:0], x_i[31]};
-    nan_q <= {nan_q[2:0], x_i[30:23] == 8'hFF && x_i[22:0] != '0};
-    inf_q <= {inf_q[2:0], x_i[30:0] == 31'h7F80_0000};
-    zero_q <= {zero_q[2:0], x_i[30:0] == '0};
-    raw_q <= {raw_q[2:0], raw_i};
-    x_q[1] <= x_i;
-    for (int stage = 2; stage <= 4; stage++) begin
-      x_q[stage] <= x_q[stage-1];
-    end
-    for (int stage = 2; stage <= 3; stage++) begin
-      cut_low_q[stage]  <= cut_low_q[stage-1];
-      cut_high_q[stage] <= cut_high_q[stage-1];
-      exp_base_q[stage] <= exp_base_q[stage-1];
+  always_comb begin
+    if (integer_i) begin
+      x_nan = 1'b0;
+      x_inf = 1'b0;
+      x_zero = x_i == '0;
+      x_sign = x_i[31];
+      magnitude = x_i[31] ? -x_i : x_i;
+      x_exp = '0;
+    end else begin
+      x_nan = x_i[30:23] == 8'hFF && x_i[22:0] != '0;
+      x_inf = x_i[30:0] == 31'h7F80_0000;
+      x_zero = x_i[30:0] == '0;
+      x_sign = x_i[31];
+      magnitude = XW'({x_i[30:23] != '0, x_i[22:0]});
+      x_exp = ExpW'((x_i[30:23] == '0) ? 8'd1 : x_i[30:23]) - ExpW'(150);
     end
   end
 
-  // stages 2 and 3: exact product
+  logic [XW-1:0] magnitude_q;
+  logic signed [ExpW-1:0] x_exp_q;
+  logic x_nan_q;
+  logic x_inf_q;
+  logic x_zero_q;
+  logic x_sign_q;
+  logic [Latency-2:0] raw_q;
+  logic [Latency-2:0] narrow_q;
+  logic [Latency-2:0] relu_q;
+  logic [31:0] x_q[1:Latency-1];
+
+  always_ff @(posedge clk_i) begin
+    magnitude_q <= magnitude;
+    x_exp_q <= x_exp;
+    x_nan_q <= x_nan;
+    x_inf_q <= x_inf;
+    x_zero_q <= x_zero;
+    x_sign_q <= x_sign;
+    raw_q <= {raw_q[Latency-3:0], raw_i};
+    narrow_q <= {narrow_q[Latency-3:0], bf16_i};
+    relu_q <= {relu_q[Latency-3:0], relu_i};
+    x_q[1] <= x_i;
+    for (int stage = 2; stage < Latency; stage++) begin
+      x_q[stage] <= x_q[stage-1];
+    end
+  end
+
+  // stage 2: normalize to bit 31, take the factor, exponent of product bit 0
+  logic [4:0] zeros;
+  logic [XW-1:0] norm_q;
+  logic [FactorW-1:0] factor_q;
+  logic signed [ExpW-1:0] exp_q;
+  logic [Latency-3:0] nan_q;
+  logic [Latency-3:0] inf_q;
+  logic [Latency-3:0] zero_q;
+  logic [Latency-3:0] sign_q;
+
+  assign zeros = leading_zeros(magnitude_q);
+
+  always_ff @(posedge clk_i) begin
+    logic nan;
+    nan = x_nan_q || factor_nan_i || (x_zero_q && factor_inf_i) || (x_inf_q && factor_zero_i);
+    norm_q <= magnitude_q << zeros;
+    factor_q <= factor_i;
+    exp_q <= x_exp_q - ExpW'(zeros) + factor_exp_i;
+    nan_q <= {nan_q[Latency-4:0], nan};
+    inf_q <= {inf_q[Latency-4:0], !nan && (x_inf_q || factor_inf_i)};
+    zero_q <= {zero_q[Latency-4:0], !nan && (x_zero_q || factor_zero_i)};
+    sign_q <= {sign_q[Latency-4:0], x_sign_q ^ factor_sign_i};
+  end
+
+  // stages 3 and 4: exact product, its top bit at 85, 86 or 87
   logic [ProdW-1:0] product;
 
   abx_mul_split #(
-      .AWidth(SigW),
-      .BWidth(32)
+      .AWidth(XW),
+      .BWidth(FactorW)
   ) u_product (
       .clk_i    (clk_i),
-      .a_i      (sig_q),
+      .a_i      (norm_q),
       .b_i      (factor_q),
       .product_o(product)
   );
 
-  // stage 4: cut at the result precision and round to nearest even
-  logic high;
-  logic [5:0] position;
-  logic [ProdW+63:0] spread;
-  logic [SigW:0] kept;
+  // rounding cut and exponent for each top bit, subnormal results cut lower
+  logic [Tops-1:0][6:0] cut_q;
+  logic [Tops-1:0][6:0] cut_d;
+  logic signed [Tops-1:0][ExpW-1:0] top_exp_q;
+  logic signed [Tops-1:0][ExpW-1:0] top_exp_d;
+
+  always_ff @(posedge clk_i) begin
+    for (int top = 0; top < Tops; top++) begin
+      logic signed [ExpW-1:0] biased;
+      logic signed [ExpW-1:0] position;
+      biased   = exp_q + ExpW'(LowestTop + top + 127);
+      position = ExpW'(LowestTop + top) - (narrow_q[1] ? ExpW'(7) : ExpW'(23));
+      if (biased < 1) begin
+        position = position + ExpW'(1) - biased;
+      end
+      cut_q[top] <= (position > ExpW'(MaxCut)) ? 7'(MaxCut) : 7'(position);
+      top_exp_q[top] <= (biased < 1) ? ExpW'(1) : biased;
+    end
+    cut_d <= cut_q;
+    top_exp_d <= top_exp_q;
+  end
+
+  // stage 5: cut at the result precision and round to nearest even
+  logic [6:0] cut;
+  logic signed [ExpW-1:0] top_exp;
+  logic [PadW+ProdW-1:0] spread;
+  logic [24:0] kept;
   logic guard;
   logic sticky;
-  logic signed [ExpW-1:0] exponent;
 
-  assign high = product[54];
-  assign position = high ? cut_high_q[3] : cut_low_q[3];
-  assign spread = {product, 64'd0} >> position;
-  assign kept = (SigW + 1)'(spread[ProdW+63:64]);
-  assign guard = spread[63];
-  assign sticky = spread[62:0] != '0;
-  assign exponent = exp_base_q[3] + (high ? ExpW'(54) : ExpW'(53));
+  assign cut = product[ProdW-1] ? cut_d[2] : product[ProdW-2] ? cut_d[1] : cut_d[0];
+  assign top_exp = product[ProdW-1] ? top_exp_d[2] : product[ProdW-2] ? top_exp_d[1] : top_exp_d[0];
+  assign spread = {product, PadW'(0)} >> cut;
+  assign kept = 25'(spread[PadW+ProdW-1:PadW]);
+  assign guard = spread[PadW-1];
+  assign sticky = spread[PadW-2:0] != '0;
 
-  logic [SigW:0] rounded_q;
+  logic [24:0] rounded_q;
   logic signed [ExpW-1:0] exponent_q;
 
   always_ff @(posedge clk_i) begin
-    rounded_q  <= kept + (SigW + 1)'(guard && (sticky || kept[0]));
-    exponent_q <= (exponent < 1) ? ExpW'(1) : exponent;
+    rounded_q  <= kept + 25'(guard && (sticky || kept[0]));
+    exponent_q <= top_exp;
   end
 
-  // stage 5: carry out of the significand, pack
+  // stage 6: carry out of the significand, pack, relu
   logic carry;
-  logic [SigW:0] mant;
+  logic [24:0] mant;
   logic signed [ExpW-1:0] final_exp;
   logic normal;
   logic [31:0] result;
 
-  assign carry = narrow_q[3] ? rounded_q[8] : rounded_q[24];
+  assign carry = narrow_q[4] ? rounded_q[8] : rounded_q[24];
   assign mant = carry ? rounded_q >> 1 : rounded_q;
   assign final_exp = carry ? exponent_q + ExpW'(1) : exponent_q;
-  assign normal = narrow_q[3] ? mant[7] : mant[23];
+  assign normal = narrow_q[4] ? mant[7] : mant[23];
 
   always_comb begin
-    if (raw_q[3]) begin
-      result = x_q[4];
+    if (raw_q[4]) begin
+      result = (relu_q[4] && x_q[5][31]) ? '0 : x_q[5];
     end else if (nan_q[3]) begin
       result = CanonicalNan;
+    end else if (relu_q[4] && sign_q[3]) begin
+      result = '0;
     end else if (zero_q[3]) begin
       result = {sign_q[3], 31'd0};
     end else if (inf_q[3] || final_exp >= ExpW'(255)) begin
       result = {sign_q[3], 8'hFF, 23'd0};
-    end else if (narrow_q[3]) begin
+    end else if (narrow_q[4]) begin
       result = {sign_q[3], normal ? final_exp[7:0] : 8'd0, mant[6:0], 16'd0};
     end else begin
       result = {sign_q[3], normal ? final_exp[7:0] : 8'd0, mant[22:0]};
@@ -171,18 +222,20 @@ module abx_fp32_scale (
 
   always_ff @(posedge clk_i) begin
     result_q  <= result;
-    raw_out_q <= raw_q[3];
+    raw_out_q <= raw_q[4];
   end
 
   assign valid_o  = valid_q[Latency-1];
   assign result_o = result_q;
 
+  logic finite_q;
+  assign finite_q = valid_q[3] && !raw_q[3] && !nan_q[2] && !inf_q[2] && !zero_q[2];
+
   `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
-  `ABX_ASSERT_IMPLIES(FactorRange, valid_i && !raw_i,
-                      factor_i >= 32'h4000_0000 && factor_i <= 32'h8000_0000)
-  `ABX_ASSERT_IMPLIES(ProductTopBit,
-                      valid_q[2] && !raw_q[2] && !zero_q[2] && !nan_q[2] && !inf_q[2],
-                      product[54:53] != '0 && product[55] == 1'b0)
+  `ABX_ASSERT_IMPLIES(FactorNormalized,
+                      valid_q[0] && !raw_q[0] && !factor_nan_i && !factor_inf_i && !factor_zero_i,
+                      factor_i[55:54] != '0)
+  `ABX_ASSERT_IMPLIES(ProductTopBit, finite_q, product[ProdW-1:LowestTop] != '0)
   `ABX_ASSERT_IMPLIES(NanIsCanonical,
                       valid_o && !raw_out_q && result_o[30:23] == 8'hFF && result_o[22:0] != '0,
                       result_o == CanonicalNan)

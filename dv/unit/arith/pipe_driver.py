@@ -18,11 +18,12 @@ async def reset(dut):
     await FallingEdge(dut.clk_i)
 
 
-async def run_vectors(dut, vectors, latency, output, expect, seed, bubble_rate=0.3):
+async def run_vectors(dut, vectors, latency, output, expect, seed, bubble_rate=0.3, late=()):
     """Drive vectors with random bubbles and check every result in order at a fixed latency.
 
     vectors: list of dicts of input name to integer value.
     expect: function of one vector returning the expected output bits.
+    late: input names that the design samples one cycle after valid_i.
     """
     rng = random.Random(seed)
     await reset(dut)
@@ -31,6 +32,7 @@ async def run_vectors(dut, vectors, latency, output, expect, seed, bubble_rate=0
     checked = 0
     cycle = 0
     index = 0
+    previous = None
 
     while index < len(vectors) or pending:
         # outputs of the cycle that just ended, read before the inputs change
@@ -48,16 +50,24 @@ async def run_vectors(dut, vectors, latency, output, expect, seed, bubble_rate=0
 
         if index < len(vectors) and rng.random() >= bubble_rate:
             for name, value in vectors[index].items():
-                getattr(dut, name).value = value
+                if name not in late:
+                    getattr(dut, name).value = value
             dut.valid_i.value = 1
             pending.append((cycle, vectors[index]))
+            current = vectors[index]
             index += 1
         else:
             dut.valid_i.value = 0
+            current = None
             # garbage on idle operands to show they are ignored
             for name in vectors[0]:
-                handle = getattr(dut, name)
-                handle.value = rng.getrandbits(len(handle))
+                if name not in late:
+                    handle = getattr(dut, name)
+                    handle.value = rng.getrandbits(len(handle))
+        for name in late:
+            handle = getattr(dut, name)
+            handle.value = previous[name] if previous is not None else rng.getrandbits(len(handle))
+        previous = current
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         cycle += 1

@@ -12,6 +12,8 @@ module abx_reduce_harness
     input logic [NumJobs-1:0][        1:0] ctx_out_fmt_i,
     input logic [NumJobs-1:0]              ctx_relu_i,
     input logic [NumJobs-1:0][RowLenW-1:0] ctx_row_len_i,
+    input logic [NumJobs-1:0][       31:0] ctx_int8_scale_i,
+    input logic [NumJobs-1:0][        3:0] ctx_wfrac_i,
     input logic [NumJobs-1:0]              abort_i,
 
     // lane group
@@ -76,6 +78,8 @@ module abx_reduce_harness
       job_ctx[tag].out_fmt = out_fmt_e'(ctx_out_fmt_i[tag]);
       job_ctx[tag].relu = ctx_relu_i[tag];
       job_ctx[tag].row_len = ctx_row_len_i[tag];
+      job_ctx[tag].int8_scale = ctx_int8_scale_i[tag];
+      job_ctx[tag].wfrac = ctx_wfrac_i[tag];
       job_ctx[tag].chunks = chunks;
       job_ctx[tag].row_slot = slot;
       job_ctx[tag].rows_per_group = (slot == 6'd0) ? 4'd1 : 4'(7'd64 / 7'(slot));

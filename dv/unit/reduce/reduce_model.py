@@ -2,7 +2,7 @@
 import ml_dtypes
 import numpy as np
 
-from fp_vectors import degree_factor, scale_reference
+from fp_vectors import degree_factor, round_exact, scale_reference
 
 CANONICAL_NAN = 0x7FC00000
 CANONICAL_NAN_BF16 = 0x7FC0
@@ -67,12 +67,52 @@ def combine(op, integer, a, b):
         return canonical(as_bits(fa + fb))
 
 
+def decode_fp32(bits):
+    """(sign, significand, exponent) of a finite binary32 value, significand * 2^exponent."""
+    field = (bits >> 23) & 0xFF
+    significand = (bits & 0x7FFFFF) | (0x800000 if field else 0)
+    return bits >> 31, significand, max(field, 1) - 150
+
+
+def weight_fixed(bits, wfrac):
+    """FP32 weight to a signed 16-bit fixed-point value with wfrac fraction bits, RNE, saturated."""
+    field = (bits >> 23) & 0xFF
+    if field == 0xFF:
+        if bits & 0x7FFFFF:
+            return 0
+        return -32768 if bits >> 31 else 32767
+    sign, significand, exponent = decode_fp32(bits)
+    exponent += wfrac
+    if exponent >= 0:
+        magnitude = significand << exponent
+    else:
+        magnitude, rest = divmod(significand, 1 << -exponent)
+        half = 1 << (-exponent - 1)
+        if rest > half or (rest == half and magnitude & 1):
+            magnitude += 1
+    value = -magnitude if sign else magnitude
+    return max(-32768, min(32767, value))
+
+
+def wrap32(value):
+    return int(value) & 0xFFFFFFFF
+
+
 def reduce_node(job, rows, weights):
     """Node result bits (R lanes) in the specified summation order."""
     op = job["op"]
     integer = job["in_fmt"] == IN_INT8
     row_len = job["row_len"]
     _, slot, per_group, partials = row_shape(row_len)
+    if op == OP_WSUM and integer:
+        # exact modulo 2^32, so the order does not matter
+        total = [0] * row_len
+        for row, weight in zip(rows, weights):
+            w16 = weight_fixed(int(weight), job["wfrac"])
+            lanes = np.asarray(row, dtype=np.uint32).view(np.int32)
+            assert all(-128 <= int(v) < 128 for v in lanes), "INT8 lanes arrive sign-extended"
+            total = [t + int(v) * w16 for t, v in zip(total, lanes)]
+        return np.array([wrap32(t) for t in total], dtype=np.uint32)
     if op == OP_WSUM:
         with np.errstate(all="ignore"):
             rows = [canonical(as_bits(as_float(r) * np.float32(as_float(np.uint32(w)))))
@@ -95,10 +135,45 @@ def reduce_node(job, rows, weights):
              c(c(partial[4], partial[5]), c(partial[6], partial[7])))
 
 
+def int8_scaled(job, value, degree):
+    """V = A * int8_scale (* 2^-wfrac) (* M * 2^-(31+L)), ReLU, then one rounding; binary32 bits."""
+    narrow = job["out_fmt"] == OUT_BF16
+    scale = job["int8_scale"]
+    a = value - (1 << 32) if value >> 31 else value
+    scale_field = (scale >> 23) & 0xFF
+    scale_sign = scale >> 31
+    sign = int(a < 0) ^ scale_sign
+    if scale_field == 0xFF and scale & 0x7FFFFF:
+        return CANONICAL_NAN
+    if scale_field == 0xFF:
+        if a == 0:
+            return CANONICAL_NAN
+        return 0 if job["relu"] and sign else (sign << 31) | 0x7F800000
+    if job["relu"] and sign:
+        return 0
+    _, significand, exponent = decode_fp32(scale)
+    numerator = abs(a) * significand
+    if job["op"] == OP_WSUM:
+        exponent -= job["wfrac"]
+    if job["op"] == OP_MEAN:
+        factor, shift = degree_factor(degree)
+        numerator *= factor
+        exponent -= shift
+    if numerator == 0:
+        return sign << 31
+    rounded = round_exact(sign, numerator, exponent, 8 if narrow else 24)
+    return rounded << 16 if narrow else rounded
+
+
 def output_bytes(job, result, degree):
     """Bytes of one output row after ReLU, the mean scaling and the output conversion."""
     result = np.asarray(result, dtype=np.uint32)
     integer = job["in_fmt"] == IN_INT8
+    if integer and job["out_fmt"] != OUT_INT32:
+        scaled = [int8_scaled(job, int(value), degree) for value in result]
+        if job["out_fmt"] == OUT_BF16:
+            return np.array([value >> 16 for value in scaled], dtype="<u2").tobytes()
+        return np.array(scaled, dtype="<u4").tobytes()
     if job["relu"]:
         if integer:
             result = np.where(result.view(np.int32) < 0, np.uint32(0), result)

@@ -23,10 +23,10 @@ class Stimulus:
         self.rng = random.Random(seed)
         self.next_node = 100
 
-    def value(self, integer, special_rate):
+    def value(self, integer, special_rate, int8_only=False):
         rng = self.rng
         if integer:
-            if rng.random() < 0.1:
+            if rng.random() < 0.1 and not int8_only:
                 return rng.getrandbits(32)
             return rng.randrange(-128, 128) & 0xFFFFFFFF
         if rng.random() < special_rate:
@@ -36,34 +36,56 @@ class Stimulus:
 
     def row(self, job, special_rate):
         integer = job["in_fmt"] == model.IN_INT8
-        return np.array([self.value(integer, special_rate) for _ in range(job["row_len"])], dtype=np.uint32)
+        # unpack sign-extends INT8 elements, which the weight multiply relies on
+        int8_only = integer and job["op"] == model.OP_WSUM
+        return np.array([self.value(integer, special_rate, int8_only) for _ in range(job["row_len"])],
+                        dtype=np.uint32)
 
-    def weight(self):
-        return (self.rng.getrandbits(1) << 31) | (self.rng.randrange(118, 134) << 23) | self.rng.getrandbits(23)
+    def weight(self, job):
+        rng = self.rng
+        if job["in_fmt"] != model.IN_INT8:
+            return (rng.getrandbits(1) << 31) | (rng.randrange(118, 134) << 23) | rng.getrandbits(23)
+        pick = rng.randrange(10)
+        sign = rng.getrandbits(1) << 31
+        wfrac = job["wfrac"]
+        if pick == 0:
+            # exact ties of w * 2^wfrac, rounding to even either way
+            tie = rng.randrange(-40000, 40000) + 0.5
+            return int(np.float32(tie * 2.0 ** -wfrac).view(np.uint32))
+        if pick == 1:
+            return sign | rng.choice([0x7F800000, 0x7FC00000, 0x7F800001, 0x00000000, 0x00000001, 0x007FFFFF,
+                                      0x7F7FFFFF, 0x3F000000, 0x3EFFFFFF])
+        if pick == 2:
+            # near and past the saturation limits
+            return sign | ((127 + 15 - wfrac) << 23) | rng.choice([0, 1, 0x7FFFFF, rng.getrandbits(23)])
+        return sign | (rng.randrange(127 - wfrac - 3, 127 - wfrac + 15) << 23) | rng.getrandbits(23)
 
     def job(self, tag, op, row_len, degrees, in_fmt=model.IN_FP32, out_fmt=model.OUT_FP32, relu=0,
-            special_rate=0.02, error_node=None, zero_runs=()):
+            special_rate=0.02, error_node=None, zero_runs=(), int8_scale=0x3F800000, wfrac=0):
         job = {"tag": tag, "op": op, "in_fmt": in_fmt, "out_fmt": out_fmt, "relu": relu, "row_len": row_len,
-               "items": []}
+               "int8_scale": int8_scale, "wfrac": wfrac, "items": []}
         for position, degree in enumerate(degrees):
             if position in zero_runs:
                 job["items"].append(("zeros", self.next_node, zero_runs[position]))
                 self.next_node += zero_runs[position]
             rows = [self.row(job, special_rate) for _ in range(degree)]
-            weights = [self.weight() for _ in range(degree)]
+            weights = [self.weight(job) for _ in range(degree)]
             job["items"].append(("node", self.next_node, rows, weights, position == error_node))
             self.next_node += 1
         return job
 
 
 def ctx_ports(jobs_by_tag):
-    ports = {"ctx_op_i": 0, "ctx_in_fmt_i": 0, "ctx_out_fmt_i": 0, "ctx_relu_i": 0, "ctx_row_len_i": 0}
+    ports = {"ctx_op_i": 0, "ctx_in_fmt_i": 0, "ctx_out_fmt_i": 0, "ctx_relu_i": 0, "ctx_row_len_i": 0,
+             "ctx_int8_scale_i": 0, "ctx_wfrac_i": 0}
     for tag, job in jobs_by_tag.items():
         ports["ctx_op_i"] |= job["op"] << (3 * tag)
         ports["ctx_in_fmt_i"] |= job["in_fmt"] << (2 * tag)
         ports["ctx_out_fmt_i"] |= job["out_fmt"] << (2 * tag)
         ports["ctx_relu_i"] |= job["relu"] << tag
         ports["ctx_row_len_i"] |= job["row_len"] << (11 * tag)
+        ports["ctx_int8_scale_i"] |= job["int8_scale"] << (32 * tag)
+        ports["ctx_wfrac_i"] |= job["wfrac"] << (4 * tag)
     return ports
 
 
@@ -357,3 +379,87 @@ async def one_group_per_cycle(dut):
     span = taken[-1] - taken[0] + 1
     dut._log.info("%d groups taken over %d cycles", len(taken), span)
     assert len(taken) >= 0.9 * span, f"{len(taken)} groups in {span} cycles"
+
+
+@cocotb.test()
+async def int8_weighted_sum(dut):
+    """Fixed-point weights with ties, saturation and NaN, exact INT32 sums, then INT32 or scaled output."""
+    stimulus = Stimulus(191)
+    rng = stimulus.rng
+    int8 = model.IN_INT8
+    jobs = [stimulus.job(0, model.OP_WSUM, 80, degrees(rng, 8, 12), in_fmt=int8, out_fmt=model.OUT_INT32,
+                         wfrac=7, zero_runs={2: 1}),
+            stimulus.job(1, model.OP_WSUM, 12, degrees(rng, 12, 30), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         wfrac=12, int8_scale=0xBB800000),
+            stimulus.job(2, model.OP_WSUM, 3, degrees(rng, 16, 40), in_fmt=int8, out_fmt=model.OUT_BF16,
+                         wfrac=0, int8_scale=0x3C23D70A, relu=1),
+            stimulus.job(3, model.OP_WSUM, 130, degrees(rng, 5, 6), in_fmt=int8, out_fmt=model.OUT_INT32,
+                         wfrac=15, relu=1)]
+    await run_jobs(dut, jobs, seed=192)
+
+
+@cocotb.test()
+async def int8_weighted_sum_wide(dut):
+    stimulus = Stimulus(193)
+    rng = stimulus.rng
+    int8 = model.IN_INT8
+    jobs = [stimulus.job(0, model.OP_WSUM, 64, degrees(rng, 10, 20), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         wfrac=3, int8_scale=0x3A83126F, relu=1),
+            stimulus.job(1, model.OP_WSUM, 32, degrees(rng, 10, 20), in_fmt=int8, out_fmt=model.OUT_INT32,
+                         wfrac=9),
+            stimulus.job(2, model.OP_WSUM, 8, [1] * 6 + degrees(rng, 10, 70), in_fmt=int8,
+                         out_fmt=model.OUT_BF16, wfrac=14, int8_scale=0xC1200000),
+            stimulus.job(3, model.OP_WSUM, 200, degrees(rng, 3, 3), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         wfrac=1, int8_scale=0x3F800000)]
+    await run_jobs(dut, jobs, seed=194)
+
+
+@cocotb.test()
+async def int8_scaled_output(dut):
+    """acc * int8_scale rounded once to FP32 or BF16, ReLU on the sign of the product."""
+    stimulus = Stimulus(201)
+    rng = stimulus.rng
+    int8 = model.IN_INT8
+    jobs = [stimulus.job(0, model.OP_SUM, 70, degrees(rng, 8, 12), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         int8_scale=0x3C4CCCCD, zero_runs={1: 2}),
+            stimulus.job(1, model.OP_MAX, 16, degrees(rng, 10, 20), in_fmt=int8, out_fmt=model.OUT_BF16,
+                         int8_scale=0xBD23D70A),
+            stimulus.job(2, model.OP_MIN, 40, degrees(rng, 8, 9), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         int8_scale=0xBF9D70A4, relu=1),
+            stimulus.job(3, model.OP_SUM, 5, degrees(rng, 10, 40), in_fmt=int8, out_fmt=model.OUT_BF16,
+                         int8_scale=0x00012345, relu=1)]
+    await run_jobs(dut, jobs, seed=202)
+
+
+@cocotb.test()
+async def int8_mean(dut):
+    """acc * int8_scale * M * 2^-(31+L), the scale folded into the degree factor once per node."""
+    stimulus = Stimulus(211)
+    rng = stimulus.rng
+    int8 = model.IN_INT8
+    jobs = [stimulus.job(0, model.OP_MEAN, 64, [1] * 6 + degrees(rng, 8, 13), in_fmt=int8,
+                         out_fmt=model.OUT_FP32, int8_scale=0x3DCCCCCD),
+            stimulus.job(1, model.OP_MEAN, 9, degrees(rng, 14, 40), in_fmt=int8, out_fmt=model.OUT_BF16,
+                         int8_scale=0xC2F70000, relu=1, zero_runs={3: 1}),
+            stimulus.job(2, model.OP_MEAN, 150, degrees(rng, 5, 7) + [1, 2, 4], in_fmt=int8,
+                         out_fmt=model.OUT_FP32, int8_scale=0x0000_0007),
+            stimulus.job(3, model.OP_MEAN, 20, [1, 3, 5, 7, 9, 11, 33, 100] + degrees(rng, 6, 70), in_fmt=int8,
+                         out_fmt=model.OUT_FP32, int8_scale=0x7F7FFFFF, relu=1)]
+    await run_jobs(dut, jobs, seed=212)
+
+
+@cocotb.test()
+async def int8_special_scales(dut):
+    """NaN, infinite and zero scales, and products that overflow to infinity."""
+    stimulus = Stimulus(221)
+    rng = stimulus.rng
+    int8 = model.IN_INT8
+    jobs = [stimulus.job(0, model.OP_SUM, 24, degrees(rng, 6, 12), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         int8_scale=0xFFC12345),
+            stimulus.job(1, model.OP_MAX, 70, degrees(rng, 6, 8), in_fmt=int8, out_fmt=model.OUT_BF16,
+                         int8_scale=0xFF800000),
+            stimulus.job(2, model.OP_SUM, 10, degrees(rng, 8, 20), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         int8_scale=0x80000000),
+            stimulus.job(3, model.OP_MEAN, 33, degrees(rng, 6, 9), in_fmt=int8, out_fmt=model.OUT_FP32,
+                         int8_scale=0x7F000000, relu=1)]
+    await run_jobs(dut, jobs, seed=222)
