@@ -7,6 +7,9 @@ arith/abx_fp32_maxmin.sv
 arith/abx_bf16_to_fp32.sv
 arith/abx_fp32_to_bf16.sv
 arith/abx_lane_op.sv
+arith/abx_mul_split.sv
+arith/abx_fp32_scale.sv
+abx_degree_recip.sv
 abx_cmd_lite.sv
 abx_cmd_regs.sv
 abx_cmd_ring.sv
@@ -19,6 +22,11 @@ abx_index_streamer.sv
 abx_gather_issue_addr.sv
 abx_gather_issue.sv
 abx_axi_rd_mgr.sv
+abx_feature_cache_queue.sv
+abx_feature_cache_mshr.sv
+abx_feature_cache_switch.sv
+abx_feature_cache_bank.sv
+abx_feature_cache.sv
 abx_neighbor_reorder.sv
 abx_unpack_lane.sv
 abx_unpack_merge.sv
