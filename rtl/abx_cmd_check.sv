@@ -104,9 +104,9 @@ module abx_cmd_check
         || desc.rsvd5 != '0 || desc.rsvd11 != '0 || desc.rsvd15 != '0;
   end
 
-  // The fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
+  // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
   // rows * stride + row_bytes <= lines * 64 + stride, so the product needs no
-  // decrement in front of it. The 32 x 16 product is split into two 32 x 8
+  // decrement in front of it. the 32 x 16 product is split into two 32 x 8
   // halves to keep each stage within the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -202,7 +202,7 @@ module abx_cmd_regs
 
   assign rec = record_t'(rec_data);
 
-  // Clearing CPL_ERR gives up the failed slot at the head. Otherwise the head
+  // clearing CPL_ERR gives up the failed slot at the head. otherwise the head
   // is published, or, if its write failed, loads CPL_ERR and waits.
   assign give_up = cpl_err_valid_q && cpl_err_clear && rec_valid;
   assign publish = !cpl_err_valid_q && rec_valid && rec.ok;

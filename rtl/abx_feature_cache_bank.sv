@@ -220,7 +220,7 @@ module abx_feature_cache_bank
       .idle_o         (mshr_idle)
   );
 
-  // The tag arrays have one port, so a fill also waits for a lookup in stage 1,
+  // the tag arrays have one port, so a fill also waits for a lookup in stage 1,
   // besides a hit in stage 3 and any lookup of its set in stage 2.
   set_t fill_set;
   logic [WayW-1:0] fill_way;

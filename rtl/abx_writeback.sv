@@ -276,7 +276,7 @@ module abx_writeback
 
   // address stage: one burst, drop, job end or record per cycle
   assign aw_free = !aw_valid_q || m_axi_awready_i;
-  // An error response drops the job's next burst in the cycle it arrives, so
+  // an error response drops the job's next burst in the cycle it arrives, so
   // that no AW of the job is raised after it.
   assign burst_drop = abort_seen_q[burst_tag] || job_abort_i[burst_tag] || wr_err_q[burst_tag]
       || (b_take && !resp_record && !b_ok && resp_tag == burst_tag);
@@ -470,8 +470,8 @@ module abx_writeback
   assign b_take = m_axi_bvalid_i && m_axi_bready_o;
   assign b_ok = !m_axi_bresp_i[1];
 
-  // A row counts when every burst holding one of its bytes was answered OKAY.
-  // Only the first row of a burst can have begun in an earlier burst, and
+  // a row counts when every burst holding one of its bytes was answered OKAY.
+  // only the first row of a burst can have begun in an earlier burst, and
   // carry_ok holds whether those earlier bursts were all OKAY.
   always_comb begin
     rows_counted = '0;
@@ -520,7 +520,7 @@ module abx_writeback
       events_q.rows <= rows_drain;
 
       for (int t = 0; t < NumJobs; t++) begin
-        // The tag's abort input stays high for one cycle after cpl_done, so the
+        // the tag's abort input stays high for one cycle after cpl_done, so the
         // state of a finished job is cleared in the cycle cpl_done is shown.
         if (cpl_done_valid_q && cpl_done_q.tag == job_tag_t'(t)) begin
           abort_seen_q[t]  <= 1'b0;

@@ -68,8 +68,8 @@ module abx_writeback_burst
   logic [$clog2(BurstDepth+1)-1:0] unused_burst_count;
   logic [$clog2(LineDepth+1)-1:0] unused_line_count;
 
-  // A run ends at a 4 KB boundary, at a line that does not follow the last one,
-  // at another job, at the job end, or after MaxBeats lines. Only the last of
+  // a run ends at a 4 KB boundary, at a line that does not follow the last one,
+  // at another job, at the job end, or after MaxBeats lines. only the last of
   // these is known before the next line arrives, so the others close the run
   // when that line (or the end token) shows up.
   assign extend = run_valid_q && run_tag_q == line_tag_i && line_addr_i == run_last_q + 1'b1

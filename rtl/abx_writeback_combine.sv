@@ -206,7 +206,7 @@ module abx_writeback_combine
   assign frag_off = s3_addr_q[5:0];
   assign frag_end = 8'(frag_off) + 8'(s3_info_q.nbytes);
 
-  // The source byte index wraps at the line size. It is formed in its own
+  // the source byte index wraps at the line size. it is formed in its own
   // 6-bit signal, because inside the part-select it would widen to 32 bits
   // and point outside the line for bytes below the offset.
   always_comb begin
@@ -234,8 +234,8 @@ module abx_writeback_combine
     merged_rows = open_rows_q + 6'(lo_row_end && !replay_q);
   end
 
-  // A piece that both closes a different open line and fills its own first line
-  // would emit two lines in one cycle. It is taken in two cycles instead: the
+  // a piece that both closes a different open line and fills its own first line
+  // would emit two lines in one cycle. it is taken in two cycles instead: the
   // first emits the old line and opens the new one, the second (replay) emits it.
   always_comb begin
     emit = 1'b0;

@@ -1,10 +1,10 @@
 `ifndef ABX_ASSERT_SVH
 `define ABX_ASSERT_SVH
 
-// Every macro expands to a whole statement with its own semicolon, so a call
-// site takes no semicolon. Under SYNTHESIS they expand to nothing.
+// every macro expands to a whole statement with its own semicolon, so a call
+// site takes no semicolon. under SYNTHESIS they expand to nothing.
 //
-// The checks are off at time 0. Verilator sees an edge of a clock whose start
+// the checks are off at time 0. verilator sees an edge of a clock whose start
 // value is drawn at random and would check random state before any reset.
 `ifndef SYNTHESIS
 

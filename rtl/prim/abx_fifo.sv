@@ -71,8 +71,8 @@ module abx_fifo #(
 
   end else begin : g_ram
 
-    // The RAM answers one cycle after a read, so two output registers hold
-    // the head and the word in flight. A push skips the RAM while it is empty
+    // the RAM answers one cycle after a read, so two output registers hold
+    // the head and the word in flight. a push skips the RAM while it is empty
     // and the output registers have room, in the same cycle as a returning
     // read if need be, to avoid a bubble behind it.
     logic [PtrWidth-1:0] wr_ptr_q;
