@@ -292,8 +292,8 @@ The next job's stream opens as soon as the walker sends its edge range, but
 it allocates buffer lines only once the current job's last line of the same
 stream has been requested, so the current job can never be starved of
 buffer space. The streamer reads a half line per cycle into a staging
-register and hands out up to four edges of one slot per beat, with the
-weights converted for INT8 weighted sums.
+register and hands out up to four edges of one slot per beat, with their
+FP32 weights as read.
 
 Gather issue
 ------------
@@ -457,10 +457,10 @@ Unpack aligns row bytes with a funnel shifter, converts BF16 to FP32 and
 INT8 to INT32, replaces NaN lanes with the canonical NaN and builds lane
 groups. Long rows give one chunk of 64 lanes per group, or half a chunk when
 only one line of it has arrived. Short rows are placed k to a group in row
-slots of S lanes. A node's last partial group, and any node of at most k/2
-edges, may share a group with the following nodes in aligned blocks. For max
-and min the following node may also fill the free positions of a group. The
-first error of a node travels with its last group.
+slots of S lanes, and every group holds rows of one node. Sharing a group
+between a node's last partial group and the following small nodes, which
+the specification allows, is not built (see Known Issues). The first error
+of a node travels with its last group.
 
 Reduction
 ---------
@@ -473,23 +473,29 @@ on its neighbours in the group. Partials live in a pool of 64 words of
 64 lanes. Group g of a node adds into partial ``g mod P``. The same word is
 revisited no sooner than 8 cycles later (P groups of C chunks each), which
 covers the loop of one-cycle read, 4-stage add and write. A node takes
-``min(P, G) * C`` words, at most 16, and short-row nodes that share a group
-share its word. Max and min keep one accumulator per node. Results pass to
-normalization in order, with markers and failed nodes passing as results
-too.
+``min(P, G) * C`` words, at most 16. Every group holds rows of one node.
+Max and min run through the same partials with comparators in place of the
+adders. For INT8 weighted sums each FP32 weight is converted here to a
+saturating 16-bit fixed-point value with the job's fraction bits, and the
+INT8 lanes are multiplied by it exactly in INT32 in the multiplier's three
+stages. Results pass to normalization in order, one node per cycle, with
+markers and failed nodes passing as results too.
 
 Normalization and pack
 ----------------------
 
 Normalization starts a node only after its last entry has retired without
 error, so a failing node writes nothing. It reads the node's words through
-the second copy of the pool, combines the partials with its own 64-lane
-adder tree in the fixed order, multiplies by the degree reciprocal (formed in
-the walker from a table, one Newton-Raphson step and a final correction, so
-that it equals the integer definition exactly) and by the INT8 scale, applies ReLU, converts to the output
-format with one rounding and expands degree-0 runs into zero rows. It
-accepts up to 8 node results per cycle as long as they total 64 lanes, and
-emits output pieces of up to 64 bytes.
+the second copy of the pool and combines the partials in the fixed order
+with three pipelined 64-lane adder levels. The degree reciprocal is formed
+here from a table, two Newton-Raphson steps and a final correction
+(13 stages), so that it equals the integer definition exactly. One small
+multiplier forms each node's factor, the job's INT8 scale (1.0 for FP jobs)
+times the reciprocal, and a six-stage scaler per lane multiplies the FP32 or
+INT32 value by it exactly and rounds once to the output format, with ReLU
+applied before the rounding. Degree-0 runs are expanded into zero rows.
+Normalization accepts one node result per cycle and emits output pieces of
+up to 64 bytes.
 
 Writeback and counters
 ----------------------

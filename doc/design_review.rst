@@ -29,14 +29,17 @@ Findings
      - high
      - Every job ends with a job-end marker. On abort the walker issues one
        closing marker that ends any open node and the job.
-     - not yet written
+     - top_errors ``test_abort_split_hub`` (64 slots); at 16 slots not yet
+       written
    * - DR-2
      - A fill answered SLVERR wrote data and tag. A later job on another ring
        hit the line and completed OK with wrong rows.
      - high
      - An errored fill poisons its targets, releases the MSHR and never
        writes the tag.
-     - not yet written
+     - unit_feature_cache ``test_c2_errored_fill_not_installed`` and
+       ``test_c3_request_after_errored_fill``; the protocol models; the
+       two-ring top-level case not yet written
    * - DR-3
      - Disabling port 1 with 150 odd-entry reads outstanding sent odd entries
        to port 0, and both ports returned into bank 1 in one cycle, losing a
@@ -44,7 +47,8 @@ Findings
      - high
      - A change of the port-1 enable takes effect at a drain point, shown in
        STATUS.port1_active.
-     - not yet written
+     - unit_gather_issue ``port_one_toggle`` (bypassed reads); the top-level
+       toggle during cached jobs not yet written (see Known Issues)
    * - DR-4
      - Two requests for one line in consecutive cycles both missed in
        stage 1 and took two MSHRs. A request that saw an MSHR could merge
@@ -53,7 +57,10 @@ Findings
      - Stage 2 sees the updates of later stages and fills. An MSHR is
        released only when no request that saw it is before its merge point.
        A request stalled on a full target list is replayed.
-     - not yet written
+     - the protocol models (``make model``); unit_feature_cache
+       ``test_c1_back_to_back_misses`` and ``test_c5_c6_full_target_list``;
+       top_main ``test_repeated_neighbor``; the SymbiYosys MSHR proof not yet
+       written
    * - DR-5
      - A write burst answered SLVERR arrives after later bursts of the job
        were issued, and the failing burst covers several nodes, so the
@@ -62,7 +69,8 @@ Findings
      - Burst boundaries depend only on addresses and job boundaries. After
        an error response no new burst of the job starts. The record names
        the first node in CSR order in a failing burst.
-     - not yet written
+     - top_errors ``test_write_error``; unit_writeback ``write_error`` and
+       ``write_error_short_bursts``
    * - DR-6
      - Each miss held an MSHR for the round trip, so a cold cache job
        reached 0.41 lines per cycle against the 1.8 target.
@@ -70,14 +78,17 @@ Findings
      - A miss without a free MSHR, or a ninth merge, becomes a
        non-allocating read into its own reorder entry. Use case 1 runs with
        bypass set and is also measured with the cache on.
-     - not yet written
+     - top_perf (use case 1 with bypass); the cached run and the cold-cache
+       R-MAT run not yet written
    * - DR-7
      - Slots were freed only at writeback, which a non-last segment never
        reaches, so 16 segments of one hub held all 16 slots.
      - high
      - A slot is freed when its last entry retires, and the partials belong
        to the node.
-     - not yet written
+     - top_ops ``test_split_hub_same_bits`` and unit_csr_walker
+       ``split_hubs`` (small hubs); the 100,000-edge hub at 16 slots not yet
+       written
    * - DR-8
      - Only the first use of a prefetched line prefetched further, so lines
        1 to D-1 of every stream were demand misses in turn (about 600 stall
@@ -86,14 +97,17 @@ Findings
      - A demand miss, a stream start or a rise of the distance prefetches
        every line up to the distance. The rate is measured over non-stall
        cycles. The next job's streams open early.
-     - not yet written
+     - unit_index_streamer ``sequential_stall`` (0.75% of cycles over 24
+       back-to-back jobs) and its counter identities; top_ops
+       ``test_counters``; the top-level use case 6 run not yet written
    * - DR-9
      - A degree-1 node holding BF16 0xFFC0 passed every stage and was
        written as is, and FP32 0x7F800001 rounded to BF16 +Inf.
      - medium
      - Unpack canonicalizes NaN lanes, and output conversion maps any NaN to
        the canonical NaN.
-     - not yet written
+     - top_ops ``test_nan_and_signed_zero_short_nodes``; arith_fp32_add,
+       arith_fp32_maxmin, arith_bf16_to_fp32, arith_fp32_to_bf16
    * - DR-10
      - Groups of one node wasted positions (3.66 edges per cycle at Poisson
        degree 16), and in-order issue to banks without queues accepted
@@ -102,7 +116,9 @@ Findings
      - Four-entry queues per bank with out-of-order bank completion. Small
        nodes share lane groups in aligned blocks, leaving every node's bits
        unchanged.
-     - not yet written
+     - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9); use
+       case 2 not yet written, and shared lane groups not built (see Known
+       Issues)
    * - DR-11
      - With hits queued behind misses, 512 reorder entries held
        3.2 lookups per cycle, and 64 slots held until writeback passed
@@ -110,26 +126,30 @@ Findings
      - high
      - 1,024 reorder entries by default, slots freed at retire, and a run of
        degree-0 nodes shares one slot and one marker.
-     - not yet written
+     - top_main ``test_long_degree_zero_run`` (10,000 degree-0 nodes); use
+       case 3 not yet written
    * - DR-12
      - A descriptor fetch answered SLVERR has no job ID to report.
      - low
      - The completion record names the ring and the ring index, with job ID
        0 and ERR_DESC_FETCH.
-     - not yet written
+     - top_errors ``test_descriptor_fetch_error``; unit_cmd
+       ``fetch_error_and_error_record``
    * - DR-13
      - A feature table whose end is not on a 64-byte boundary lets a line
        read inside the table pass its end.
      - low
      - The table is given in whole lines from a 64-byte aligned base, and the
        descriptor check rejects any other.
-     - not yet written
+     - top_errors ``test_invalid_descriptors``; unit_cmd
+       ``descriptor_check_faults``
    * - DR-14
      - A cache invalidate with cache jobs still being dispatched never finds
        the cache idle.
      - low
      - An invalidate holds dispatch until it completes.
-     - not yet written
+     - unit_feature_cache ``test_c8_invalidate``; the top-level invalidate
+       test not yet written
    * - R2-1
      - FP32 sum with 1,024-element rows, the output row starting 2 KB into a
        4 KB page. The last line of the node's last edge is delayed, then
@@ -139,7 +159,9 @@ Findings
      - high
      - Normalization starts a node only after its last reorder entry has
        retired without error. The pool holds the node's words until then.
-     - not yet written
+     - unit_reduce_norm ``failed_node_and_abort``; top_errors
+       ``test_feature_slverr``; the delayed last line of a 1,024-element row
+       across a 4 KB page not yet written
    * - R2-2
      - Job A ends with a 100,000-edge hub. Job B's index streams open at
        once and, with the distance clamped to the whole buffer, take every
@@ -148,7 +170,8 @@ Findings
      - high
      - The next job's index and weight prefetches allocate buffer lines only
        after the current job's last line of that stream has been requested.
-     - not yet written
+     - unit_index_streamer ``abort_full_window``; the 100,000-edge hub
+       followed by a second job not yet written
    * - R2-3
      - Job A (bypass) writes table H, then job B of the same ring (cached,
        invalidate set) gathers from H. The invalidate waited only for cache
@@ -157,7 +180,8 @@ Findings
      - The invalidate flag also waits for every earlier job of the ring to
        complete. A fence flag gives the same wait without an invalidate.
        Unfenced jobs are unordered.
-     - not yet written
+     - unit_cmd ``fence_waits_for_ring``; the top-level fence and invalidate
+       test not yet written
    * - R2-4
      - The producer index and interrupt were set when the record's write was
        issued. With the write held 200 cycles, the host read the previous
@@ -167,7 +191,8 @@ Findings
      - The producer index and completion status advance only after the
        record's OKAY response. An error response sets the sticky CPL_ERR
        with the ring and job ID.
-     - not yet written
+     - unit_cmd ``completion_record_error``; unit_writeback
+       ``rows_records_and_bursts``
    * - R2-5
      - Row pointers 0, 40, 24, 48 give node 1 a degree of 2^32 - 16. The
        walker splits it into about two million segments and either waits
@@ -177,7 +202,7 @@ Findings
      - The walker checks that each row pointer is not below its predecessor
        and not above the job's final pointer, and fails the job at that node
        with ERR_ROWPTR_BAD.
-     - not yet written
+     - unit_csr_walker ``bad_pointer``; top_errors ``test_rowptr_checks``
    * - R2-6
      - Max pooling on 16-element rows at degree 5: a one-row tail group per
        node gives 2.5 edges per cycle, and random degrees averaging 8 give
@@ -186,4 +211,4 @@ Findings
      - For max and min, whose order is free, the next node's first edges
        fill free row positions of a group, and each node keeps one
        accumulator instead of eight partials.
-     - not yet written
+     - not built (see Known Issues)

@@ -320,9 +320,11 @@ Operations and formats
      - not yet written
    * - build parameters at their ends (slots 16 and 128, cache none, 32 KB and
        128 KB, outstanding 32 and 256, one port)
-     - the same tests under other parameter sets
+     - ``test_abx_main`` as top_main_slots16, top_main_slots128,
+       top_main_nocache, top_main_cache32, top_main (128 KB), top_main_out32,
+       top_main_out256 and top_main_one_port
      - each end
-     - not yet written
+     - written (the simulator only; Verilator runs the default build)
    * - port-1 enable toggled in traffic
      - none
      - drain point both ways

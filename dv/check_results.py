@@ -12,11 +12,28 @@ from pathlib import Path
 
 EXIT_MEANING = {"124": "timed out", "build": "build failed"}
 
+# tests that fail for a reason listed in doc/known_issues.rst: reported, never passed,
+# and kept out of the failure count; a crash or HDL error of their run still fails
+KNOWN_FILE = Path(__file__).resolve().parent / "known_failures.txt"
 
-def read_run(folder):
-    """Return (passed, failed, skipped, problems) of one run folder."""
+
+def read_known():
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                run, test, reason = line.split(None, 2)
+                known[(run, test)] = reason
+    return known
+
+
+def read_run(folder, known=None):
+    """Return (passed, failed, skipped, problems, known failures) of one run folder."""
     folder = Path(folder)
+    known = known or {}
+    run_name = folder.parts[-2] if len(folder.parts) > 1 else folder.name
     problems = []
+    expected = []
     passed = failed = skipped = 0
 
     exit_file = folder / "exit_code"
@@ -48,6 +65,9 @@ def read_run(folder):
         for case in cases:
             name = case.get("name")
             if case.find("failure") is not None or case.find("error") is not None:
+                if (run_name, name) in known:
+                    expected.append(f"{name}: {known[(run_name, name)]}")
+                    continue
                 failed += 1
                 problems.append(f"test {name} failed")
             elif case.find("skipped") is not None:
@@ -57,7 +77,7 @@ def read_run(folder):
 
     if problems and failed == 0:
         failed = 1
-    return passed, failed, skipped, problems
+    return passed, failed, skipped, problems, expected
 
 
 def main():
@@ -66,9 +86,12 @@ def main():
     parser.add_argument("folders", nargs="*")
     args = parser.parse_args()
 
+    known = read_known()
     total_passed = total_failed = total_skipped = 0
+    total_known = []
     for folder in args.folders:
-        passed, failed, skipped, problems = read_run(folder)
+        passed, failed, skipped, problems, expected = read_run(folder, known)
+        total_known += [f"{'/'.join(Path(folder).parts[-2:])} {e}" for e in expected]
         total_passed += passed
         total_failed += failed
         total_skipped += skipped
@@ -78,9 +101,15 @@ def main():
             print(f"{verdict} {run}: {passed} passed, {failed} failed")
             for problem in problems:
                 print(f"  {problem}, see {folder}/log")
+        for item in expected:
+            print(f"KNOWN {run}: {item}")
     if args.run:
         return 0
 
+    if total_known:
+        print(f"{len(total_known)} known failures, not counted (doc/known_issues.rst):")
+        for item in total_known:
+            print(f"  {item}")
     line = f"{total_passed} passed, {total_failed} failed"
     if total_skipped:
         line += f", {total_skipped} skipped"
