@@ -25,6 +25,7 @@ ci:
 	@status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
@@ -60,7 +61,7 @@ clean:
 	rm -rf build/test build/verilator build/elab build/pycache
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
-# tree in build/mutants/, outside ci
+# tree in build/mutants/
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(or $(SIM),$(SIM_MAIN))
+	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(or $(SIM),$(SIM_MAIN)) --jobs 4

@@ -9,6 +9,7 @@ takes the row out of the table, which --update-table records.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -238,14 +239,13 @@ def prove(base, copy, row, seconds):
 
     job = copy / "equiv"
     job.mkdir(exist_ok=True)
+    config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
+              f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
+              "[strategy simple]\nuse sat\ndepth 10\n")
+    # a row's own sections, such as nets left unmatched, go after the generated ones
     own = HERE / "equiv" / f"{row['id']}.eqy"
     if own.exists():
-        # a row's own job names its files under {gold} and {gate}, the two rtl/ copies
-        config = own.read_text().replace("{gold}", str(base / "rtl")).replace("{gate}", str(copy / "rtl"))
-    else:
-        config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
-                  f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
-                  "[strategy simple]\nuse sat\ndepth 10\n")
+        config += "\n" + own.read_text()
     (job / "mutant.eqy").write_text(config)
     with (job / "eqy.log").open("w") as log:
         process = subprocess.Popen(["eqy", "-f", "-j", "2", "mutant.eqy"], cwd=job, stdout=log,
@@ -272,6 +272,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--prove", action="store_true", help="also try eqy on every survivor")
+    parser.add_argument("--jobs", type=int, default=1, help="rows run at once")
     parser.add_argument("--update-table", nargs="?", type=Path, const=True, metavar="PATH",
                         help="write each outcome into the status column, of the table or of a copy at PATH")
     args = parser.parse_args()
@@ -301,23 +302,19 @@ def main():
         print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
               + ("" if outcome == "survived" else f" ({detail})"), flush=True)
 
-    results = []
-    for row in chosen:
+    def mutate(row):
         if row["status"].startswith("removed"):
-            results.append((row, "removed", row["status"], 0.0))
-            continue
+            return (row, "removed", row["status"], 0.0)
         outcome, seconds = baseline[row["test"]]
         if outcome != "survived":
-            results.append((row, "error", f"{row['test']} does not pass unmutated", 0.0))
-            continue
+            return (row, "error", f"{row['test']} does not pass unmutated", 0.0)
         limit = max(300, int(10 * seconds))
         copy = build / row["id"]
         make_copy(root, copy)
         gone = apply(copy, row)
         if gone:
-            results.append((row, "line gone", gone, 0.0))
             print(f"{row['id']}: {gone}", flush=True)
-            continue
+            return (row, "line gone", gone, 0.0)
         outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim)
         detail = re.sub(r"\S*/rtl/", "rtl/", detail)
         if outcome != "no build":
@@ -326,9 +323,13 @@ def main():
             outcome, detail = prove(base, copy, row, 1800)
             if outcome == "not proved":
                 outcome = "survived"
-        results.append((row, outcome, detail, seconds))
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
               f"{outcome} in {seconds:.0f} s, {detail}", flush=True)
+        return (row, outcome, detail, seconds)
+
+    # rows run side by side, each in its own copy
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(mutate, chosen))
 
     # verdicts
     summary = []

@@ -230,6 +230,22 @@ async def descriptor_check_faults(dut):
 
 
 @cocotb.test()
+async def output_stride_multiples(dut):
+    # odd multiples of the output element size are legal strides
+    bench = Bench(dut, seed=7)
+    await bench.start()
+    cases = [dict(out_stride=s) for s in (404, 412, 420, 406, 401, 396)]
+    cases += [dict(out_fmt=1, out_stride=s) for s in (202, 206, 203, 198)]
+    descs = [default_desc(job_id=0x40 + i, **c) for i, c in enumerate(cases)]
+    await setup_rings(bench, 4, {2: (0x8_0000, 4, 1, descs)})
+    await bench.wait_until(lambda: len(bench.starts) == len(descs) and not bench.done_queue)
+    for job, d in zip(bench.starts, descs):
+        got = job["ctx"]
+        assert got["bad"] == expected_bad(d), (d["out_fmt"], d["out_stride"], hex(got["bad"]))
+        assert got["invalid"] == int(expected_bad(d) != 0)
+
+
+@cocotb.test()
 async def fetch_error_and_error_record(dut):
     bench = Bench(dut, seed=7)
     await bench.start()

@@ -21,6 +21,7 @@ DESC_REQ = [("addr", 48), ("dest", 8)]
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ERR_NONE, ERR_ROWPTR_BAD, ERR_ABORT = 0, 4, 10
+OP_SUM, OP_WSUM, OP_MEAN = 0, 1, 2
 
 
 def width(layout):
@@ -191,7 +192,7 @@ def random_graph(rng, nodes, max_degree, hub_every, bad_at=None):
     return rowptr
 
 
-async def run_jobs(dut, seed, jobs, threshold, max_latency):
+async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
     rng = random.Random(seed)
     await setup(dut)
     dut.split_threshold_i.value = threshold
@@ -205,7 +206,8 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency):
         bases.append(job_base)
         for i, v in enumerate(rowptr):
             memory[job_base + 4 * i] = v & 0xFFFFFFFF
-        ctx = dict(job_id=tag, node_first=first, node_count=count, rowptr_base=job_base)
+        op = ops[tag] if ops else OP_SUM
+        ctx = dict(job_id=tag, node_first=first, node_count=count, rowptr_base=job_base, op=op)
         contexts |= pack(JOB_CTX, ctx) << (width(JOB_CTX) * tag)
         items, span = expected_items(rowptr, first, count, threshold, tag)
         expect.append((tag, items, span))
@@ -248,6 +250,12 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency):
         assert tag in opens, f"no stream open for job {tag}"
         if span is not None and items[-1]["err"] == ERR_NONE:
             assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
+        # only a weighted sum opens a weight stream
+        op = ops[tag] if ops else OP_SUM
+        if op != OP_WSUM:
+            assert opens[tag]["weighted"] == 0, f"job {tag}: weight stream opened for op {op}"
+        elif span is not None and items[-1]["err"] == ERR_NONE and span[0] != span[1]:
+            assert opens[tag]["weighted"] == 1, f"job {tag}: no weight stream for a weighted sum"
     # a job that ends normally reads each line of its pointer range exactly once
     for tag, (rowptr, first, count) in enumerate(jobs):
         window = base + 0x100000 * tag
@@ -289,6 +297,14 @@ async def split_hubs(dut):
 async def degree_zero_run(dut):
     g = [0] * 3001 + [5]
     await run_jobs(dut, 13, [(g, 0, 3001), (g, 1000, 0)], 2048, 40)
+
+
+@cocotb.test()
+async def weighted_stream_opens(dut):
+    rng = random.Random(5)
+    g = random_graph(rng, 200, 8, 0)
+    jobs = [(g, 0, 50), (g, 0, 0), (g, 20, 40), (g, 0, 0)]
+    await run_jobs(dut, 15, jobs, 2048, 30, ops=[OP_WSUM, OP_SUM, OP_MEAN, OP_WSUM])
 
 
 @cocotb.test()
