@@ -6,10 +6,10 @@ SIM_TOOL_VERSION := poppy --version
 SIM_VPI_NAME := icarus
 
 # $(call sim_cocotb,top,parameters,file lists,seed)
+# the library path is asked by the run's own shell, so an empty answer fails that run
 sim_cocotb = poppy sim $(addprefix -F ,$(abspath $(3))) --top $(1) $(2) \
   --timescale 1ns/1ps --seed $(4) --threads 1 \
-  -vpi $(sim_vpi_lib)
-sim_vpi_lib = $(eval sim_vpi_lib := $(shell $(COCOTB_CONFIG) --lib-name-path vpi $(SIM_VPI_NAME)))$(sim_vpi_lib)
+  -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi $(SIM_VPI_NAME))"
 
 # synthesis
 SYN_TOOL_VERSION := gatesyn --version
