@@ -78,8 +78,9 @@ Findings
      - A miss without a free MSHR, or a ninth merge, becomes a
        non-allocating read into its own reorder entry. Use case 1 runs with
        bypass set and is also measured with the cache on.
-     - top_perf (use case 1 with bypass); the cached run and the cold-cache
-       R-MAT run not yet written
+     - top_usecase_1_cached ``test_use_case_1_bf16_cached`` (1.990 beats
+       per cycle with the cache on, cold) and top_usecase_1_bypass; the
+       cold-cache R-MAT run not yet written
    * - DR-7
      - Slots were freed only at writeback, which a non-last segment never
        reaches, so 16 segments of one hub held all 16 slots.
@@ -99,7 +100,7 @@ Findings
        cycles. The next job's streams open early.
      - unit_index_streamer ``sequential_stall`` (0.75% of cycles over 24
        back-to-back jobs) and its counter identities; top_ops
-       ``test_counters``; the top-level use case 6 run not yet written
+       ``test_counters``; top_usecase_6 measures 8.4% stall cycles and fails (see Known Issues)
    * - DR-9
      - A degree-1 node holding BF16 0xFFC0 passed every stage and was
        written as is, and FP32 0x7F800001 rounded to BF16 +Inf.
@@ -116,9 +117,7 @@ Findings
      - Four-entry queues per bank with out-of-order bank completion. Small
        nodes share lane groups in aligned blocks, leaving every node's bits
        unchanged.
-     - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9); use
-       case 2 not yet written, and shared lane groups not built (see Known
-       Issues)
+     - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9); top_usecase_2 measures 3.25 edges per cycle and fails (shared lane groups not built, see Known Issues)
    * - DR-11
      - With hits queued behind misses, 512 reorder entries held
        3.2 lookups per cycle, and 64 slots held until writeback passed
@@ -126,8 +125,7 @@ Findings
      - high
      - 1,024 reorder entries by default, slots freed at retire, and a run of
        degree-0 nodes shares one slot and one marker.
-     - top_main ``test_long_degree_zero_run`` (10,000 degree-0 nodes); use
-       case 3 not yet written
+     - top_main ``test_long_degree_zero_run`` (10,000 degree-0 nodes); top_usecase_3 (tree busy 94.1%)
    * - DR-12
      - A descriptor fetch answered SLVERR has no job ID to report.
      - low
@@ -211,4 +209,5 @@ Findings
      - For max and min, whose order is free, the next node's first edges
        fill free row positions of a group, and each node keeps one
        accumulator instead of eight partials.
-     - not built (see Known Issues)
+     - not built; top_usecase_2 measures 3.25 edges per cycle and fails (see
+       Known Issues)

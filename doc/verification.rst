@@ -181,7 +181,11 @@ file lists ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and run
 by ``make test``. The throughput test prints a line starting with
 ``THROUGHPUT`` with the measured beats per cycle, and does not fail on the
-figure alone.
+figure alone. The use-case module ``test_abx_usecases`` is registered in
+``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
+prints a line starting with ``USECASE`` with its figure and fails when the
+figure misses the requirement. Tests that fail for a reason listed in Known
+Issues are named in ``dv/known_failures.txt`` and reported apart.
 
 Test plan
 =========
@@ -410,21 +414,24 @@ Counters and performance
      - written
    * - use case 1: at least 1.8 feature read beats per cycle
      - ``test_throughput_use_case_1`` (FP32 rows of 64 elements, the four
-       lines per edge of 128 BF16 elements)
+       lines per edge of 128 BF16 elements), ``test_use_case_1_bf16_bypass``
+       and ``test_use_case_1_bf16_cached`` (BF16 rows of 128 elements,
+       bypass and cold cache)
      - 20,000-cycle window at a 150-cycle fixed latency
-     - written, reports the figure
+     - written, 2.000, 1.990 and 1.990
    * - use case 2: 3.5 edges per cycle on cached max pooling
-     - none
-     - hot set in the cache
-     - not yet written
+     - ``test_use_case_2_max_pooling``
+     - hot set in the cache, 16-element BF16 rows, results against the model
+       and ``maximum.reduceat``
+     - written, 3.25, fails on the figure (known issue)
    * - use case 3: tree busy 85% on R-MAT with one port
-     - none
-     - port 1 disabled
-     - not yet written
+     - ``test_use_case_3_rmat_one_port``
+     - port 1 disabled, a hub split and unsplit with the same bits
+     - written, 94.1%
    * - use case 6: index demand stalls under 1%
-     - none
-     - sequential streams, back-to-back jobs
-     - not yet written
+     - ``test_use_case_6_counters``
+     - sequential streams, back-to-back jobs, exact counters against the model
+     - written, 8.4%, fails on the figure (known issue)
 
 Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
 classification and the prefetch accounting other than N) are checked only

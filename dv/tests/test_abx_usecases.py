@@ -1,0 +1,381 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+from abx_model import predicted_counters
+from abx_model.check import bf16_reference, bf16_to_fp32_reference, reduceat_maxmin
+from abx_model.desc import IN_BF16, OP_MAX, OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32
+from abx_tb import Latency, TestFailure, bring_up, graphs
+from abx_tb.env import COUNTERS, REG_COUNTER, REG_CTRL, REG_SPLIT, REG_STATUS
+from abx_tb.jobs import degrees, make_job
+
+WINDOW = 20_000
+LATENCY = 150
+
+
+async def start(dut, budget):
+    """Throughput bring-up: fixed memory latency and no pauses on any channel."""
+    return await bring_up(dut, budget=budget, latency=Latency(fixed=LATENCY), pause=0.0,
+                          lite_pause=0.0)
+
+
+async def clear_counters(env):
+    await env.write(REG_CTRL, (await env.read(REG_CTRL)) & 1 | 4)
+
+
+async def sample(env, name):
+    """Low word of a counter and the cycle at which the read returned."""
+    value = await env.read(REG_COUNTER + 8 * COUNTERS.index(name))
+    return value, env.cycles.now
+
+
+def rate(first, last):
+    return ((last[0] - first[0]) % (1 << 32)) / (last[1] - first[1]), last[1] - first[1]
+
+
+def report(dut, name, figure, value, window, target, above=True):
+    relation = "at least" if above else "below"
+    verdict = "meets" if (value >= target if above else value < target) else "MISSES"
+    dut._log.info("%s: %s %.4f over %d cycles, requirement %s %s, %s", name, figure, value, window,
+                  relation, target, verdict)
+    print(f"USECASE {name} {figure}={value:.4f} window={window} target={target}")
+    return value >= target if above else value < target
+
+
+class Feeder:
+    """Keeps depth jobs posted on ring 0 ahead of the completion records until stopped, so
+    that a measuring window always sees back-to-back work and little is left after it."""
+
+    def __init__(self, env, make, depth):
+        self.env = env
+        self.make = make
+        self.depth = depth
+        self.jobs = []
+        self.done = 0
+        self.stopped = False
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        while True:
+            posted = False
+            while not self.stopped and len(self.jobs) - self.done < self.depth:
+                self.jobs.append(env.post(0, self.make(len(self.jobs))))
+                posted = True
+            if posted:
+                await env.doorbell(0)
+            if self.stopped and self.done == len(self.jobs):
+                return
+            for record in await env.wait_records(1):
+                env.check_record(env.match(record))
+                self.done += 1
+
+    async def finish(self):
+        self.stopped = True
+        await self.task
+        return self.jobs
+
+
+async def finish_checks(env, jobs):
+    """Rows against the model, then the read, burst and descriptor monitors."""
+    for job in jobs:
+        env.check_rows(job)
+    await env.drain(max_cycles=40_000)
+    if all(j.desc.bypass for j in env.submitted):
+        env.check_feature_reads()
+    env.check_bursts()
+    env.check_desc_reads()
+
+
+async def use_case_1(dut, bypass):
+    name = "use_case_1_" + ("bypass" if bypass else "cached")
+    env = await start(dut, budget=400_000)
+
+    # uniform graph, BF16 rows of 128 elements (four lines per edge), a fresh table per job
+    def make(_):
+        indptr, indices = graphs.uniform(160, 16, 16_384, env.rng)
+        return make_job(env, indptr, 128, indices=indices, rows=16_384, in_fmt=IN_BF16,
+                        out_fmt=OUT_BF16, bypass=bypass)
+
+    feeder = Feeder(env, make, depth=2)
+    ports = env.feat_mem
+    while sum(p.r_bursts for p in ports) < 2_000:
+        await env.wait_cycles(100)
+        if env.cycles.now > 50_000:
+            raise TestFailure("feature reads did not start")
+    first = sum(p.r_bursts for p in ports)
+    await ClockCycles(dut.clk, WINDOW)
+    beats = sum(p.r_bursts for p in ports) - first
+    met = report(dut, name, "beats_per_cycle", beats / WINDOW, WINDOW, 1.8)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    total = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
+    dut._log.info("%s: %d jobs, %d line requests, %d feature beats, cache %s", name, len(jobs), lines,
+                  total, {k: v for k, v in got.items() if k.startswith("CACHE")})
+    if total != sum(p.r_bursts for p in ports):
+        raise TestFailure(f"FEAT_BEATS {total} differ from the {sum(p.r_bursts for p in ports)} "
+                          f"beats seen on the ports")
+    if bypass and (total != lines or got["CACHE_BYPASS"] != lines):
+        raise TestFailure(f"bypassed jobs: {total} beats, {got['CACHE_BYPASS']} bypass reads, "
+                          f"model {lines} line requests")
+    if not bypass and (got["CACHE_LOOKUP"] != lines or total != got["CACHE_MISS"] + got["CACHE_BYPASS"]):
+        raise TestFailure(f"cached jobs: {got['CACHE_LOOKUP']} lookups for {lines} line requests, "
+                          f"{total} beats for {got['CACHE_MISS']} misses and {got['CACHE_BYPASS']} "
+                          f"bypass reads")
+    if not met:
+        raise TestFailure(f"{name}: {beats / WINDOW:.4f} feature read beats per cycle, "
+                          f"requirement at least 1.8")
+
+
+@cocotb.test()
+async def test_use_case_1_bf16_bypass(dut):
+    await use_case_1(dut, bypass=1)
+
+
+@cocotb.test()
+async def test_use_case_1_bf16_cached(dut):
+    """The same traffic through the feature cache, cold after reset."""
+    await use_case_1(dut, bypass=0)
+
+
+def signed_zero_rows(rows, rng):
+    """BF16 rows of +0, -0, negative values and a rare NaN, so that many maxima are zeros."""
+    pool = np.array([0x0000, 0x8000, 0x8000, 0xBF80, 0xC020, 0x8001, 0xFFC1], np.uint32)
+    weights = np.array([0.3, 0.3, 0.0, 0.2, 0.16, 0.02, 0.02])
+    return rng.choice(pool, (rows, 16), p=weights / weights.sum()).astype(np.uint32)
+
+
+@cocotb.test()
+async def test_use_case_2_max_pooling(dut):
+    env = await start(dut, budget=400_000)
+    await clear_counters(env)
+
+    # one shared table of 1,024 rows (32 KB), a quarter of it rich in zeros and NaNs
+    rows = 1_024
+    codes = graphs.random_features(rows, 16, IN_BF16, env.rng, special=0.03)
+    codes[:256] = signed_zero_rows(256, env.rng)
+    table = make_job(env, degrees([1]), 16, indices=[0], rows=rows, codes=codes, in_fmt=IN_BF16,
+                     out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
+    graphs_of = {}
+
+    def make(_):
+        indptr, indices = graphs.uniform(300, 16, rows, env.rng)
+        zero_nodes = env.rng.random(300) < 0.15
+        for node in np.flatnonzero(zero_nodes):
+            indices[indptr[node]:indptr[node + 1]] %= 256
+        spec = make_job(env, indptr, 16, indices=indices, rows=rows, codes=codes[:8],
+                        in_fmt=IN_BF16, out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
+        spec = spec.copy(feat_base=table.feat_base, feat_rows=table.feat_rows,
+                         feat_lines=table.feat_lines)
+        graphs_of[spec.job_id] = (indptr, indices)
+        return spec
+
+    # the window opens with the first record, once the hot set is in the cache
+    feeder = Feeder(env, make, depth=3)
+    while feeder.done < 1:
+        await env.wait_cycles(50)
+    first = await sample(env, "EDGES")
+    await ClockCycles(dut.clk, WINDOW)
+    last = await sample(env, "EDGES")
+    value, window = rate(first, last)
+    met = report(dut, "use_case_2_max_pooling", "edges_per_cycle", value, window, 3.5)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+
+    # model and hardware against NumPy maximum.reduceat with the NaN and signed-zero rules
+    features = bf16_to_fp32_reference(codes)
+    nan_lanes = negative_zero_lanes = 0
+    for job in jobs:
+        indptr, indices = graphs_of[job.desc.job_id]
+        want = bf16_reference(reduceat_maxmin(indptr, features[indices], True))
+        nodes = len(indptr) - 1
+        model = np.frombuffer(b"".join(job.result.rows[n] for n in range(nodes)), "<u2")
+        d = job.desc
+        raw = env.memory.read(d.out_base, nodes * d.out_stride)
+        hardware = np.frombuffer(raw, "<u2").reshape(nodes, -1)[:, :16].reshape(-1)
+        if not np.array_equal(model, want.reshape(-1)):
+            bad = int(np.flatnonzero(model != want.reshape(-1))[0])
+            raise TestFailure(f"job {d.job_id}: model differs from NumPy reduceat at element {bad}: "
+                              f"{model[bad]:#06x} against {want.reshape(-1)[bad]:#06x}")
+        if not np.array_equal(hardware, want.reshape(-1)):
+            bad = int(np.flatnonzero(hardware != want.reshape(-1))[0])
+            raise TestFailure(f"job {d.job_id}: output differs from NumPy reduceat at element {bad}")
+        nan_lanes += int(np.sum(want == 0x7FC0))
+        negative_zero_lanes += int(np.sum(want == 0x8000))
+    dut._log.info("use_case_2_max_pooling: %d jobs checked against reduceat, %d NaN lanes and %d "
+                  "lanes of -0", len(jobs), nan_lanes, negative_zero_lanes)
+
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    edges = sum(j.result.edges for j in jobs)
+    dut._log.info("use_case_2_max_pooling: counters %s",
+                  {k: v for k, v in got.items() if k.startswith(("CACHE", "FEAT", "EDGES"))})
+    if got["EDGES"] != edges or got["CACHE_LOOKUP"] != lines:
+        raise TestFailure(f"EDGES {got['EDGES']} and CACHE_LOOKUP {got['CACHE_LOOKUP']}, model "
+                          f"{edges} edges and {lines} line requests")
+    if not met:
+        raise TestFailure(f"use case 2: {value:.4f} edges per cycle, requirement at least 3.5")
+
+
+@cocotb.test()
+async def test_use_case_3_rmat_one_port(dut):
+    env = await start(dut, budget=400_000)
+    await env.write(REG_CTRL, 0)
+    while (await env.read(REG_STATUS)) & 1:
+        await env.wait_cycles(10)
+    await env.write(REG_SPLIT, 64)
+    await clear_counters(env)
+
+    # R-MAT graphs of 512 nodes, 128-element BF16 rows; node 0 is a hub over the threshold
+    kept = {}
+
+    def make(i):
+        indptr, indices = graphs.rmat(9, 1_500, env.rng)
+        codes = graphs.random_features(512, 128, IN_BF16, env.rng)
+        if i == 0:
+            kept.update(indptr=indptr, indices=indices, codes=codes)
+        return make_job(env, indptr, 128, indices=indices, rows=512, codes=codes, in_fmt=IN_BF16,
+                        out_fmt=OUT_FP32)
+
+    feeder = Feeder(env, make, depth=2)
+    while env.feat_mem[0].r_bursts < 2_000:
+        await env.wait_cycles(100)
+        if env.cycles.now > 50_000:
+            raise TestFailure("feature reads did not start")
+    first = await sample(env, "TREE_BUSY")
+    await ClockCycles(dut.clk, WINDOW)
+    last = await sample(env, "TREE_BUSY")
+    value, window = rate(first, last)
+    met = report(dut, "use_case_3_rmat_one_port", "tree_busy", value, window, 0.85)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+    if env.feat_mem[1].ar_count:
+        raise TestFailure(f"{env.feat_mem[1].ar_count} reads on feature port 1 while it was disabled")
+
+    # the first graph's leading nodes again, unsplit
+    indptr = kept["indptr"]
+    count = 16
+    hub = int(np.max(np.diff(indptr[:count + 1])))
+    if hub <= 64 or hub > 2048:
+        raise TestFailure(f"largest degree of the first {count} nodes is {hub}, not split at 64 "
+                          f"and whole at 2,048")
+    await env.write(REG_SPLIT, 2048)
+    unsplit = make_job(env, indptr, 128, indices=kept["indices"], rows=512, codes=kept["codes"],
+                       in_fmt=IN_BF16, out_fmt=OUT_FP32, place={"node_count": count})
+    await env.run_jobs([unsplit])
+    split = jobs[0].desc
+    a = env.memory.read(split.out_base, count * split.out_stride)
+    b = env.memory.read(unsplit.out_base, count * unsplit.out_stride)
+    if a != b:
+        raise TestFailure("hub rows split at 64 edges differ from the unsplit run")
+    dut._log.info("use_case_3_rmat_one_port: hub of %d edges in %d segments has the unsplit bits",
+                  hub, -(-hub // 64))
+    if not met:
+        raise TestFailure(f"use case 3: tree busy {value:.4f} of cycles, requirement at least 0.85")
+
+
+def identities(got, want):
+    beats = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
+    return [
+        ("PF_M = PF_MD + PF_MF", got["PF_M"] == got["PF_MD"] + got["PF_MF"]),
+        ("PF_MD = PF_A", got["PF_MD"] == got["PF_A"]),
+        ("PF_MF = PF_ALPHA", got["PF_MF"] == got["PF_ALPHA"]),
+        ("PF_MP = PF_B", got["PF_MP"] == got["PF_B"]),
+        ("PF_A + PF_B = PF_N", got["PF_A"] + got["PF_B"] == want["PF_N"]),
+        ("PF_D + PF_DELTA = PF_B", got["PF_D"] + got["PF_DELTA"] == got["PF_B"]),
+        ("PF_DELTA = 0", got["PF_DELTA"] == 0),
+        ("PF_N >= PF_M", got["PF_N"] >= got["PF_M"]),
+        ("PF_P >= PF_B + PF_BETA", got["PF_P"] >= got["PF_B"] + got["PF_BETA"]),
+        ("hits + misses + merges <= lookups",
+         got["CACHE_HIT"] + got["CACHE_MISS"] + got["CACHE_MERGE"] <= got["CACHE_LOOKUP"]),
+        ("beats = misses + bypass reads", beats == got["CACHE_MISS"] + got["CACHE_BYPASS"]),
+        ("TREE_BUSY <= ACTIVE", got["TREE_BUSY"] <= got["ACTIVE"]),
+        ("INDEX_STALL <= ACTIVE", got["INDEX_STALL"] <= got["ACTIVE"]),
+    ]
+
+
+def counter_problems(got, jobs, bypass_lines=None, cached_lines=None):
+    want = predicted_counters([j.result for j in jobs])
+    problems = [f"{name} {got[name]}, model {want[name]}" for name in ("EDGES", "ROWS", "PF_N")
+                if got[name] != want[name]]
+    beats = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
+    if bypass_lines is not None and (beats != bypass_lines or got["CACHE_BYPASS"] != bypass_lines):
+        problems.append(f"feature beats {beats} and bypass reads {got['CACHE_BYPASS']}, model "
+                        f"{bypass_lines}")
+    if cached_lines is not None and got["CACHE_LOOKUP"] != cached_lines:
+        problems.append(f"CACHE_LOOKUP {got['CACHE_LOOKUP']}, model {cached_lines}")
+    problems += [name for name, ok in identities(got, want) if not ok]
+    return problems
+
+
+@cocotb.test()
+async def test_use_case_6_counters(dut):
+    env = await start(dut, budget=400_000)
+    problems = []
+
+    # directed bypassed jobs: degree 0 runs, a hub, repeated neighbors, a weighted sum
+    await clear_counters(env)
+    repeated = np.full(40, 5)
+    repeated[10:20] = 6
+    specs = [
+        make_job(env, degrees([0, 1, 2, 3, 17, 0, 0, 64, 1]), 16),
+        make_job(env, degrees([5, 0, 9, 31, 2]), 64, op=OP_WSUM),
+        make_job(env, degrees([12, 1, 27]), 33, indices=repeated, rows=8, op=OP_MAX),
+        make_job(env, degrees([0] * 50 + [300] + [0] * 20 + [7]), 100, in_fmt=IN_BF16),
+        make_job(env, degrees([]), 8),
+    ]
+    jobs = await env.run_jobs(specs, defer=True)
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    problems += [f"bypassed jobs: {p}" for p in counter_problems(got, jobs, bypass_lines=lines)]
+    dut._log.info("use_case_6 bypassed directed jobs: %s", got)
+
+    # directed cached jobs
+    await clear_counters(env)
+    specs = [
+        make_job(env, degrees([4, 0, 12, 3, 40]), 16, indices=env.rng.integers(0, 10, 59), rows=10,
+                 bypass=0),
+        make_job(env, degrees([6, 6, 0, 1]), 65, rows=12, op=OP_WSUM, bypass=0),
+    ]
+    jobs = await env.run_jobs(specs, defer=True)
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    problems += [f"cached jobs: {p}" for p in counter_problems(got, jobs, cached_lines=lines)]
+    dut._log.info("use_case_6 cached directed jobs: %s", got)
+
+    # sequential index streams over back-to-back jobs, index stalls over the window
+    await clear_counters(env)
+
+    def make(_):
+        indptr, indices = graphs.uniform(200, 16, 4_096, env.rng)
+        return make_job(env, indptr, 16, indices=indices, rows=4_096, in_fmt=IN_BF16,
+                        out_fmt=OUT_BF16, op=OP_SUM)
+
+    feeder = Feeder(env, make, depth=3)
+    while sum(p.r_bursts for p in env.feat_mem) < 1_000:
+        await env.wait_cycles(50)
+    first = await sample(env, "INDEX_STALL")
+    edges_first = await sample(env, "EDGES")
+    await ClockCycles(dut.clk, WINDOW)
+    last = await sample(env, "INDEX_STALL")
+    edges_last = await sample(env, "EDGES")
+    value, window = rate(first, last)
+    dut._log.info("use_case_6: %.3f edges per cycle over the window, %d jobs posted so far",
+                  rate(edges_first, edges_last)[0], len(feeder.jobs))
+    met = report(dut, "use_case_6_index_stall", "index_stall", value, window, 0.01, above=False)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    problems += [f"back-to-back jobs: {p}" for p in counter_problems(got, jobs, bypass_lines=lines)]
+    dut._log.info("use_case_6 back-to-back jobs (%d): %s", len(jobs), got)
+    if not met:
+        problems.append(f"index stalls {value:.4f} of cycles, requirement below 0.01")
+    if problems or env.deferred:
+        raise TestFailure("; ".join(problems + env.deferred))

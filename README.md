@@ -1,0 +1,114 @@
+# Abbeyleix-GNN
+
+Abbeyleix-GNN is a graph neural network aggregation engine delivered as a
+SystemVerilog IP block. It walks a CSR graph, gathers the feature rows of each
+destination node's neighbors through two 512-bit AXI4 read ports and a 128 KB
+feature cache, reduces them in a 64-lane tree and writes one output row per
+node and one completion record per job. It runs on one clock, aimed at
+400 MHz on ASAP7.
+
+```
+                 AXI4-Lite                          irq_o
+                     |                                ^
+              +------v--------------------------------+------+
+              |            command processor                 |<-- descriptors (256-bit read,
+              |  rings, dispatch, job contexts, errors       |    shared with the walker
+              +------+---------------------------------------+    and the index streamer)
+                     | jobs
+              +------v------+   +-----------------+   +--------------+
+              | CSR walker  |-->| index streamer  |-->| gather issue |
+              | slots, hubs |   | tagged prefetch |   | rows->lines  |
+              +-------------+   +-----------------+   +--+--------+--+
+                                                         |        |
+                                          bypass         |        | cached
+                                       +-----------------+   +----v-----------+
+                                       |                     | feature cache  |
+                                  +----v------------+        | 8 banks, MSHRs |
+                                  | feature read    |<-------+----------------+
+                                  | managers 0, 1   |  fills       |
+                                  +----+------------+              |
+                                       | returns                   | hits, fills
+                                  +----v---------------------------v-+
+                                  |      neighbor reorder buffer     |
+                                  +----+-----------------------------+
+                                       | CSR order
+            +--------+   +-------------v-+   +---------------+   +-----------+
+ output <---| write- |<--| normalization |<--| reduction     |<--| unpack    |
+ (512-bit)  | back   |   | and pack      |   | tree, pool    |   | lanes     |
+            +--------+   +---------------+   +---------------+   +-----------+
+```
+
+## Features working today
+
+- Four descriptor rings with priority and rotation, doorbells, a completion
+  ring, fence and invalidate flags, abort, the error record and the interrupt.
+- Row-pointer walk with pointer checks, destination slots handed out as a
+  ring, degree-0 runs sharing one slot, hubs split at a programmable threshold
+  with the same bits as an unsplit run.
+- Column-index and weight streams with tagged sequential prefetch, a measured
+  run-ahead distance and the prefetch accounting counters.
+- Gather issue with bounds checks, rows at any alignment from 1 to 1,024
+  elements, and the port-1 enable drain.
+- Feature cache: 8 banks, 8 ways, 64 MSHRs that merge duplicate lines,
+  non-allocating reads, errored fills never installed, per-job bypass and
+  invalidate.
+- Reorder buffer of 1,024 entries retiring up to 8 entries and 128 bytes per
+  cycle in CSR order.
+- Sum, weighted sum, mean, max and min on FP32, BF16 and INT8 features in the
+  specification's summation order, INT8 weights in 16-bit fixed point, INT32
+  output or one exact rounding to FP32 or BF16 with the INT8 scale and the
+  degree reciprocal; ReLU, canonical NaN and zero rows for degree 0.
+- Write combining into 64-byte lines and bursts cut by address, one
+  completion record per job, and 64-bit event counters.
+
+Features not yet built, failing tests and missed targets are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Measured results
+
+Each figure is taken over a 20,000-cycle window with a fixed 150-cycle
+memory latency and is printed by the named make target.
+
+| Use case | Figure | Requirement | Make target |
+|---|---|---|---|
+| 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.990 | at least 1.8 | `make test-top_usecase_1_bypass` |
+| 1, the same with the cache on, cold | 1.990 | at least 1.8 | `make test-top_usecase_1_cached` |
+| 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
+| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.25 (missed) | at least 3.5 | `make test-top_usecase_2` |
+| 3, tree busy cycles on R-MAT with one feature port | 94.1% | at least 85% | `make test-top_usecase_3` |
+| 6, index demand stall cycles over back-to-back jobs | 8.4% (missed) | under 1% | `make test-top_usecase_6` |
+
+No synthesis or layout figure exists yet.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, one module per file, the package `abx_pkg`, file lists (`abx_top.f`, `abx_prim.f`, `abx_macros_sim.f`), `builds.mk` and the lint waivers |
+| `rtl/prim/` | RAM wrappers, FIFO, reset synchronizer, assertion macros |
+| `rtl/macros/` | simulation models of the ASAP7 fakeram7 and fakeregfile macros, and their port-only declarations for synthesis |
+| `dv/` | the reference model (`dv/model`), the top-level testbench (`dv/tb`) and tests (`dv/tests`), unit tests (`dv/unit`), the protocol models (`dv/protocol`) and the mutation table (`dv/mutants`) |
+| `doc/` | interface specification, architecture, design review, verification plan, protocol models, known issues |
+| `sw/include/abx_regs.h` | register and memory-format header |
+| `tools/` | everything specific to the team's simulator, synthesis tool, router and equivalence checker; see [tools/README.rst](tools/README.rst) |
+
+## Building and testing
+
+The test command is `make ci`, which runs four steps and fails if any fails:
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
+| `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived |
+| `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart |
+
+`make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
+in `tools/tools.mk`) limits it to one simulator. `make mutants`, also part of
+`make ci`, applies the deliberate test bugs of `dv/mutants/mutants.csv` to
+copies and runs their tests. `make model` runs the protocol models (outside
+CI; needs the Debian package rumur).
+
+`.ci/run` installs what the flow needs (Debian packages through apt, Python
+packages pinned in `dv/requirements.txt` into `build/venv`) and runs
+`make ci`. The simulators, linters and synthesis tool come with the machine.
