@@ -157,9 +157,7 @@ Findings
      - high
      - Normalization starts a node only after its last reorder entry has
        retired without error. The pool holds the node's words until then.
-     - unit_reduce_norm ``failed_node_and_abort``; top_errors
-       ``test_feature_slverr``; the delayed last line of a 1,024-element row
-       across a 4 KB page not yet written
+     - top_review_partial_row ``test_failing_node_writes_no_partial_row`` (the delayed, failing last line of a 1,024-element row across a 4 KB page); unit_reduce_norm ``failed_node_and_abort``; top_errors ``test_feature_slverr``
    * - R2-2
      - Job A ends with a 100,000-edge hub. Job B's index streams open at
        once and, with the distance clamped to the whole buffer, take every
@@ -168,8 +166,7 @@ Findings
      - high
      - The next job's index and weight prefetches allocate buffer lines only
        after the current job's last line of that stream has been requested.
-     - unit_index_streamer ``abort_full_window``; the 100,000-edge hub
-       followed by a second job not yet written
+     - top_review_next_stream ``test_next_job_waits_for_hub_index_stream`` (a 30,000-edge hub at a 300-cycle index latency, then a second job); unit_index_streamer ``abort_full_window``
    * - R2-3
      - Job A (bypass) writes table H, then job B of the same ring (cached,
        invalidate set) gathers from H. The invalidate waited only for cache
