@@ -29,17 +29,14 @@ Findings
      - high
      - Every job ends with a job-end marker. On abort the walker issues one
        closing marker that ends any open node and the job.
-     - top_errors ``test_abort_split_hub`` (64 slots); at 16 slots not yet
-       written
+     - top_control_slots16 ``test_abort_hub_100k_segments`` (16 slots); top_errors ``test_abort_split_hub`` (64 slots)
    * - DR-2
      - A fill answered SLVERR wrote data and tag. A later job on another ring
        hit the line and completed OK with wrong rows.
      - high
      - An errored fill poisons its targets, releases the MSHR and never
        writes the tag.
-     - unit_feature_cache ``test_c2_errored_fill_not_installed`` and
-       ``test_c3_request_after_errored_fill``; the protocol models; the
-       two-ring top-level case not yet written
+     - top_control ``test_fill_error_not_installed``; unit_feature_cache ``test_c2_errored_fill_not_installed`` and ``test_c3_request_after_errored_fill``; the protocol models
    * - DR-3
      - Disabling port 1 with 150 odd-entry reads outstanding sent odd entries
        to port 0, and both ports returned into bank 1 in one cycle, losing a
@@ -47,8 +44,7 @@ Findings
      - high
      - A change of the port-1 enable takes effect at a drain point, shown in
        STATUS.port1_active.
-     - unit_gather_issue ``port_one_toggle`` (bypassed reads); the top-level
-       toggle during cached jobs not yet written (see Known Issues)
+     - top_control ``test_port1_toggle_bypassed`` and ``test_port1_toggle_cached``; unit_gather_issue ``port_one_toggle``
    * - DR-4
      - Two requests for one line in consecutive cycles both missed in
        stage 1 and took two MSHRs. A request that saw an MSHR could merge
@@ -87,9 +83,7 @@ Findings
      - high
      - A slot is freed when its last entry retires, and the partials belong
        to the node.
-     - top_ops ``test_split_hub_same_bits`` and unit_csr_walker
-       ``split_hubs`` (small hubs); the 100,000-edge hub at 16 slots not yet
-       written
+     - top_control_slots16 ``test_hub_100k_split_same_bits`` (8-element rows, 16 slots, threshold 64); top_ops ``test_split_hub_same_bits``; unit_csr_walker ``split_hubs``; the 1,024-element variant not yet written
    * - DR-8
      - Only the first use of a prefetched line prefetched further, so lines
        1 to D-1 of every stream were demand misses in turn (about 600 stall
@@ -146,8 +140,7 @@ Findings
        the cache idle.
      - low
      - An invalidate holds dispatch until it completes.
-     - unit_feature_cache ``test_c8_invalidate``; the top-level invalidate
-       test not yet written
+     - top_control ``test_invalidate_sees_bypass_writes``; unit_feature_cache ``test_c8_invalidate``
    * - R2-1
      - FP32 sum with 1,024-element rows, the output row starting 2 KB into a
        4 KB page. The last line of the node's last edge is delayed, then
@@ -175,8 +168,7 @@ Findings
      - The invalidate flag also waits for every earlier job of the ring to
        complete. A fence flag gives the same wait without an invalidate.
        Unfenced jobs are unordered.
-     - unit_cmd ``fence_waits_for_ring``; the top-level fence and invalidate
-       test not yet written
+     - top_control ``test_fence_orders_behind_ring_writes`` and ``test_invalidate_sees_bypass_writes``; unit_cmd ``fence_waits_for_ring``
    * - R2-4
      - The producer index and interrupt were set when the record's write was
        issued. With the write held 200 cycles, the host read the previous
@@ -186,8 +178,7 @@ Findings
      - The producer index and completion status advance only after the
        record's OKAY response. An error response sets the sticky CPL_ERR
        with the ring and job ID.
-     - unit_cmd ``completion_record_error``; unit_writeback
-       ``rows_records_and_bursts``
+     - top_control ``test_completion_write_error`` and ``test_completion_write_error_twice``; unit_cmd ``completion_record_error``
    * - R2-5
      - Row pointers 0, 40, 24, 48 give node 1 a degree of 2^32 - 16. The
        walker splits it into about two million segments and either waits

@@ -80,8 +80,10 @@ Weaknesses
    * - port-1 enable changed while cache jobs run
      - Gather issue drains its own reads before switching, but a cache fill
        or non-allocating read already waiting on the giving port moves to the
-       other port when the setting changes, which breaks the request's
-       handshake. Not covered by any test.
+       other port when the setting changes, which would break the request's
+       handshake. Found by reading the design. ``test_port1_toggle_cached``
+       (``make test-top_control``) toggles the setting six times during
+       cached jobs with the giving port stalled and has not reproduced it.
    * - descriptor read-ahead
      - The command processor reads up to four descriptors ahead of dispatch
        per ring and compares priorities only among rings whose next
@@ -92,6 +94,14 @@ Weaknesses
      - Normalization combines partials with three 64-lane adder levels
        instead of one shared bank, and the reorder and unpack units keep
        large output and input buffers in flops.
+   * - port-1 reads after the disable write
+     - After a write that clears port 1's enable, up to 4 bypassed and up to
+       32 cached reads are still presented on port 1 before STATUS shows the
+       change. The specification does not say whether reads in that window
+       must already be held.
+   * - CI time
+     - ``make ci`` runs well past the ten-minute aim, mostly in the Verilator
+       build of the top and the top-level runs.
    * - write-error test tolerance
      - The top-level write-error test allows two cycles after the error
        response before a new burst counts as late, where the design needs

@@ -176,7 +176,8 @@ The model's unit tests run under pytest::
 
 The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
-``test_abx_int8`` and ``test_abx_perf``) with toplevel ``abx_tb_top``, the
+``test_abx_int8``, ``test_abx_perf``, ``test_abx_control`` and
+``test_abx_review``) with toplevel ``abx_tb_top``, the
 file lists ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and run
 by ``make test``. The throughput test prints a line starting with
@@ -318,10 +319,11 @@ Operations and formats
      - ``test_split_hub_same_bits``
      - SPLIT 64, a 1,500-edge hub
      - written
-   * - a hub of 100,000 edges, 1,024-element rows at 16 slots
-     - none
-     - 49 segments over 16 slots
-     - not yet written
+   * - a hub of 100,000 edges at 16 slots
+     - ``test_hub_100k_split_same_bits`` and ``test_abort_hub_100k_segments``
+       (8-element rows, threshold 64)
+     - segments over 16 slots, split against unsplit bits, abort in flight
+     - written (the 1,024-element variant is not yet written)
    * - build parameters at their ends (slots 16 and 128, cache none, 32 KB and
        128 KB, outstanding 32 and 256, one port)
      - ``test_abx_main`` as top_main_slots16, top_main_slots128,
@@ -330,18 +332,19 @@ Operations and formats
      - each end
      - written (the simulator only; Verilator runs the default build)
    * - port-1 enable toggled in traffic
-     - none
-     - drain point both ways
-     - not yet written
+     - ``test_port1_toggle_bypassed``, ``test_port1_toggle_cached``
+     - drain point both ways, bypassed and cached jobs
+     - written
    * - cached jobs with heavy reuse
      - ``test_cached_jobs``
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to
        the line requests, beats equal to misses plus bypass reads
      - written
    * - cache invalidate, fence, fill errors
-     - none
-     - SLVERR on a fill, invalidate with jobs in flight
-     - not yet written
+     - ``test_fence_orders_behind_ring_writes``,
+       ``test_invalidate_sees_bypass_writes``, ``test_fill_error_not_installed``
+     - SLVERR on a fill, invalidate behind a bypass job's writes
+     - written
 
 Errors and abort
 ----------------
@@ -392,9 +395,9 @@ Errors and abort
      - SPLIT 64, hubs of 3,000 and 2,500 edges
      - written
    * - completion record write error and CPL_ERR
-     - none
-     - SLVERR on a record
-     - not yet written
+     - ``test_completion_write_error``, ``test_completion_write_error_twice``
+     - SLVERR on a record, one and two slots
+     - written
 
 Counters and performance
 ------------------------

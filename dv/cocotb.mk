@@ -4,7 +4,7 @@
 
 SIMS := $(SIM_MAIN) verilator
 SEED ?= 1
-TEST_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 3000
 VERILATOR_BUILD_JOBS ?= 2
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config

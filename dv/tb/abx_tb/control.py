@@ -1,0 +1,107 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from abx_model import Memory, run_job
+from abx_model.desc import LINE
+
+from .env import FILL, MEM_BASE, MEM_SIZE, TestFailure
+
+
+def image_with_rows(env, jobs):
+    """Copy of the memory image with the model's rows of jobs written, to predict later readers."""
+    image = Memory(MEM_SIZE, MEM_BASE)
+    image.data[:] = env.memory.data
+    image.read_fault_lines = set(env.memory.read_fault_lines)
+    for job in jobs:
+        for node, payload in job.result.rows.items():
+            image.write(job.result.row_address(node), payload)
+    return image
+
+
+def repredict(job, image):
+    job.result = run_job(image, job.desc, job.ring, job.index)
+    return job
+
+
+def output_table(env, rows, stride=LINE):
+    """Line-aligned output region that a later job can gather from as its feature table."""
+    base = env.alloc.take(rows * stride, LINE)
+    env.memory.write(base, bytes([FILL]) * (rows * stride))
+    env.output_regions.append((base, base + rows * stride))
+    return base
+
+
+def read_from(env, desc, base, rows, stride=LINE):
+    """Point a descriptor at a table that another job writes."""
+    env.tables.append((base, base + rows * stride))
+    return desc.copy(feat_base=base, feat_rows=rows, feat_stride=stride,
+                     feat_lines=(rows * stride + LINE - 1) // LINE)
+
+
+def record_answer(env, slot):
+    """Cycle of the B handshake of the completion record written to slot."""
+    base, size_log2 = env.cpl
+    addr = base + LINE * (slot % (1 << size_log2))
+    answers = [e["answered"] for e in env.out_mem.log if e["addr"] == addr and "answered" in e]
+    if not answers:
+        raise TestFailure(f"no answered record write seen at slot {slot}")
+    return answers[-1]
+
+
+def reads_of(port, lines):
+    """(cycle, address) of the AR handshakes on a read port that hit the given lines."""
+    lines = set(lines)
+    return [(cycle, addr) for cycle, addr, _ in port.history if addr in lines]
+
+
+def feature_reads(env, lines):
+    return sorted(reads_of(env.feat_mem[0], lines) + reads_of(env.feat_mem[1], lines))
+
+
+class ArStarts:
+    """First cycle of ARVALID for every AR accepted on one port, as the port rules are
+    stated from the cycle a request is presented rather than accepted. An AR that is
+    withdrawn or changes its address before it is accepted is logged in errors."""
+
+    def __init__(self, env, prefix):
+        self.env = env
+        self.name = prefix
+        self.valid = getattr(env.dut, f"{prefix}_arvalid")
+        self.ready = getattr(env.dut, f"{prefix}_arready")
+        self.addr = getattr(env.dut, f"{prefix}_araddr")
+        self.starts = []
+        self.errors = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        since = None
+        held = None
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if str(self.env.dut.rst_n.value) != "1":
+                since = held = None
+                continue
+            if str(self.valid.value) == "1":
+                addr = int(self.addr.value)
+                if held is not None and addr != held:
+                    self.errors.append(f"{self.name}: AR address changed from {held:#x} to "
+                                       f"{addr:#x} before acceptance at cycle {self.env.cycles.now}")
+                if since is None:
+                    since = self.env.cycles.now
+                if str(self.ready.value) == "1":
+                    self.starts.append(since)
+                    since = held = None
+                else:
+                    held = addr
+            else:
+                if held is not None:
+                    self.errors.append(f"{self.name}: AR of {held:#x} withdrawn before acceptance "
+                                       f"at cycle {self.env.cycles.now}")
+                since = held = None
+
+    def between(self, first, last):
+        return [c for c in self.starts if first < c < last]
+
+    def check(self):
+        if self.errors:
+            raise TestFailure("; ".join(self.errors[:6]))
