@@ -45,7 +45,7 @@ def pack(layout, fields):
     return value
 
 
-# register map of the contract
+# register map of the specification
 REG = dict(
     ID=0x000, VERSION=0x004, CTRL=0x008, STATUS=0x00C, SPLIT=0x010, ABORT=0x014,
     IRQ_STATUS=0x018, IRQ_ENABLE=0x01C, ERR_INFO=0x020, ERR_RING_INDEX=0x024,
@@ -235,7 +235,7 @@ class Bench:
         raise AssertionError("timed out")
 
 
-# descriptor encoding and the descriptor check of the contract
+# descriptor encoding and the descriptor check of the specification
 ELEM = {0: 4, 1: 2, 2: 1}
 OUT_ELEM = {0: 4, 1: 2, 2: 4}
 BAD = dict(ROW_LEN=0, OP=1, IN_FMT=2, OUT_FMT=3, FEAT_ALIGN=4, FEAT_FIT=5, FEAT_STRIDE=6,
@@ -313,7 +313,7 @@ def expected_bad(d):
 
 
 def expected_ctx(d, ring, ring_index, cpl_index):
-    """Decoded and derived context fields, from the contract and the architecture."""
+    """Decoded and derived context fields, from the specification and the architecture."""
     bad = expected_bad(d)
     elem = ELEM.get(d["in_fmt"], 1)
     oelem = OUT_ELEM.get(d["out_fmt"], 4)

@@ -7,7 +7,7 @@ from cmd_bench import (BAD, REG, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_HEA
                        RING_TAIL, Bench, counter_reg, default_desc, encode_desc, expected_bad,
                        expected_ctx, ring_reg)
 
-# reset values of the contract's register table, two feature ports built
+# reset values of the specification's register table, two feature ports built
 RESET = {
     REG["ID"]: 0x41425847, REG["VERSION"]: 0x00010000, REG["CTRL"]: 0x1, REG["SPLIT"]: 2048,
     REG["ABORT"]: 0, REG["IRQ_STATUS"]: 0, REG["IRQ_ENABLE"]: 0, REG["ERR_INFO"]: 0,
