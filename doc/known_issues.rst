@@ -100,8 +100,9 @@ Weaknesses
        change. The specification does not say whether reads in that window
        must already be held.
    * - CI time
-     - ``make ci`` runs well past the ten-minute aim, mostly in the Verilator
-       build of the top and the top-level runs.
+     - ``.ci/run`` took 50 minutes on 8 cores from a clean clone, far past
+       the ten-minute aim, mostly in the Verilator build of the top, the
+       top-level runs and the mutation runs.
    * - write-error test tolerance
      - The top-level write-error test allows two cycles after the error
        response before a new burst counts as late, where the design needs
