@@ -91,7 +91,6 @@ module abx_norm_pack
   /* verilator lint_on UNUSEDSIGNAL */
   logic cur_short;
   logic [4:0] cur_chunks;
-  logic [6:0] cur_words;
   logic cur_row;
   logic cur_zeros;
   logic cur_end;
@@ -105,7 +104,6 @@ module abx_norm_pack
   assign cur_ctx = job_ctx_i[cur_q.info.tag];
   assign cur_short = cur_ctx.row_slot != '0;
   assign cur_chunks = cur_short ? 5'd1 : cur_ctx.chunks;
-  assign cur_words = 7'(cur_q.partials_used) * 7'(cur_chunks);
 
   // rows of a failed or aborted job are dropped here, their words released
   assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
@@ -136,8 +134,8 @@ module abx_norm_pack
     pool_rd_addr_o = cur_q.pool_base + offset;
   end
 
-  assign pool_release_valid_o = cur_done && cur_words != '0;
-  assign pool_release_words_o = cur_words;
+  assign pool_release_valid_o = cur_done && cur_q.release_words != '0;
+  assign pool_release_words_o = cur_q.release_words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

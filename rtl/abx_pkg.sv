@@ -329,7 +329,9 @@ package abx_pkg;
   typedef struct packed {
     slot_info_t info;
     logic [5:0] pool_base;
+    logic [5:0] lane_base;
     logic [3:0] partials_used;
+    logic [6:0] release_words;
     err_e err;
     edge_idx_t err_edge;
   } node_result_t;

@@ -477,6 +477,8 @@ module abx_reduce
     queue_push_data.info = grp_i.info;
     queue_push_data.pool_base = eff_base;
     queue_push_data.partials_used = eff_used;
+    queue_push_data.lane_base = '0;
+    queue_push_data.release_words = 7'(eff_used) * 7'(in_chunks);
     queue_push_data.err = eff_err;
     queue_push_data.err_edge = eff_err_edge;
   end
