@@ -383,8 +383,8 @@ Errors and abort
      - written
    * - SLVERR on an output write
      - ``test_write_error``
-     - no burst of the job starts after the error response (two cycles of
-       slack for the registered error)
+     - no burst of the job starts in any cycle after the one in which the
+       error response is accepted
      - written
    * - abort
      - ``test_abort``

@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from abx_model import resolve_write_faults
+from abx_model import bursts_of, resolve_write_faults
 from abx_model.desc import (BAD_FEAT_ALIGN, BAD_OP, BAD_OUT_FMT, BAD_RESERVED, BAD_ROW_LEN,
                             ERR_ABORT, ERR_OUT_WRITE, OP_WSUM, OUT_INT32, STATUS_ABORTED,
                             STATUS_ERROR, STATUS_OK)
@@ -151,12 +151,22 @@ async def test_write_error(dut):
     got = (rec.status, rec.err, rec.node, rec.edge, rec.rows_written)
     if got != (STATUS_ERROR, ERR_OUT_WRITE, want_node, 0, rows):
         raise TestFailure(f"write error record {got}, expected {(STATUS_ERROR, ERR_OUT_WRITE, want_node, 0, rows)}")
-    error_answer = min(e["answered"] for e in env.out_mem.log if e["resp"] and "answered" in e)
-    # two cycles of slack for the registered error state
-    late = [e for e in env.out_mem.log if env.out_mem.started(e) > error_answer + 2
+    answers = [e["answered"] for e in env.out_mem.log if e["resp"] and "answered" in e]
+    if not answers:
+        raise TestFailure("no error response to a row burst was seen")
+    error_answer = min(answers)
+    late = [e for e in env.out_mem.log if env.out_mem.started(e) > error_answer
             and spec.out_base <= e["addr"] < spec.out_base + 200 * spec.out_stride]
     if late:
-        raise TestFailure(f"{len(late)} bursts of the failed job started after its error response")
+        first = min(env.out_mem.started(e) for e in late)
+        raise TestFailure(f"{len(late)} bursts of the failed job started after its error response "
+                          f"at cycle {error_answer}, first at cycle {first}")
+    issued = [e for e in env.out_mem.log if spec.out_base <= e["addr"] < spec.out_base + 200 * spec.out_stride]
+    held = len(bursts_of(job.result)) - len(issued)
+    dut._log.info("write error answered at cycle %d: %d bursts of the job issued, %d never started",
+                  error_answer, len(issued), held)
+    if held <= 0:
+        raise TestFailure("stimulus: every burst of the job started before the error response")
     await env.drain()
 
 
