@@ -149,6 +149,11 @@ Every test runs these checks:
      - at most 16 beats, AWID 0, full-width, no 4 KB crossing, WLAST right;
        for clean jobs the bursts equal the model's, and records are one full
        beat
+   * - stalled transfers
+     - on every channel of the register port and the four managers, a
+       transfer whose ready is low stays presented with its payload unchanged
+       until it is accepted (a check in the testbench top, which fails the run
+       and the test that reads its flags)
    * - RREADY and BREADY
      - never fall while rst_n is high
    * - reset

@@ -1,1 +1,2 @@
+abx_tb_hold_check.sv
 abx_tb_top.sv

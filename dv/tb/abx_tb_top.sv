@@ -202,4 +202,177 @@ module abx_tb_top
       .irq_o(irq)
   );
 
+  // every channel holds its transfer while it is stalled
+  localparam int unsigned HoldChannels = 14;
+
+  logic [HoldChannels-1:0] hold_broken;
+
+  abx_tb_hold_check #(
+      .Width($bits({s_axil_awaddr, s_axil_awprot})),
+      .Channel("s_axil_aw")
+  ) u_hold_s_axil_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(s_axil_awvalid),
+      .ready(s_axil_awready),
+      .payload({s_axil_awaddr, s_axil_awprot}),
+      .broken(hold_broken[0])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({s_axil_wdata, s_axil_wstrb})),
+      .Channel("s_axil_w")
+  ) u_hold_s_axil_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(s_axil_wvalid),
+      .ready(s_axil_wready),
+      .payload({s_axil_wdata, s_axil_wstrb}),
+      .broken(hold_broken[1])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({s_axil_bresp})),
+      .Channel("s_axil_b")
+  ) u_hold_s_axil_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(s_axil_bvalid),
+      .ready(s_axil_bready),
+      .payload({s_axil_bresp}),
+      .broken(hold_broken[2])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({s_axil_araddr, s_axil_arprot})),
+      .Channel("s_axil_ar")
+  ) u_hold_s_axil_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(s_axil_arvalid),
+      .ready(s_axil_arready),
+      .payload({s_axil_araddr, s_axil_arprot}),
+      .broken(hold_broken[3])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({s_axil_rdata, s_axil_rresp})),
+      .Channel("s_axil_r")
+  ) u_hold_s_axil_r (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(s_axil_rvalid),
+      .ready(s_axil_rready),
+      .payload({s_axil_rdata, s_axil_rresp}),
+      .broken(hold_broken[4])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_desc_arid, m_axi_desc_araddr, m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst, m_axi_desc_arlock, m_axi_desc_arcache, m_axi_desc_arprot, m_axi_desc_arqos})),
+      .Channel("m_axi_desc_ar")
+  ) u_hold_m_axi_desc_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_desc_arvalid),
+      .ready(m_axi_desc_arready),
+      .payload({m_axi_desc_arid, m_axi_desc_araddr, m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst, m_axi_desc_arlock, m_axi_desc_arcache, m_axi_desc_arprot, m_axi_desc_arqos}),
+      .broken(hold_broken[5])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_desc_rid, m_axi_desc_rdata, m_axi_desc_rresp, m_axi_desc_rlast})),
+      .Channel("m_axi_desc_r")
+  ) u_hold_m_axi_desc_r (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_desc_rvalid),
+      .ready(m_axi_desc_rready),
+      .payload({m_axi_desc_rid, m_axi_desc_rdata, m_axi_desc_rresp, m_axi_desc_rlast}),
+      .broken(hold_broken[6])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_feat0_arid, m_axi_feat0_araddr, m_axi_feat0_arlen, m_axi_feat0_arsize, m_axi_feat0_arburst, m_axi_feat0_arlock, m_axi_feat0_arcache, m_axi_feat0_arprot, m_axi_feat0_arqos})),
+      .Channel("m_axi_feat0_ar")
+  ) u_hold_m_axi_feat0_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_feat0_arvalid),
+      .ready(m_axi_feat0_arready),
+      .payload({m_axi_feat0_arid, m_axi_feat0_araddr, m_axi_feat0_arlen, m_axi_feat0_arsize, m_axi_feat0_arburst, m_axi_feat0_arlock, m_axi_feat0_arcache, m_axi_feat0_arprot, m_axi_feat0_arqos}),
+      .broken(hold_broken[7])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_feat0_rid, m_axi_feat0_rdata, m_axi_feat0_rresp, m_axi_feat0_rlast})),
+      .Channel("m_axi_feat0_r")
+  ) u_hold_m_axi_feat0_r (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_feat0_rvalid),
+      .ready(m_axi_feat0_rready),
+      .payload({m_axi_feat0_rid, m_axi_feat0_rdata, m_axi_feat0_rresp, m_axi_feat0_rlast}),
+      .broken(hold_broken[8])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_feat1_arid, m_axi_feat1_araddr, m_axi_feat1_arlen, m_axi_feat1_arsize, m_axi_feat1_arburst, m_axi_feat1_arlock, m_axi_feat1_arcache, m_axi_feat1_arprot, m_axi_feat1_arqos})),
+      .Channel("m_axi_feat1_ar")
+  ) u_hold_m_axi_feat1_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_feat1_arvalid),
+      .ready(m_axi_feat1_arready),
+      .payload({m_axi_feat1_arid, m_axi_feat1_araddr, m_axi_feat1_arlen, m_axi_feat1_arsize, m_axi_feat1_arburst, m_axi_feat1_arlock, m_axi_feat1_arcache, m_axi_feat1_arprot, m_axi_feat1_arqos}),
+      .broken(hold_broken[9])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_feat1_rid, m_axi_feat1_rdata, m_axi_feat1_rresp, m_axi_feat1_rlast})),
+      .Channel("m_axi_feat1_r")
+  ) u_hold_m_axi_feat1_r (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_feat1_rvalid),
+      .ready(m_axi_feat1_rready),
+      .payload({m_axi_feat1_rid, m_axi_feat1_rdata, m_axi_feat1_rresp, m_axi_feat1_rlast}),
+      .broken(hold_broken[10])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_out_awid, m_axi_out_awaddr, m_axi_out_awlen, m_axi_out_awsize, m_axi_out_awburst, m_axi_out_awlock, m_axi_out_awcache, m_axi_out_awprot, m_axi_out_awqos})),
+      .Channel("m_axi_out_aw")
+  ) u_hold_m_axi_out_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_out_awvalid),
+      .ready(m_axi_out_awready),
+      .payload({m_axi_out_awid, m_axi_out_awaddr, m_axi_out_awlen, m_axi_out_awsize, m_axi_out_awburst, m_axi_out_awlock, m_axi_out_awcache, m_axi_out_awprot, m_axi_out_awqos}),
+      .broken(hold_broken[11])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_out_wdata, m_axi_out_wstrb, m_axi_out_wlast})),
+      .Channel("m_axi_out_w")
+  ) u_hold_m_axi_out_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_out_wvalid),
+      .ready(m_axi_out_wready),
+      .payload({m_axi_out_wdata, m_axi_out_wstrb, m_axi_out_wlast}),
+      .broken(hold_broken[12])
+  );
+
+  abx_tb_hold_check #(
+      .Width($bits({m_axi_out_bid, m_axi_out_bresp})),
+      .Channel("m_axi_out_b")
+  ) u_hold_m_axi_out_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axi_out_bvalid),
+      .ready(m_axi_out_bready),
+      .payload({m_axi_out_bid, m_axi_out_bresp}),
+      .broken(hold_broken[13])
+  );
+
 endmodule

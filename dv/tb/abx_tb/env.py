@@ -49,6 +49,11 @@ COUNTERS = ["ACTIVE", "FEAT_BEATS0", "FEAT_BEATS1", "TREE_BUSY", "INDEX_STALL", 
             "PF_A", "PF_ALPHA", "PF_B", "PF_BETA", "PF_D", "PF_DELTA", "PF_MD", "PF_MF", "PF_MP",
             "PF_M"]
 
+# channel order of hold_broken in the testbench top
+HOLD_CHANNELS = ["s_axil_aw", "s_axil_w", "s_axil_b", "s_axil_ar", "s_axil_r", "m_axi_desc_ar",
+                 "m_axi_desc_r", "m_axi_feat0_ar", "m_axi_feat0_r", "m_axi_feat1_ar",
+                 "m_axi_feat1_r", "m_axi_out_aw", "m_axi_out_w", "m_axi_out_b"]
+
 MEM_BASE = 0x7F00_0000_0000
 MEM_SIZE = 48 << 20
 FILL = 0xA5
@@ -136,8 +141,19 @@ class Env:
             if self.cycles.now > self.cycle_budget:
                 raise TestFailure(f"watchdog: {self.cycles.now} cycles, budget {self.cycle_budget}")
 
+    def hold_faults(self):
+        """Channels whose transfer was withdrawn or changed while stalled."""
+        value = self.dut.hold_broken.value
+        if not value.is_resolvable:
+            return [f"hold monitor flags unknown ({value})"]
+        bits = int(value)
+        return [name for i, name in enumerate(HOLD_CHANNELS) if bits >> i & 1]
+
     def check_errors(self):
         problems = list(self.errors)
+        broken = self.hold_faults()
+        if broken:
+            problems.append(f"transfer withdrawn or changed while stalled on {', '.join(broken)}")
         for port in self.read_ports:
             problems += port.errors
         problems += self.out_mem.errors
