@@ -35,6 +35,16 @@ degree reciprocal is ``M = floor(2^(31+L) / d)`` with ``L = floor(log2 d)``.
 The split threshold does not enter the model, since edges are numbered
 across segments and a split node has the same bits as an unsplit one.
 
+For short rows the model can form its lane groups three ways: one node per
+group, shared groups in which a node's last partial group sits in an aligned
+block of 2^ceil(log2 r) positions followed by later nodes, and packed groups
+in which every row takes the next position (max and min only). A segmented
+pairing tree, which adds only rows of one node, reduces each group. The
+model's tests show that the shared groups give the bits of one node per group
+for every short row length, op and format, that packed groups do so for max
+and min, and that packed groups change the bits of sums, so the comparison
+can fail.
+
 Errors follow the specification's in-order rule (section Errors and abort):
 the first failing node in node order, the lowest failing edge within it,
 rows of earlier nodes written and nothing of that node or later ones. The

@@ -7,7 +7,7 @@ from .desc import (ERR_DESC_CHECK, ERR_DESC_FETCH, ERR_FEAT_READ, ERR_INDEX_RANG
                    ERR_INDEX_READ, ERR_NONE, ERR_ROWPTR_BAD, ERR_ROWPTR_READ,
                    ERR_WEIGHT_READ, IN_BF16, IN_FP32, LINE, OP_WSUM, STATUS_ERROR,
                    STATUS_INVALID, STATUS_OK, Descriptor, check)
-from .reduce import output_row, reduce_node, row_bytes_of
+from .reduce import output_row, reduce_nodes, row_bytes_of
 
 
 class Memory:
@@ -102,8 +102,10 @@ def stream_lines(base, first, end):
     return (base + 4 * end - 1) // LINE - (base + 4 * first) // LINE + 1
 
 
-def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False):
+def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
     """Predict one job: its output rows, its completion record and its job-determined counts.
+    grouping picks the lane groups of short rows (see reduce.lane_groups); every grouping
+    that the specification allows gives the same rows.
 
     Rows are predicted as written when every write is answered OKAY; write faults are
     resolved by the writeback model from the bursts."""
@@ -155,6 +157,7 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False):
                                             base + 4 * edge_last, LINE))
 
     rb = desc.row_bytes
+    gathered = []
     for i in range(limit):
         node = first + i
         start, end = pointers[i], pointers[i + 1]
@@ -186,13 +189,11 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False):
             fail(error[0], node, error[1])
             break
         result.edges += end - start
-        degree = end - start
-        if degree:
-            acc = reduce_node(np.stack(rows), desc, weights)
-            codes = output_row(acc, desc, degree)
-        else:
-            codes = output_row(None, desc, 0)
-        result.rows[node] = row_bytes_of(codes, desc.out_fmt)
+        gathered.append((node, np.stack(rows) if rows else np.zeros((0, desc.row_len)), weights))
+
+    accs = reduce_nodes([g[1] for g in gathered], desc, [g[2] for g in gathered], grouping)
+    for (node, rows, _), acc in zip(gathered, accs):
+        result.rows[node] = row_bytes_of(output_row(acc, desc, len(rows)), desc.out_fmt)
         result.row_order.append(node)
     record.rows_written = len(result.row_order)
     return result

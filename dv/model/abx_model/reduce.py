@@ -104,6 +104,85 @@ def ordered_reduce(rows, row_len, combine):
     return _pair_tree(acc, combine)
 
 
+GROUPINGS = ("own", "shared", "packed")
+
+
+def lane_groups(degrees, row_len, grouping="own"):
+    """Lane groups of a run of nodes of short rows, each a list of k positions holding
+    (node, edge) or None, node and edge counted from 0 within the run.
+
+    own: a group holds rows of one node. shared: a node's last group of r < k rows sits
+    in an aligned block of 2^ceil(log2 r) positions of a group that following nodes fill.
+    packed: every row takes the next position whatever its node (max and min only)."""
+    k = LANES // row_slot(row_len)
+    groups = []
+    fill = k
+    for node, degree in enumerate(int(d) for d in degrees):
+        if grouping == "packed":
+            for edge in range(degree):
+                if fill == k:
+                    groups.append([None] * k)
+                    fill = 0
+                groups[-1][fill] = (node, edge)
+                fill += 1
+            continue
+        whole, rest = divmod(degree, k)
+        for g in range(whole):
+            groups.append([(node, g * k + i) for i in range(k)])
+            fill = k
+        if not rest:
+            continue
+        block = 1 << (rest - 1).bit_length()
+        offset = -(-fill // block) * block
+        if grouping == "own" or offset + block > k:
+            groups.append([None] * k)
+            offset = 0
+        for i in range(rest):
+            groups[-1][offset + i] = (node, whole * k + i)
+        fill = offset + block
+    return groups
+
+
+def _segmented_tree(cells, combine):
+    """Pairing tree over the positions of one group that adds only rows of the same node;
+    returns the (node, value) runs left at the root, in position order."""
+    level = [[] if c is None else [c] for c in cells]
+    while len(level) > 1:
+        nxt = []
+        for i in range(0, len(level), 2):
+            left, right = level[i], level[i + 1]
+            if left and right and left[-1][0] == right[0][0]:
+                joined = (left[-1][0], combine(left[-1][1], right[0][1]))
+                nxt.append(left[:-1] + [joined] + right[1:])
+            else:
+                nxt.append(left + right)
+        level = nxt
+    return level[0]
+
+
+def grouped_reduce(node_rows, row_len, combine, grouping="own"):
+    """Node results of a run of nodes of short rows, reduced through the lane groups of the
+    given grouping; a node's partial accumulators take its own groups in order."""
+    degrees = [len(rows) for rows in node_rows]
+    values = [[] for _ in node_rows]
+    for group in lane_groups(degrees, row_len, grouping):
+        cells = [None if c is None else (c[0], node_rows[c[0]][c[1]]) for c in group]
+        for node, value in _segmented_tree(cells, combine):
+            values[node].append(value)
+    count = partials(row_len)
+    results = []
+    for groups in values:
+        if not groups:
+            results.append(None)
+            continue
+        acc = [None] * 8
+        for g, group in enumerate(groups):
+            q = g % count
+            acc[q] = group if acc[q] is None else combine(acc[q], group)
+        results.append(_pair_tree(acc, combine))
+    return results
+
+
 def float_rows(raw, in_fmt):
     if in_fmt == IN_FP32:
         return fp.canon(fp.from_bits32(raw.astype(np.uint32)))
@@ -131,6 +210,27 @@ def reduce_node(raw, desc, weights=None):
         x = fp.mul(x, w[:, None])
     combine = {OP_MAX: fp.fmax, OP_MIN: fp.fmin}.get(op, fp.add)
     return ordered_reduce(x, desc.row_len, combine)
+
+
+def reduce_nodes(node_raw, desc, node_weights=None, grouping="own"):
+    """Accumulators of a run of nodes (None for degree 0). Short float rows go through the
+    lane groups of the grouping; every other case reduces node by node."""
+    if grouping not in GROUPINGS:
+        raise ValueError(f"unknown grouping {grouping}")
+    node_weights = node_weights or [None] * len(node_raw)
+    if grouping == "own" or desc.in_fmt == IN_INT8 or not row_slot(desc.row_len):
+        return [reduce_node(raw, desc, w) if len(raw) else None
+                for raw, w in zip(node_raw, node_weights)]
+    if grouping == "packed" and desc.op not in (OP_MAX, OP_MIN):
+        raise ValueError("packed groups change the order of a sum")
+    rows = []
+    for raw, weights in zip(node_raw, node_weights):
+        x = float_rows(np.asarray(raw), desc.in_fmt) if len(raw) else np.zeros((0, desc.row_len), np.float32)
+        if desc.op == OP_WSUM and len(raw):
+            x = fp.mul(x, fp.from_bits32(np.asarray(weights, np.uint32))[:, None])
+        rows.append(x)
+    combine = {OP_MAX: fp.fmax, OP_MIN: fp.fmin}.get(desc.op, fp.add)
+    return grouped_reduce(rows, desc.row_len, combine, grouping)
 
 
 def _relu_bits32(bits):
