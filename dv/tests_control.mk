@@ -4,3 +4,6 @@ $(eval $(call cocotb_test,top_control,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,te
 $(foreach sim,$(top_control.sims),$(eval build/test/top_control/$(sim): export COCOTB_TEST_FILTER := test_(fence|invalidate|fill_error|port1_toggle|completion_write_error)))
 $(eval $(call cocotb_test,top_control_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_control,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,$(SIM_MAIN)))
 $(eval build/test/top_control_slots16/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_(hub_100k_split_same_bits|abort_hub_100k_segments))
+# port-1 enable changed while the giving port holds ARREADY low
+$(eval $(call cocotb_test,top_port1_held,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_control,dv/tests dv/tb dv/model,,$(SIM_MAIN)))
+$(eval build/test/top_port1_held/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_port1_change_with_reads_held)

@@ -251,6 +251,114 @@ async def test_port1_toggle_cached(dut):
                         squeeze=True)
 
 
+async def held_change(env, giving, enable, hold, starts, both=False):
+    """Write CTRL.port1_enable while ARREADY of the giving port is held low with reads
+    presented on it, keep it low for hold cycles, then release it and wait for the drain point.
+    With both, the write waits until fills and non-allocating reads have both been counted.
+    Returns the cycle of the write, the cycle at which STATUS showed the change and the counts."""
+    dut = env.dut
+    port = env.feat_mem[giving]
+    valid = getattr(dut, f"m_axi_feat{giving}_arvalid")
+    port.hold(True)
+    held = env.cycles.now
+    while True:
+        await ClockCycles(dut.clk, 20)
+        counts = {name: await env.counter(name) for name in ("CACHE_MISS", "CACHE_BYPASS")}
+        ready = not both or (counts["CACHE_MISS"] and counts["CACHE_BYPASS"])
+        if str(valid.value) == "1" and env.cycles.now - held >= 200 and ready:
+            break
+        if env.cycles.now - held > 5_000:
+            raise TestFailure(f"stimulus: port {giving} held for 5,000 cycles, read presented "
+                              f"{valid.value}, counts {counts}")
+    accepted = port.ar_count
+    ctrl = await env.read(REG_CTRL)
+    await env.write(REG_CTRL, ctrl & ~7 | enable)
+    written = env.cycles.now
+
+    # the giving port cannot drain while its AR is held, so the setting in force stays
+    end = written + hold
+    while env.cycles.now < end:
+        status = await env.read(REG_STATUS)
+        if (status & 1) == enable:
+            raise TestFailure(f"STATUS.port1_active changed to {enable} at cycle {env.cycles.now} "
+                              f"with ARREADY of port {giving} held low since before the write at "
+                              f"cycle {written}")
+        await ClockCycles(dut.clk, 16)
+    if str(valid.value) != "1":
+        raise TestFailure(f"no read presented on port {giving} at the end of the hold")
+    if port.ar_count != accepted:
+        raise TestFailure(f"port {giving} accepted {port.ar_count - accepted} reads with ARREADY low")
+    # a mostly stalled AR up to the drain point keeps the next read presented and waiting
+    # when the last accepted one returns
+    port.hold(False, odds=0.85)
+    await poll(env, REG_STATUS, lambda v: (v & 1) == enable, 20_000,
+               f"STATUS.port1_active {'rising' if enable else 'falling'}")
+    changed = env.cycles.now
+    port.hold(False)
+    dut._log.info("port 1 enable %d: written at cycle %d with ARREADY of port %d held low, %d "
+                  "misses and %d non-allocating reads so far, port 1 reads presented after the "
+                  "write %d, STATUS changed by cycle %d", enable, written, giving,
+                  counts["CACHE_MISS"], counts["CACHE_BYPASS"], len(starts.between(written, changed)),
+                  changed)
+    return written, changed, counts
+
+
+ROUNDS = 3
+
+
+@cocotb.skipif(ON_16_SLOTS, reason="run on the default build")
+@cocotb.test()
+async def test_port1_change_with_reads_held(dut):
+    """Cache fills and non-allocating reads wait on the giving port, whose ARREADY is held
+    low, while CTRL.port1_enable is cleared and then set again."""
+    env = await bring_up(dut, rings=(0, 1), budget=400_000)
+    await env.write(REG_CTRL, 1 | 4)
+    starts = ArStarts(env, "m_axi_feat1")
+    watches = [starts, ArStarts(env, "m_axi_feat0")]
+
+    # ring 0: a few hot rows named over and over, so that requests pile up on fills in
+    # flight past their 8 target slots and read the line themselves; ring 1: a 2,000-row
+    # table of one-line rows that misses
+    jobs = []
+    for _ in range(ROUNDS):
+        hot = degrees(env.rng.integers(10, 40, 60))
+        indices = env.rng.integers(0, 6, int(hot[-1]))
+        jobs.append(env.post(0, make_job(env, hot, 16, indices=indices, rows=6, bypass=0)))
+        jobs.append(env.post(1, ring_job(env, 120, row_len=16, avg=6, rows=2000, bypass=0)))
+    for ring in (0, 1):
+        await env.doorbell(ring)
+
+    for turn in range(ROUNDS):
+        hold = int(env.rng.integers(200, 500))
+        _, off, _ = await held_change(env, 1, 0, hold, starts, both=(turn == 0))
+        await ClockCycles(dut.clk, int(env.rng.integers(100, 300)))
+        late = starts.between(off, env.cycles.now)
+        if late:
+            raise TestFailure(f"{len(late)} reads presented on port 1 after STATUS.port1_active "
+                              f"fell (cycle {off}), first at {late[0]}")
+        if env.feat_mem[1].outstanding:
+            raise TestFailure(f"port 1 has {env.feat_mem[1].outstanding} reads outstanding with "
+                              "STATUS.port1_active low")
+        if await env.read(REG_CPL_PROD) >= len(jobs):
+            raise TestFailure(f"stimulus: traffic ended in round {turn}")
+        await held_change(env, 0, 1, int(env.rng.integers(200, 500)), starts)
+
+    await finish(env, len(jobs))
+    await env.drain()
+    for watch in watches:
+        watch.check()
+    got = await env.counters()
+    beats = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    dut._log.info("cache counters: %s", {k: v for k, v in got.items() if k.startswith(("CACHE", "FEAT"))})
+    if got["CACHE_LOOKUP"] != lines or beats != got["CACHE_MISS"] + got["CACHE_BYPASS"]:
+        raise TestFailure(f"CACHE_LOOKUP {got['CACHE_LOOKUP']} for {lines} line requests, {beats} "
+                          f"beats for {got['CACHE_MISS']} misses and {got['CACHE_BYPASS']} reads "
+                          "around the cache")
+    env.check_bursts()
+    env.check_desc_reads()
+
+
 # completion record write error
 
 @cocotb.skipif(ON_16_SLOTS, reason="run on the default build")

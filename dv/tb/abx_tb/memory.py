@@ -54,6 +54,9 @@ class ReadMemory:
         self.r = AxiRSource(AxiRBus.from_prefix(dut, prefix), clock, reset, False)
         self.ar.set_pause_generator(pauses(ar_pause, seed * 7 + 1))
         self.r.set_pause_generator(pauses(r_pause, seed * 7 + 2))
+        self.ar_pause = ar_pause
+        self.seed = seed
+        self.holds = 0
         self.width = len(self.r.bus.rdata) // 8
         self.pending = []
         self.ar_count = 0
@@ -70,6 +73,18 @@ class ReadMemory:
     def clear(self):
         self.pending.clear()
         self.r.clear()
+
+    def hold(self, held, odds=None):
+        """Hold ARREADY low from the next cycle on, or give AR random pauses again, its own or
+        with the given odds."""
+        if held:
+            self.ar.clear_pause_generator()
+            self.ar.pause = True
+        else:
+            self.holds += 1
+            self.ar.pause = False
+            odds = self.ar_pause if odds is None else odds
+            self.ar.set_pause_generator(pauses(odds, self.seed * 7 + 100 + self.holds))
 
     @property
     def outstanding(self):
