@@ -105,3 +105,38 @@ class ArStarts:
     def check(self):
         if self.errors:
             raise TestFailure("; ".join(self.errors[:6]))
+
+
+class ReadArrivals:
+    """Cycle of the last R beat of every read on one port, by address. Bursts of one ID
+    return in order, so the n-th last beat of an ID answers its n-th AR."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.bus = port.r.bus
+        self.matched = {}
+        self.arrived = {}
+        cocotb.start_soon(self._run())
+
+    def _answer(self, rid):
+        start = self.matched.get(rid, 0)
+        for i in range(start, len(self.port.history)):
+            _, addr, arid = self.port.history[i]
+            if arid == rid:
+                self.matched[rid] = i + 1
+                return addr
+        return None
+
+    async def _run(self):
+        bus = self.bus
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if (str(bus.rvalid.value) == "1" and str(bus.rready.value) == "1"
+                    and str(bus.rlast.value) == "1"):
+                addr = self._answer(int(bus.rid.value))
+                if addr is None:
+                    self.port.errors.append(f"{self.port.name}: last beat of ID {int(bus.rid.value)} "
+                                            "answers no request")
+                else:
+                    self.arrived.setdefault(addr, self.env.cycles.now)
