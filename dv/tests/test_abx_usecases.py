@@ -148,30 +148,66 @@ def signed_zero_rows(rows, rng):
     return rng.choice(pool, (rows, 16), p=weights / weights.sum()).astype(np.uint32)
 
 
+class PoolingTable:
+    """One shared table of 1,024 16-element BF16 rows (32 KB), a quarter of it rich in zeros
+    and NaNs, and jobs of 300 nodes that max-pool over it through the cache."""
+
+    rows = 1_024
+
+    def __init__(self, env):
+        self.env = env
+        self.codes = graphs.random_features(self.rows, 16, IN_BF16, env.rng, special=0.03)
+        self.codes[:256] = signed_zero_rows(256, env.rng)
+        self.table = make_job(env, degrees([1]), 16, indices=[0], rows=self.rows, codes=self.codes,
+                              in_fmt=IN_BF16, out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
+        self.graphs_of = {}
+
+    def job(self, indptr, indices):
+        env = self.env
+        zero_nodes = env.rng.random(len(indptr) - 1) < 0.15
+        for node in np.flatnonzero(zero_nodes):
+            indices[indptr[node]:indptr[node + 1]] %= 256
+        spec = make_job(env, indptr, 16, indices=indices, rows=self.rows, codes=self.codes[:8],
+                        in_fmt=IN_BF16, out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
+        spec = spec.copy(feat_base=self.table.feat_base, feat_rows=self.table.feat_rows,
+                         feat_lines=self.table.feat_lines)
+        self.graphs_of[spec.job_id] = (indptr, indices)
+        return spec
+
+    def check(self, jobs, name):
+        """Model and hardware against NumPy maximum.reduceat with the NaN and signed-zero rules."""
+        features = bf16_to_fp32_reference(self.codes)
+        nan_lanes = negative_zero_lanes = 0
+        for job in jobs:
+            indptr, indices = self.graphs_of[job.desc.job_id]
+            want = bf16_reference(reduceat_maxmin(indptr, features[indices], True))
+            nodes = len(indptr) - 1
+            model = np.frombuffer(b"".join(job.result.rows[n] for n in range(nodes)), "<u2")
+            d = job.desc
+            raw = self.env.memory.read(d.out_base, nodes * d.out_stride)
+            hardware = np.frombuffer(raw, "<u2").reshape(nodes, -1)[:, :16].reshape(-1)
+            if not np.array_equal(model, want.reshape(-1)):
+                bad = int(np.flatnonzero(model != want.reshape(-1))[0])
+                raise TestFailure(f"job {d.job_id}: model differs from NumPy reduceat at element "
+                                  f"{bad}: {model[bad]:#06x} against {want.reshape(-1)[bad]:#06x}")
+            if not np.array_equal(hardware, want.reshape(-1)):
+                bad = int(np.flatnonzero(hardware != want.reshape(-1))[0])
+                raise TestFailure(f"job {d.job_id}: output differs from NumPy reduceat at element {bad}")
+            nan_lanes += int(np.sum(want == 0x7FC0))
+            negative_zero_lanes += int(np.sum(want == 0x8000))
+        self.env.dut._log.info("%s: %d jobs checked against reduceat, %d NaN lanes and %d lanes "
+                               "of -0", name, len(jobs), nan_lanes, negative_zero_lanes)
+
+
 @cocotb.test()
 async def test_use_case_2_max_pooling(dut):
     env = await start(dut, budget=400_000)
     await clear_counters(env)
-
-    # one shared table of 1,024 rows (32 KB), a quarter of it rich in zeros and NaNs
-    rows = 1_024
-    codes = graphs.random_features(rows, 16, IN_BF16, env.rng, special=0.03)
-    codes[:256] = signed_zero_rows(256, env.rng)
-    table = make_job(env, degrees([1]), 16, indices=[0], rows=rows, codes=codes, in_fmt=IN_BF16,
-                     out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
-    graphs_of = {}
+    pool = PoolingTable(env)
 
     def make(_):
-        indptr, indices = graphs.uniform(300, 16, rows, env.rng)
-        zero_nodes = env.rng.random(300) < 0.15
-        for node in np.flatnonzero(zero_nodes):
-            indices[indptr[node]:indptr[node + 1]] %= 256
-        spec = make_job(env, indptr, 16, indices=indices, rows=rows, codes=codes[:8],
-                        in_fmt=IN_BF16, out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
-        spec = spec.copy(feat_base=table.feat_base, feat_rows=table.feat_rows,
-                         feat_lines=table.feat_lines)
-        graphs_of[spec.job_id] = (indptr, indices)
-        return spec
+        indptr, indices = graphs.uniform(300, 16, pool.rows, env.rng)
+        return pool.job(indptr, indices)
 
     # the window opens with the first record, once the hot set is in the cache
     feeder = Feeder(env, make, depth=3)
@@ -185,29 +221,7 @@ async def test_use_case_2_max_pooling(dut):
 
     jobs = await feeder.finish()
     await finish_checks(env, jobs)
-
-    # model and hardware against NumPy maximum.reduceat with the NaN and signed-zero rules
-    features = bf16_to_fp32_reference(codes)
-    nan_lanes = negative_zero_lanes = 0
-    for job in jobs:
-        indptr, indices = graphs_of[job.desc.job_id]
-        want = bf16_reference(reduceat_maxmin(indptr, features[indices], True))
-        nodes = len(indptr) - 1
-        model = np.frombuffer(b"".join(job.result.rows[n] for n in range(nodes)), "<u2")
-        d = job.desc
-        raw = env.memory.read(d.out_base, nodes * d.out_stride)
-        hardware = np.frombuffer(raw, "<u2").reshape(nodes, -1)[:, :16].reshape(-1)
-        if not np.array_equal(model, want.reshape(-1)):
-            bad = int(np.flatnonzero(model != want.reshape(-1))[0])
-            raise TestFailure(f"job {d.job_id}: model differs from NumPy reduceat at element {bad}: "
-                              f"{model[bad]:#06x} against {want.reshape(-1)[bad]:#06x}")
-        if not np.array_equal(hardware, want.reshape(-1)):
-            bad = int(np.flatnonzero(hardware != want.reshape(-1))[0])
-            raise TestFailure(f"job {d.job_id}: output differs from NumPy reduceat at element {bad}")
-        nan_lanes += int(np.sum(want == 0x7FC0))
-        negative_zero_lanes += int(np.sum(want == 0x8000))
-    dut._log.info("use_case_2_max_pooling: %d jobs checked against reduceat, %d NaN lanes and %d "
-                  "lanes of -0", len(jobs), nan_lanes, negative_zero_lanes)
+    pool.check(jobs, "use_case_2_max_pooling")
 
     got = await env.counters()
     lines = sum(len(j.result.feature_lines) for j in jobs)
@@ -219,6 +233,36 @@ async def test_use_case_2_max_pooling(dut):
                           f"{edges} edges and {lines} line requests")
     if not met:
         raise TestFailure(f"use case 2: {value:.4f} edges per cycle, requirement at least 3.5")
+
+
+POOLING_WINDOW = 6_000
+
+
+@cocotb.test()
+async def test_max_pooling_low_degrees(dut):
+    """Use case 2's traffic at average degree 8 and at degree 5, where nodes leave short-row
+    groups partly empty. The edge rates are printed and not held to a target."""
+    env = await start(dut, budget=400_000)
+    pool = PoolingTable(env)
+    cases = {
+        "max_pooling_degree_8": lambda: graphs.uniform(300, 8, pool.rows, env.rng),
+        "max_pooling_degree_5": lambda: graphs.from_degrees(np.full(300, 5), pool.rows, env.rng),
+    }
+    figures = {}
+    for name, draw in cases.items():
+        feeder = Feeder(env, lambda _: pool.job(*draw()), depth=3)
+        while feeder.done < 1:
+            await env.wait_cycles(50)
+        first = await sample(env, "EDGES")
+        await ClockCycles(dut.clk, POOLING_WINDOW)
+        last = await sample(env, "EDGES")
+        figures[name], window = rate(first, last)
+        dut._log.info("%s: %.4f edges per cycle over %d cycles (reported only)", name,
+                      figures[name], window)
+        print(f"MEASURE {name} edges_per_cycle={figures[name]:.4f} window={window}")
+        jobs = await feeder.finish()
+        await finish_checks(env, jobs)
+        pool.check(jobs, name)
 
 
 @cocotb.test()
