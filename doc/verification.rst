@@ -191,8 +191,9 @@ The model's unit tests run under pytest::
 
 The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
-``test_abx_int8``, ``test_abx_perf``, ``test_abx_control`` and
-``test_abx_review``) with toplevel ``abx_tb_top``, the
+``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
+``test_abx_review``, ``test_abx_short_rows`` and ``test_abx_dispatch``) with
+toplevel ``abx_tb_top``, the
 file lists ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and run
 by ``make test``. The throughput test prints a line starting with
@@ -200,7 +201,10 @@ by ``make test``. The throughput test prints a line starting with
 figure alone. The use-case module ``test_abx_usecases`` is registered in
 ``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
-figure misses the requirement. Tests that fail for a reason listed in Known
+figure misses the requirement. Figures without a requirement are printed on
+lines starting with ``MEASURE``. The runs ``top_short_rows``,
+``top_port1_held``, ``top_dispatch`` and ``top_max_pooling_low_degrees`` go
+on the simulator only. Tests that fail for a reason listed in Known
 Issues are named in ``dv/known_failures.txt`` and reported apart.
 
 Test plan
@@ -256,6 +260,12 @@ Main path
      - ``test_mixed_short_rows``
      - lane-group sharing between nodes
      - written
+   * - random mixes of short rows
+     - ``test_short_row_mixes`` (``make test-top_short_rows``)
+     - every row length from 1 to 32 once, every format and op pair, degrees
+       0 to 40 with hubs of 65 to 400 edges split at SPLIT 64, bypassed and
+       cached jobs on two rings
+     - written
    * - node_first above 0
      - ``test_node_first_offset``
      - output at out_base + n * out_stride
@@ -296,6 +306,13 @@ Rings, completion and reset
    * - reset in mid-traffic, access in the first cycle after reset
      - ``test_reset_in_mid_traffic``, ``test_reset_when_idle_then_first_cycle_write``
      - jobs on all four rings at reset, read and write at edge 1
+     - written
+   * - priority among rings whose next descriptor has arrived
+     - ``test_present_descriptor_of_higher_priority_wins``
+       (``make test-top_dispatch``)
+     - a full 4-slot completion ring released one slot at a time, descriptor
+       reads delayed at random, the highest-priority ring's up to 1,500
+       cycles; a descriptor counts as present 16 cycles after its last beat
      - written
    * - degree-0 jobs on two rings
      - ``test_degree_zero_rings``
@@ -349,6 +366,12 @@ Operations and formats
    * - port-1 enable toggled in traffic
      - ``test_port1_toggle_bypassed``, ``test_port1_toggle_cached``
      - drain point both ways, bypassed and cached jobs
+     - written
+   * - port-1 enable changed with the giving port stalled
+     - ``test_port1_change_with_reads_held`` (``make test-top_port1_held``)
+     - ARREADY of the giving port held low from before the CTRL write to
+       well after it, with cache fills and non-allocating reads waiting, three
+       rounds each way; STATUS must not change during the hold
      - written
    * - cached jobs with heavy reuse
      - ``test_cached_jobs``
@@ -442,6 +465,12 @@ Counters and performance
      - hot set in the cache, 16-element BF16 rows, results against the model
        and ``maximum.reduceat``
      - written, 3.25, fails on the figure (known issue)
+   * - max pooling at average degree 8 and at degree 5
+     - ``test_max_pooling_low_degrees`` (``make test-top_max_pooling_low_degrees``)
+     - use case 2's table and cache, 6,000-cycle windows, edges per cycle
+       printed on ``MEASURE`` lines and not held to a target, results against
+       ``maximum.reduceat``
+     - written
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
