@@ -311,7 +311,7 @@ ROUNDS = 3
 async def test_port1_change_with_reads_held(dut):
     """Cache fills and non-allocating reads wait on the giving port, whose ARREADY is held
     low, while CTRL.port1_enable is cleared and then set again."""
-    env = await bring_up(dut, rings=(0, 1), budget=400_000)
+    env = await bring_up(dut, budget=400_000)
     await env.write(REG_CTRL, 1 | 4)
     starts = ArStarts(env, "m_axi_feat1")
     watches = [starts, ArStarts(env, "m_axi_feat0")]
@@ -319,14 +319,16 @@ async def test_port1_change_with_reads_held(dut):
     # ring 0: a few hot rows named over and over, so that requests pile up on fills in
     # flight past their 8 target slots and read the line themselves; ring 1: a 2,000-row
     # table of one-line rows that misses
+    # jobs that name a few hot rows over and over, so that requests pile up on fills in
+    # flight past their 8 target slots and read the line themselves, alternate with jobs on
+    # a 2,000-row table of one-line rows that miss; a hot job goes first
     jobs = []
     for _ in range(ROUNDS):
         hot = degrees(env.rng.integers(10, 40, 60))
         indices = env.rng.integers(0, 6, int(hot[-1]))
         jobs.append(env.post(0, make_job(env, hot, 16, indices=indices, rows=6, bypass=0)))
-        jobs.append(env.post(1, ring_job(env, 120, row_len=16, avg=6, rows=2000, bypass=0)))
-    for ring in (0, 1):
-        await env.doorbell(ring)
+        jobs.append(env.post(0, ring_job(env, 120, row_len=16, avg=6, rows=2000, bypass=0)))
+    await env.doorbell(0)
 
     for turn in range(ROUNDS):
         hold = int(env.rng.integers(200, 500))
