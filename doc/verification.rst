@@ -371,8 +371,10 @@ Operations and formats
      - ``test_port1_change_with_reads_held`` (``make test-top_port1_held``)
      - ARREADY of the giving port held low from before the CTRL write to
        well after it, with cache fills and non-allocating reads waiting, three
-       rounds each way; STATUS must not change during the hold
-     - written
+       rounds each way; STATUS must not change during the hold, and port 1
+       completes at most 14 AR transfers from the write's BVALID until
+       STATUS.port1_active reads 0
+     - written, fails with up to 31 transfers (known issue)
    * - cached jobs with heavy reuse
      - ``test_cached_jobs``
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to

@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles
 from abx_model import run_job
 from abx_model.desc import ERR_ABORT, ERR_FEAT_READ, LINE, STATUS_ABORTED, STATUS_ERROR
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
-from abx_tb.control import (ArStarts, feature_reads, image_with_rows, output_table, read_from,
-                            reads_of, record_answer, repredict)
+from abx_tb.control import (ArStarts, feature_reads, first_bvalid, image_with_rows, output_table,
+                            read_from, reads_of, record_answer, repredict)
 from abx_tb.env import (FILL, REG_ABORT, REG_CPL_CONS, REG_CPL_ERR, REG_CPL_PROD, REG_CTRL,
                         REG_ERR_INFO, REG_IRQ_STATUS, REG_RING, REG_SPLIT, REG_STATUS, RING_HEAD,
                         RING_STRIDE)
@@ -272,8 +272,9 @@ async def held_change(env, giving, enable, hold, starts, both=False):
                               f"{valid.value}, counts {counts}")
     accepted = port.ar_count
     ctrl = await env.read(REG_CTRL)
+    response = cocotb.start_soon(first_bvalid(env))
     await env.write(REG_CTRL, ctrl & ~7 | enable)
-    written = env.cycles.now
+    written = await response
 
     # the giving port cannot drain while its AR is held, so the setting in force stays
     end = written + hold
@@ -295,15 +296,24 @@ async def held_change(env, giving, enable, hold, starts, both=False):
                f"STATUS.port1_active {'rising' if enable else 'falling'}")
     changed = env.cycles.now
     port.hold(False)
+    transfers = len(starts.transfers(written, changed))
     dut._log.info("port 1 enable %d: written at cycle %d with ARREADY of port %d held low, %d "
-                  "misses and %d non-allocating reads so far, port 1 reads presented after the "
-                  "write %d, STATUS changed by cycle %d", enable, written, giving,
-                  counts["CACHE_MISS"], counts["CACHE_BYPASS"], len(starts.between(written, changed)),
-                  changed)
+                  "misses and %d non-allocating reads so far, %d AR transfers on port 1 from the "
+                  "write response until STATUS changed by cycle %d", enable, written, giving,
+                  counts["CACHE_MISS"], counts["CACHE_BYPASS"], transfers, changed)
+    limit = PORT1_LATE_READS if int(dut.CACHE_KB.value) else PORT1_LATE_READS_NO_CACHE
+    if not enable and transfers > limit:
+        raise TestFailure(f"{transfers} AR transfers on port 1 between the response of the write "
+                          f"clearing port1_enable (cycle {written}) and STATUS.port1_active "
+                          f"reading 0 (cycle {changed}), at most {limit} allowed")
     return written, changed, counts
 
 
 ROUNDS = 3
+# reads committed to port 1 before a write clearing port1_enable takes effect, counted as
+# AR transfers from the write's BVALID to STATUS.port1_active reading 0
+PORT1_LATE_READS = 14
+PORT1_LATE_READS_NO_CACHE = 6
 
 
 @cocotb.skipif(ON_16_SLOTS, reason="run on the default build")

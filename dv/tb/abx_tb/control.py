@@ -70,6 +70,7 @@ class ArStarts:
         self.ready = getattr(env.dut, f"{prefix}_arready")
         self.addr = getattr(env.dut, f"{prefix}_araddr")
         self.starts = []
+        self.accepted = []
         self.errors = []
         cocotb.start_soon(self._run())
 
@@ -90,6 +91,7 @@ class ArStarts:
                     since = self.env.cycles.now
                 if str(self.ready.value) == "1":
                     self.starts.append(since)
+                    self.accepted.append(self.env.cycles.now)
                     since = held = None
                 else:
                     held = addr
@@ -101,6 +103,10 @@ class ArStarts:
 
     def between(self, first, last):
         return [c for c in self.starts if first < c < last]
+
+    def transfers(self, first, last):
+        """AR handshakes in the cycles first to last, both included."""
+        return [c for c in self.accepted if first <= c <= last]
 
     def check(self):
         if self.errors:
@@ -140,3 +146,11 @@ class ReadArrivals:
                                             "answers no request")
                 else:
                     self.arrived.setdefault(addr, self.env.cycles.now)
+
+
+async def first_bvalid(env):
+    """Cycle in which BVALID of the register port is next seen high."""
+    while True:
+        await RisingEdge(env.dut.clk)
+        if str(env.dut.s_axil_bvalid.value) == "1":
+            return env.cycles.now
