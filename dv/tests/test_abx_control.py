@@ -251,6 +251,13 @@ async def test_port1_toggle_cached(dut):
                         squeeze=True)
 
 
+ROUNDS = 3
+# reads committed to port 1 before a write clearing port1_enable takes effect, counted as
+# AR transfers from the write's BVALID to STATUS.port1_active reading 0
+PORT1_LATE_READS = 14
+PORT1_LATE_READS_NO_CACHE = 6
+
+
 async def held_change(env, giving, enable, hold, starts, both=False):
     """Write CTRL.port1_enable while ARREADY of the giving port is held low with reads
     presented on it, keep it low for hold cycles, then release it and wait for the drain point.
@@ -303,17 +310,11 @@ async def held_change(env, giving, enable, hold, starts, both=False):
                   counts["CACHE_MISS"], counts["CACHE_BYPASS"], transfers, changed)
     limit = PORT1_LATE_READS if int(dut.CACHE_KB.value) else PORT1_LATE_READS_NO_CACHE
     if not enable and transfers > limit:
-        raise TestFailure(f"{transfers} AR transfers on port 1 between the response of the write "
-                          f"clearing port1_enable (cycle {written}) and STATUS.port1_active "
-                          f"reading 0 (cycle {changed}), at most {limit} allowed")
+        env.deferred.append(f"{transfers} AR transfers on port 1 between the response of the "
+                            f"write clearing port1_enable (cycle {written}) and "
+                            f"STATUS.port1_active reading 0 (cycle {changed}), at most {limit} "
+                            "allowed")
     return written, changed, counts
-
-
-ROUNDS = 3
-# reads committed to port 1 before a write clearing port1_enable takes effect, counted as
-# AR transfers from the write's BVALID to STATUS.port1_active reading 0
-PORT1_LATE_READS = 14
-PORT1_LATE_READS_NO_CACHE = 6
 
 
 @cocotb.skipif(ON_16_SLOTS, reason="run on the default build")
@@ -326,9 +327,6 @@ async def test_port1_change_with_reads_held(dut):
     starts = ArStarts(env, "m_axi_feat1")
     watches = [starts, ArStarts(env, "m_axi_feat0")]
 
-    # ring 0: a few hot rows named over and over, so that requests pile up on fills in
-    # flight past their 8 target slots and read the line themselves; ring 1: a 2,000-row
-    # table of one-line rows that misses
     # jobs that name a few hot rows over and over, so that requests pile up on fills in
     # flight past their 8 target slots and read the line themselves, alternate with jobs on
     # a 2,000-row table of one-line rows that miss; a hot job goes first
@@ -369,6 +367,7 @@ async def test_port1_change_with_reads_held(dut):
                           "around the cache")
     env.check_bursts()
     env.check_desc_reads()
+    env.raise_deferred()
 
 
 # completion record write error
