@@ -203,8 +203,8 @@ figure alone. The use-case module ``test_abx_usecases`` is registered in
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
 lines starting with ``MEASURE``. The runs ``top_short_rows``,
-``top_port1_held``, ``top_dispatch`` and ``top_max_pooling_low_degrees`` go
-on the simulator only. Tests that fail for a reason listed in Known
+``top_short_rows_slots16``, ``top_port1_held``, ``top_dispatch`` and
+``top_max_pooling_low_degrees`` go on the simulator only. Tests that fail for a reason listed in Known
 Issues are named in ``dv/known_failures.txt`` and reported apart.
 
 Test plan
@@ -261,7 +261,8 @@ Main path
      - lane-group sharing between nodes
      - written
    * - random mixes of short rows
-     - ``test_short_row_mixes`` (``make test-top_short_rows``)
+     - ``test_short_row_mixes`` (``make test-top_short_rows``, and at 16
+       slots ``make test-top_short_rows_slots16``)
      - every row length from 1 to 32 once, every format and op pair, degrees
        0 to 40 with hubs of 65 to 400 edges split at SPLIT 64, bypassed and
        cached jobs on two rings
