@@ -253,12 +253,14 @@ async def test_max_pooling_low_degrees(dut):
         feeder = Feeder(env, lambda _: pool.job(*draw()), depth=3)
         while feeder.done < 1:
             await env.wait_cycles(50)
-        first = await sample(env, "EDGES")
+        first = {c: await sample(env, c) for c in ("EDGES", "TREE_BUSY", "INDEX_STALL")}
         await ClockCycles(dut.clk, POOLING_WINDOW)
-        last = await sample(env, "EDGES")
-        figures[name], window = rate(first, last)
-        dut._log.info("%s: %.4f edges per cycle over %d cycles (reported only)", name,
-                      figures[name], window)
+        last = {c: await sample(env, c) for c in ("EDGES", "TREE_BUSY", "INDEX_STALL")}
+        figures[name], window = rate(first["EDGES"], last["EDGES"])
+        dut._log.info("%s: %.4f edges per cycle over %d cycles (reported only), tree busy %.3f "
+                      "and index stalls %.3f of cycles", name, figures[name], window,
+                      rate(first["TREE_BUSY"], last["TREE_BUSY"])[0],
+                      rate(first["INDEX_STALL"], last["INDEX_STALL"])[0])
         print(f"MEASURE {name} edges_per_cycle={figures[name]:.4f} window={window}")
         jobs = await feeder.finish()
         await finish_checks(env, jobs)
