@@ -204,8 +204,9 @@ prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
 lines starting with ``MEASURE``. The runs ``top_short_rows``,
 ``top_short_rows_slots16``, ``top_port1_held``, ``top_dispatch`` and
-``top_max_pooling_low_degrees`` go on the simulator only. Tests that fail for a reason listed in Known
-Issues are named in ``dv/known_failures.txt`` and reported apart.
+``top_max_pooling_low_degrees`` go on the simulator only. Tests that fail
+for a reason listed in Known Issues are named in ``dv/known_failures.txt``
+and reported apart.
 
 Test plan
 =========
@@ -473,7 +474,7 @@ Counters and performance
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle
        printed on ``MEASURE`` lines and not held to a target, results against
        ``maximum.reduceat``
-     - written
+     - written, 2.72 and 1.99
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
