@@ -66,10 +66,27 @@ module abx_csr_walker
   logic [31:0] req_count_q, req_count_d;
   buf_ptr_t req_ptr_q, cons_ptr_q;
 
-  logic cq_push_ready;
-  logic cq_pop_valid;
-  logic cq_pop_ready;
-  job_tag_t cq_tag;
+  // a job as the opener sees it: where its final pointer's line lands in the buffer
+  typedef struct packed {
+    job_tag_t tag;
+    logic reads;
+    buf_ptr_t final_ptr;
+    logic one_line;
+    logic [3:0] final_word;
+    logic [3:0] first_word;
+  } open_job_t;
+
+  logic oq_push_ready;
+  logic oq_pop_valid;
+  logic oq_pop_ready;
+  open_job_t oq_push;
+  open_job_t oq_job;
+
+  logic wq_push;
+  logic wq_push_ready;
+  logic wq_pop_valid;
+  logic wq_pop_ready;
+  job_tag_t wq_tag;
 
   logic rc_push_valid;
   logic rc_push_ready;
@@ -88,7 +105,7 @@ module abx_csr_walker
   assign start_ctx = job_ctx_i[job_start_tag_i];
   assign req_ctx = job_ctx_i[req_tag_q];
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
-  assign job_start_ready_o = (req_state_q == REQ_IDLE) && cq_push_ready && rc_push_ready;
+  assign job_start_ready_o = (req_state_q == REQ_IDLE) && oq_push_ready && rc_push_ready;
 
   assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
   assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
@@ -162,7 +179,8 @@ module abx_csr_walker
     return a[AddrW-1:6];
   endfunction
 
-  logic [$clog2(JobQueueDepth+1)-1:0] unused_cq_count;
+  logic [$clog2(JobQueueDepth+1)-1:0] unused_oq_count;
+  logic [$clog2(JobQueueDepth+1)-1:0] unused_wq_count;
   logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
   logic [5:0] unused_split;
   assign unused_split = split_threshold_i[5:0];
@@ -171,19 +189,27 @@ module abx_csr_walker
   logic start_no_reads;
   assign start_no_reads = job_start_valid_i && job_start_ready_o && reads_none;
 
+  // the request side is idle at a start, so the final pointer's line takes the next buffer line
+  assign oq_push.tag = job_start_tag_i;
+  assign oq_push.reads = !reads_none;
+  assign oq_push.final_ptr = req_ptr_q;
+  assign oq_push.one_line = first_ptr_addr[AddrW-1:6] == final_ptr_addr[AddrW-1:6];
+  assign oq_push.final_word = final_ptr_addr[5:2];
+  assign oq_push.first_word = first_ptr_addr[5:2];
+
   abx_fifo #(
-      .Width(JobTagW),
+      .Width($bits(open_job_t)),
       .Depth(JobQueueDepth)
-  ) u_cons_jobs (
+  ) u_open_jobs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(job_start_valid_i && job_start_ready_o),
-      .push_ready_o(cq_push_ready),
-      .push_data_i (job_start_tag_i),
-      .pop_valid_o (cq_pop_valid),
-      .pop_ready_i (cq_pop_ready),
-      .pop_data_o  (cq_tag),
-      .count_o     (unused_cq_count)
+      .push_ready_o(oq_push_ready),
+      .push_data_i (oq_push),
+      .pop_valid_o (oq_pop_valid),
+      .pop_ready_i (oq_pop_ready),
+      .pop_data_o  (oq_job),
+      .count_o     (unused_oq_count)
   );
 
   abx_fifo #(
@@ -309,6 +335,157 @@ module abx_csr_walker
     end
   end
 
+  // opener: sends each job's edge range as soon as its two pointer lines are in, while the
+  // consumer may still walk earlier jobs
+  typedef enum logic [1:0] {
+    O_IDLE,
+    O_FINAL,
+    O_FIRST,
+    O_SEND
+  } open_state_e;
+
+  open_state_e o_state_q, o_state_d;
+  job_tag_t o_tag_q, o_tag_d;
+  buf_ptr_t o_ptr_q, o_ptr_d;
+  logic o_one_line_q, o_one_line_d;
+  logic [3:0] o_final_word_q, o_final_word_d;
+  logic [3:0] o_first_word_q, o_first_word_d;
+  logic [31:0] o_final_q, o_final_d;
+  logic [31:0] o_first_q, o_first_d;
+  logic o_live_q, o_live_d;
+
+  logic [BufIdxW-1:0] o_slot;
+  logic [3:0] o_word;
+  logic o_requested;
+  logic o_line_ready;
+  logic o_abort;
+  logic [31:0] o_value;
+  logic so_load;
+  stream_open_t so_d;
+  logic so_busy;
+
+  assign o_slot = o_ptr_q[BufIdxW-1:0];
+  assign o_word = (o_state_q == O_FINAL) ? o_final_word_q : o_first_word_q;
+  // the slot may still hold an older line until the opener's own line has been requested
+  assign o_requested = buf_ptr_t'(o_ptr_q - cons_ptr_q) < buf_ptr_t'(req_ptr_q - cons_ptr_q);
+  assign o_line_ready = o_requested && (&buf_valid_q[o_slot]);
+  assign o_abort = job_abort_i[o_tag_q];
+  assign o_value = buf_data_q[o_slot][o_word[3]][o_word[2:0]*32+:32];
+  assign so_busy = so_valid_o && !so_ready_i;
+
+  always_comb begin
+    o_state_d = o_state_q;
+    o_tag_d = o_tag_q;
+    o_ptr_d = o_ptr_q;
+    o_one_line_d = o_one_line_q;
+    o_final_word_d = o_final_word_q;
+    o_first_word_d = o_first_word_q;
+    o_final_d = o_final_q;
+    o_first_d = o_first_q;
+    o_live_d = o_live_q;
+    oq_pop_ready = 1'b0;
+    wq_push = 1'b0;
+    so_load = 1'b0;
+    so_d = '0;
+
+    unique case (o_state_q)
+      O_IDLE: begin
+        if (oq_pop_valid) begin
+          oq_pop_ready = 1'b1;
+          o_tag_d = oq_job.tag;
+          o_ptr_d = oq_job.final_ptr;
+          o_one_line_d = oq_job.one_line;
+          o_final_word_d = oq_job.final_word;
+          o_first_word_d = oq_job.first_word;
+          o_live_d = 1'b0;
+          o_state_d = oq_job.reads ? O_FINAL : O_SEND;
+        end
+      end
+
+      // an aborted job may never read its lines, so the abort is checked first
+      O_FINAL: begin
+        if (o_abort) begin
+          o_state_d = O_SEND;
+        end else if (o_line_ready) begin
+          o_final_d = o_value;
+          if (buf_err_q[o_slot]) begin
+            o_state_d = O_SEND;
+          end else begin
+            o_ptr_d   = o_one_line_q ? o_ptr_q : o_ptr_q + buf_ptr_t'(1);
+            o_state_d = O_FIRST;
+          end
+        end
+      end
+
+      O_FIRST: begin
+        if (o_abort) begin
+          o_state_d = O_SEND;
+        end else if (o_line_ready) begin
+          o_first_d = o_value;
+          o_live_d  = !buf_err_q[o_slot] && o_value <= o_final_q;
+          o_state_d = O_SEND;
+        end
+      end
+
+      // a job that reads nothing or fails on its first two pointers opens an empty range
+      O_SEND: begin
+        if (!so_busy && wq_push_ready) begin
+          so_load = 1'b1;
+          so_d.tag = o_tag_q;
+          if (o_live_q) begin
+            so_d.edge_first = o_first_q;
+            so_d.edge_end = o_final_q;
+            so_d.weighted = job_ctx_i[o_tag_q].op == OP_WSUM;
+          end
+          wq_push = 1'b1;
+          o_state_d = O_IDLE;
+        end
+      end
+
+      default: o_state_d = O_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      o_state_q <= O_IDLE;
+      o_tag_q <= '0;
+      o_ptr_q <= '0;
+      o_one_line_q <= 1'b0;
+      o_final_word_q <= '0;
+      o_first_word_q <= '0;
+      o_final_q <= '0;
+      o_first_q <= '0;
+      o_live_q <= 1'b0;
+    end else begin
+      o_state_q <= o_state_d;
+      o_tag_q <= o_tag_d;
+      o_ptr_q <= o_ptr_d;
+      o_one_line_q <= o_one_line_d;
+      o_final_word_q <= o_final_word_d;
+      o_first_word_q <= o_first_word_d;
+      o_final_q <= o_final_d;
+      o_first_q <= o_first_d;
+      o_live_q <= o_live_d;
+    end
+  end
+
+  // jobs whose range is out, in order, for the consumer
+  abx_fifo #(
+      .Width(JobTagW),
+      .Depth(JobQueueDepth)
+  ) u_walk_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wq_push),
+      .push_ready_o(wq_push_ready),
+      .push_data_i (o_tag_q),
+      .pop_valid_o (wq_pop_valid),
+      .pop_ready_i (wq_pop_ready),
+      .pop_data_o  (wq_tag),
+      .count_o     (unused_wq_count)
+  );
+
   // consumer: walks the pointers of one job at a time
   typedef enum logic [2:0] {
     C_IDLE,
@@ -327,9 +504,9 @@ module abx_csr_walker
   node_t c_node_q, c_node_d;
   logic [31:0] c_left_q, c_left_d;
   logic [31:0] c_lines_q, c_lines_d;
-  logic c_so_sent_q, c_so_sent_d;
   logic c_seg_q, c_seg_d;
   logic [31:0] c_seg_pos_q, c_seg_pos_d;
+  logic [31:0] c_rest_q, c_rest_d;
   logic c_zero_q, c_zero_d;
   node_t c_zero_node_q, c_zero_node_d;
   logic [31:0] c_zero_run_q, c_zero_run_d;
@@ -352,8 +529,11 @@ module abx_csr_walker
 
   logic item_load;
   slot_item_t item_d;
-  logic so_load;
-  stream_open_t so_d;
+  logic [31:0] seg_rest;
+  logic emit;
+  item_kind_e emit_kind;
+  logic next_node;
+  err_e fail;
 
   assign c_ctx = job_ctx_i[c_tag_q];
   assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN) && (c_err_q != ERR_NONE);
@@ -368,9 +548,8 @@ module abx_csr_walker
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
   logic item_busy;
-  logic so_busy;
   assign item_busy = item_valid_o && !item_ready_i;
-  assign so_busy   = so_valid_o && !so_ready_i;
+  assign seg_rest  = c_seg_q ? c_rest_q : degree;
 
   always_comb begin
     c_state_d = c_state_q;
@@ -381,9 +560,9 @@ module abx_csr_walker
     c_node_d = c_node_q;
     c_left_d = c_left_q;
     c_lines_d = c_lines_q;
-    c_so_sent_d = c_so_sent_q;
     c_seg_d = c_seg_q;
     c_seg_pos_d = c_seg_pos_q;
+    c_rest_d = c_rest_q;
     c_zero_d = c_zero_q;
     c_zero_node_d = c_zero_node_q;
     c_zero_run_d = c_zero_run_q;
@@ -393,32 +572,34 @@ module abx_csr_walker
     c_buf_left_d = c_buf_left_q;
     final_load = 1'b0;
     advance = 1'b0;
-    cq_pop_ready = 1'b0;
+    wq_pop_ready = 1'b0;
     rc_pop_ready = 1'b0;
     cons_pop = 1'b0;
     slot_take = 1'b0;
     item_load = 1'b0;
     item_d = '0;
-    so_load = 1'b0;
-    so_d = '0;
+    emit = 1'b0;
+    emit_kind = ITEM_NODE;
+    fail = ERR_NONE;
+    next_node = 1'b0;
 
     unique case (c_state_q)
       C_IDLE: begin
-        if (cq_pop_valid) begin
-          cq_pop_ready = 1'b1;
-          c_tag_d = cq_tag;
+        if (wq_pop_valid) begin
+          wq_pop_ready = 1'b1;
+          c_tag_d = wq_tag;
           c_lines_d = '0;
-          c_so_sent_d = 1'b0;
           c_seg_d = 1'b0;
+          c_seg_pos_d = '0;
           c_zero_d = 1'b0;
           c_err_d = ERR_NONE;
           c_err_node_d = '0;
           c_fin_d = 1'b0;
-          c_node_d = job_ctx_i[cq_tag].node_first;
-          c_left_d = job_ctx_i[cq_tag].node_count;
-          c_word_d = 4'(final_word_of(job_ctx_i[cq_tag]));
-          if (job_ctx_i[cq_tag].invalid || job_ctx_i[cq_tag].fetch_error
-              || job_ctx_i[cq_tag].node_count == '0) begin
+          c_node_d = job_ctx_i[wq_tag].node_first;
+          c_left_d = job_ctx_i[wq_tag].node_count;
+          c_word_d = 4'(final_word_of(job_ctx_i[wq_tag]));
+          if (job_ctx_i[wq_tag].invalid || job_ctx_i[wq_tag].fetch_error
+              || job_ctx_i[wq_tag].node_count == '0) begin
             c_state_d = C_END;
           end else begin
             c_state_d = C_FINAL;
@@ -428,9 +609,7 @@ module abx_csr_walker
 
       C_FINAL: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ABORT;
         end else if (line_ready) begin
           cons_pop = 1'b1;
           final_load = 1'b1;
@@ -440,9 +619,7 @@ module abx_csr_walker
           c_buf_left_d = 32'(final_ptr_line_of(c_ctx) - first_ptr_of(c_ctx));
           c_fin_d = (final_ptr_line_of(c_ctx) == first_ptr_of(c_ctx));
           if (line_err) begin
-            c_err_d = ERR_ROWPTR_READ;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_READ;
           end else begin
             c_state_d = C_FIRST;
           end
@@ -451,28 +628,16 @@ module abx_csr_walker
 
       C_FIRST: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
-        end else if (line_ready && !so_busy) begin
+          fail = ERR_ABORT;
+        end else if (line_ready) begin
           c_word_d = c_word_q + 4'd1;
           c_prev_d = word_value;
           advance  = 1'b1;
           if (line_err) begin
-            c_err_d = ERR_ROWPTR_READ;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_READ;
           end else if (word_value > c_final_q) begin
-            c_err_d = ERR_ROWPTR_BAD;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_BAD;
           end else begin
-            so_load = 1'b1;
-            so_d.tag = c_tag_q;
-            so_d.edge_first = word_value;
-            so_d.edge_end = c_final_q;
-            so_d.weighted = (c_ctx.op == OP_WSUM);
-            c_so_sent_d = 1'b1;
             c_state_d = C_WALK;
           end
         end
@@ -480,51 +645,16 @@ module abx_csr_walker
 
       C_WALK: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ABORT;
         end else if (c_seg_q) begin
           // the rest of a hub, one segment per cycle
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d.kind = ITEM_NODE;
-            item_d.tag = c_tag_q;
-            item_d.slot = slot_next;
-            item_d.node = c_node_q;
-            item_d.degree = degree;
-            item_d.edge_base = c_prev_q + c_seg_pos_q;
-            item_d.seg_pos = c_seg_pos_q;
-            item_d.seg_first = 1'b0;
-            if (degree - c_seg_pos_q > threshold) begin
-              item_d.seg_edges = threshold;
-              item_d.seg_last = 1'b0;
-              c_seg_pos_d = c_seg_pos_q + threshold;
-            end else begin
-              item_d.seg_edges = degree - c_seg_pos_q;
-              item_d.seg_last = 1'b1;
-              c_seg_d = 1'b0;
-              c_seg_pos_d = '0;
-              c_prev_d = word_value;
-              c_node_d = c_node_q + 32'd1;
-              c_left_d = c_left_q - 32'd1;
-              c_word_d = c_word_q + 4'd1;
-              advance = 1'b1;
-              if (c_left_q == 32'd1) begin
-                c_state_d = C_END;
-              end
-            end
-          end
+          emit = 1'b1;
         end else if (c_left_q == '0) begin
           c_state_d = C_END;
         end else if (line_ready && line_err) begin
-          c_err_d = ERR_ROWPTR_READ;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ROWPTR_READ;
         end else if (line_ready && (word_value < c_prev_q || word_value > c_final_q)) begin
-          c_err_d = ERR_ROWPTR_BAD;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ROWPTR_BAD;
         end else if (line_ready && degree == '0) begin
           // degree-0 nodes join the open run
           c_zero_d = 1'b1;
@@ -534,85 +664,17 @@ module abx_csr_walker
           end else begin
             c_zero_run_d = c_zero_run_q + 32'd1;
           end
-          c_node_d = c_node_q + 32'd1;
-          c_left_d = c_left_q - 32'd1;
-          c_word_d = c_word_q + 4'd1;
-          advance  = 1'b1;
-          if (c_left_q == 32'd1) begin
-            c_state_d = C_END;
-          end
-        end else if (line_ready && c_zero_q) begin
-          // close the run before the next node
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
-            c_zero_d = 1'b0;
-          end
+          next_node = 1'b1;
         end else if (line_ready) begin
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d.kind = ITEM_NODE;
-            item_d.tag = c_tag_q;
-            item_d.slot = slot_next;
-            item_d.node = c_node_q;
-            item_d.degree = degree;
-            item_d.edge_base = c_prev_q;
-            item_d.seg_pos = '0;
-            item_d.seg_first = 1'b1;
-            if (degree > threshold) begin
-              item_d.seg_edges = threshold;
-              item_d.seg_last = 1'b0;
-              c_seg_d = 1'b1;
-              c_seg_pos_d = threshold;
-            end else begin
-              item_d.seg_edges = degree;
-              item_d.seg_last = 1'b1;
-              c_prev_d = word_value;
-              c_node_d = c_node_q + 32'd1;
-              c_left_d = c_left_q - 32'd1;
-              c_word_d = c_word_q + 4'd1;
-              advance = 1'b1;
-              if (c_left_q == 32'd1) begin
-                c_state_d = C_END;
-              end
-            end
-          end
+          // an open run closes before the next node
+          emit = 1'b1;
+          emit_kind = c_zero_q ? ITEM_ZERO : ITEM_NODE;
         end
       end
 
       C_END: begin
-        // an open run of degree-0 nodes goes out first, then the stream open if none was sent,
-        // then the job end
-        if (c_zero_q) begin
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
-            c_zero_d = 1'b0;
-          end
-        end else if (!c_so_sent_q) begin
-          if (!so_busy) begin
-            so_load = 1'b1;
-            so_d.tag = c_tag_q;
-            so_d.edge_first = '0;
-            so_d.edge_end = '0;
-            so_d.weighted = 1'b0;
-            c_so_sent_d = 1'b1;
-          end
-        end else if (!item_busy && slot_any) begin
-          slot_take = 1'b1;
-          item_load = 1'b1;
-          item_d.kind = ITEM_JOB_END;
-          item_d.tag = c_tag_q;
-          item_d.slot = slot_next;
-          item_d.node = c_err_node_q;
-          item_d.err = c_err_q;
-          item_d.seg_first = 1'b1;
-          item_d.seg_last = 1'b1;
-          c_state_d = C_DRAIN;
-        end
+        emit = 1'b1;
+        emit_kind = c_zero_q ? ITEM_ZERO : ITEM_JOB_END;
       end
 
       C_DRAIN: begin
@@ -630,6 +692,66 @@ module abx_csr_walker
 
       default: c_state_d = C_IDLE;
     endcase
+
+    if (fail != ERR_NONE) begin
+      c_err_d = fail;
+      c_err_node_d = c_node_q;
+      c_state_d = C_END;
+    end
+
+    // item building, one slot each
+    if (emit && !item_busy && slot_any) begin
+      slot_take = 1'b1;
+      item_load = 1'b1;
+      item_d.kind = emit_kind;
+      item_d.tag = c_tag_q;
+      item_d.slot = slot_next;
+      item_d.node = c_node_q;
+      item_d.seg_first = 1'b1;
+      item_d.seg_last = 1'b1;
+      unique case (emit_kind)
+        ITEM_ZERO: begin
+          item_d.node = c_zero_node_q;
+          item_d.zero_run = c_zero_run_q;
+          c_zero_d = 1'b0;
+        end
+        ITEM_JOB_END: begin
+          item_d.node = c_err_node_q;
+          item_d.err = c_err_q;
+          c_state_d = C_DRAIN;
+        end
+        default: begin
+          // one segment of the current node, the whole node unless it is a hub
+          item_d.degree = degree;
+          item_d.edge_base = c_prev_q + c_seg_pos_q;
+          item_d.seg_pos = c_seg_pos_q;
+          item_d.seg_first = !c_seg_q;
+          if (seg_rest > threshold) begin
+            item_d.seg_edges = threshold;
+            item_d.seg_last = 1'b0;
+            c_seg_d = 1'b1;
+            c_seg_pos_d = c_seg_pos_q + threshold;
+            c_rest_d = seg_rest - threshold;
+          end else begin
+            item_d.seg_edges = seg_rest;
+            c_seg_d = 1'b0;
+            c_seg_pos_d = '0;
+            c_prev_d = word_value;
+            next_node = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    if (next_node) begin
+      c_node_d = c_node_q + 32'd1;
+      c_left_d = c_left_q - 32'd1;
+      c_word_d = c_word_q + 4'd1;
+      advance  = 1'b1;
+      if (c_left_q == 32'd1) begin
+        c_state_d = C_END;
+      end
+    end
 
     // leaving a buffered line at its last word frees it
     if (advance && last_word && !c_fin_q) begin
@@ -658,19 +780,6 @@ module abx_csr_walker
     return a[5:2];
   endfunction
 
-  function automatic slot_item_t zero_item(input job_tag_t tag, input slot_t slot,
-                                           input node_t node, input logic [31:0] run);
-    slot_item_t it;
-    it = '0;
-    it.kind = ITEM_ZERO;
-    it.tag = tag;
-    it.slot = slot;
-    it.node = node;
-    it.zero_run = run;
-    it.seg_first = 1'b1;
-    it.seg_last = 1'b1;
-    return it;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -682,9 +791,9 @@ module abx_csr_walker
       c_node_q <= '0;
       c_left_q <= '0;
       c_lines_q <= '0;
-      c_so_sent_q <= 1'b0;
       c_seg_q <= 1'b0;
       c_seg_pos_q <= '0;
+      c_rest_q <= '0;
       c_zero_q <= 1'b0;
       c_zero_node_q <= '0;
       c_zero_run_q <= '0;
@@ -701,9 +810,9 @@ module abx_csr_walker
       c_node_q <= c_node_d;
       c_left_q <= c_left_d;
       c_lines_q <= c_lines_d;
-      c_so_sent_q <= c_so_sent_d;
       c_seg_q <= c_seg_d;
       c_seg_pos_q <= c_seg_pos_d;
+      c_rest_q <= c_rest_d;
       c_zero_q <= c_zero_d;
       c_zero_node_q <= c_zero_node_d;
       c_zero_run_q <= c_zero_run_d;
@@ -783,6 +892,9 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
+  `ABX_ASSERT_NEVER(pop_line_before_open,
+                    cons_pop && (o_state_q == O_FINAL || o_state_q == O_FIRST) && o_requested
+                    && cons_slot == o_slot)
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
 
