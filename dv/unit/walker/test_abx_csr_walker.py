@@ -81,13 +81,15 @@ def expected_items(rowptr, first, count, threshold, tag):
 
 
 class Walker:
-    def __init__(self, dut, rng, memory, max_latency):
+    def __init__(self, dut, rng, memory, max_latency, item_rate=0.8):
         self.dut = dut
         self.rng = rng
         self.memory = memory
         self.max_latency = max_latency
+        self.item_rate = item_rate
         self.items = []
         self.opens = []
+        self.ends = 0
         self.held = []
         self.requests = 0
         self.lines = []
@@ -127,7 +129,9 @@ class Walker:
     async def consumer(self):
         dut = self.dut
         while True:
-            dut.item_ready_i.value = int(self.rng.random() < 0.8)
+            # as in the index streamer, a job's items wait for its edge range
+            opened = len(self.opens) > self.ends
+            dut.item_ready_i.value = int(opened and self.rng.random() < self.item_rate)
             dut.so_ready_i.value = int(self.rng.random() < 0.8)
             # slots retire in the order they were handed out
             frees = []
@@ -146,9 +150,12 @@ class Walker:
             if int(dut.item_valid_o.value) and int(dut.item_ready_i.value):
                 item = unpack(SLOT_ITEM, int(dut.item_o.value))
                 self.items.append(item)
+                self.ends += item["kind"] == ITEM_JOB_END
                 self.held.append([self.rng.randint(1, 40), item["slot"]])
             if int(dut.so_valid_o.value) and int(dut.so_ready_i.value):
-                self.opens.append(unpack(STREAM_OPEN, int(dut.so_o.value)))
+                so = unpack(STREAM_OPEN, int(dut.so_o.value))
+                so["items_before"] = len(self.items)
+                self.opens.append(so)
             await RisingEdge(dut.clk_i)
 
 
@@ -192,7 +199,24 @@ def random_graph(rng, nodes, max_degree, hub_every, bad_at=None):
     return rowptr
 
 
-async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
+def check_aborted(tag, got, want):
+    """an aborted job hands out a prefix of its items, a shortened degree-0 run, then one job end
+    that names the abort"""
+    assert got and got[-1]["kind"] == ITEM_JOB_END, f"job {tag}: no job end"
+    assert got[-1]["err"] in (ERR_ABORT, want[-1]["err"]), f"job {tag}: job end {got[-1]}"
+    for item, expect in zip(got[:-1], want):
+        if item["kind"] == ITEM_ZERO and expect["kind"] == ITEM_ZERO:
+            assert item["node"] == expect["node"] and item["zero_run"] <= expect["zero_run"]
+            continue
+        for key, value in expect.items():
+            assert item[key] == value, f"aborted job {tag}: {key} {item[key]} != {value}"
+    assert len(got) - 1 <= len(want), f"aborted job {tag}: {len(got)} items"
+
+
+async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
+                   item_rate=0.8):
+    """aborts maps a job to the cycle after its start at which its abort is raised"""
+    aborts = aborts or {}
     rng = random.Random(seed)
     await setup(dut)
     dut.split_threshold_i.value = threshold
@@ -212,9 +236,18 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
         items, span = expected_items(rowptr, first, count, threshold, tag)
         expect.append((tag, items, span))
     dut.job_ctx_i.value = contexts
-    walker = Walker(dut, rng, memory, max_latency)
+    walker = Walker(dut, rng, memory, max_latency, item_rate)
     cocotb.start_soon(walker.responder())
     cocotb.start_soon(walker.consumer())
+    aborted = 0
+
+    async def raise_abort(tag, delay):
+        nonlocal aborted
+        for _ in range(delay + 1):
+            await RisingEdge(dut.clk_i)
+        aborted |= 1 << tag
+        dut.job_abort_i.value = aborted
+
     for tag in range(len(jobs)):
         dut.job_start_tag_i.value = tag
         dut.job_start_valid_i.value = 1
@@ -222,32 +255,50 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
         while not int(dut.job_start_ready_o.value):
             await RisingEdge(dut.clk_i)
             await ReadOnly()
+        if tag in aborts:
+            cocotb.start_soon(raise_abort(tag, aborts[tag]))
         await RisingEdge(dut.clk_i)
         dut.job_start_valid_i.value = 0
-    total = sum(len(e[1]) for e in expect)
+
+    def ended():
+        return sum(1 for i in walker.items if i["kind"] == ITEM_JOB_END)
+
     for cycle in range(200000):
         await RisingEdge(dut.clk_i)
-        if len(walker.items) == total and not walker.held:
+        if ended() == len(jobs) and not walker.held:
             break
     else:
         for tag, items, span in expect:
             dut._log.info("job %d expects %d items, last %s", tag, len(items), items[-1])
         dut._log.info("last items seen: %s", walker.items[-3:])
-        assert False, f"watchdog: {len(walker.items)} of {total} items after 200000 cycles"
+        assert False, f"watchdog: {ended()} of {len(jobs)} job ends after 200000 cycles"
     for _ in range(50):
         await RisingEdge(dut.clk_i)
-    assert len(walker.items) == total, "items after the last job end"
+    assert ended() == len(jobs), "items after the last job end"
 
-    got = iter(walker.items)
-    for tag, items, span in expect:
-        for want in items:
-            item = next(got)
-            assert item["tag"] == tag, (item, want)
+    # items come in job order, each job closed by exactly one job end
+    by_job = []
+    for item in walker.items:
+        if not by_job or by_job[-1][-1]["kind"] == ITEM_JOB_END:
+            by_job.append([])
+        by_job[-1].append(item)
+    for (tag, items, span), got in zip(expect, by_job):
+        assert all(item["tag"] == tag for item in got), f"job {tag}: items of another tag"
+        if tag in aborts:
+            check_aborted(tag, got, items)
+            continue
+        assert len(got) == len(items), f"job {tag}: {len(got)} items, want {len(items)}"
+        for item, want in zip(got, items):
             for key, value in want.items():
                 assert item[key] == value, f"job {tag}: {key} {item[key]} != {value} in {item}"
+
+    # exactly one edge range per job, in job order
+    assert [o["tag"] for o in walker.opens] == list(range(len(jobs))), (
+        f"stream opens for tags {[o['tag'] for o in walker.opens]}")
     opens = {o["tag"]: o for o in walker.opens}
     for tag, items, span in expect:
-        assert tag in opens, f"no stream open for job {tag}"
+        if tag in aborts:
+            continue
         if span is not None and items[-1]["err"] == ERR_NONE:
             assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
         # only a weighted sum opens a weight stream
@@ -260,7 +311,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
     for tag, (rowptr, first, count) in enumerate(jobs):
         window = base + 0x100000 * tag
         got_lines = sorted(a for a in walker.lines if window <= a < window + 0x100000)
-        if expect[tag][1][-1]["err"] != ERR_NONE:
+        if expect[tag][1][-1]["err"] != ERR_NONE or tag in aborts:
             assert len(got_lines) == len(set(got_lines)), f"job {tag} read a line twice"
             continue
         lo = (bases[tag] + 4 * first) & ~63
@@ -269,7 +320,8 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None):
         assert got_lines == want_lines, f"job {tag}: lines {got_lines} != {want_lines}"
     slots = [i["slot"] for i in walker.items]
     assert slots == [k % 64 for k in range(len(slots))], "slots not handed out in ring order"
-    dut._log.info("%d items, %d line requests", total, walker.requests)
+    dut._log.info("%d items, %d line requests", len(walker.items), walker.requests)
+    return walker, by_job
 
 
 @cocotb.test()
@@ -313,3 +365,38 @@ async def bad_pointer(dut):
     g = random_graph(rng, 100, 10, 0, bad_at=57)
     g2 = random_graph(rng, 100, 10, 0)
     await run_jobs(dut, 14, [(g, 0, 100), (g2, 3, 90)], 2048, 30)
+
+
+@cocotb.test()
+async def ranges_open_ahead(dut):
+    """A slow consumer: every job's range goes out while the job before it is still walked."""
+    rng = random.Random(6)
+    jobs = [(random_graph(rng, 300, 16, 0), 0, 200) for _ in range(4)]
+    walker, by_job = await run_jobs(dut, 16, jobs, 2048, 150, item_rate=0.3)
+    ends = []
+    for got in by_job:
+        ends.append((ends[-1] if ends else 0) + len(got))
+    for tag in range(1, len(jobs)):
+        # the job end of job tag - 1 is item ends[tag - 1] - 1
+        assert walker.opens[tag]["items_before"] < ends[tag - 1] - 1, (
+            f"job {tag}: range sent after {walker.opens[tag]['items_before']} items, job "
+            f"{tag - 1} ends at item {ends[tag - 1] - 1}")
+
+
+@cocotb.test()
+async def abort_at_start(dut):
+    """An abort as the job starts, behind a job that fills the line buffer: the next job's
+    final pointer lands in the buffer line the aborted job never requested."""
+    rng = random.Random(7)
+    jobs = [(random_graph(rng, 300, 12, 0), 0, 300) for _ in range(4)]
+    _, by_job = await run_jobs(dut, 17, jobs, 2048, 80, aborts={1: 0, 3: 40}, item_rate=0.4)
+    assert [i["kind"] for i in by_job[1]] == [ITEM_JOB_END] and by_job[1][0]["err"] == ERR_ABORT
+
+
+@cocotb.test()
+async def abort_mid_hub(dut):
+    """Aborts during split hubs and while the pointers are still in flight."""
+    rng = random.Random(8)
+    jobs = [(random_graph(rng, 200, 12, 9), 0, 200) for _ in range(4)]
+    _, by_job = await run_jobs(dut, 18, jobs, 64, 60, aborts={0: 300, 3: 2})
+    assert by_job[0][-1]["err"] == ERR_ABORT and by_job[3][-1]["err"] == ERR_ABORT
