@@ -66,27 +66,10 @@ module abx_csr_walker
   logic [31:0] req_count_q, req_count_d;
   buf_ptr_t req_ptr_q, cons_ptr_q;
 
-  // a job as the opener sees it: where its final pointer's line lands in the buffer
-  typedef struct packed {
-    job_tag_t tag;
-    logic reads;
-    buf_ptr_t final_ptr;
-    logic one_line;
-    logic [3:0] final_word;
-    logic [3:0] first_word;
-  } open_job_t;
-
-  logic oq_push_ready;
-  logic oq_pop_valid;
-  logic oq_pop_ready;
-  open_job_t oq_push;
-  open_job_t oq_job;
-
-  logic wq_push;
-  logic wq_push_ready;
-  logic wq_pop_valid;
-  logic wq_pop_ready;
-  job_tag_t wq_tag;
+  logic open_ready;
+  logic walk_valid;
+  logic walk_ready;
+  job_tag_t walk_tag;
 
   logic rc_push_valid;
   logic rc_push_ready;
@@ -105,7 +88,7 @@ module abx_csr_walker
   assign start_ctx = job_ctx_i[job_start_tag_i];
   assign req_ctx = job_ctx_i[req_tag_q];
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
-  assign job_start_ready_o = (req_state_q == REQ_IDLE) && oq_push_ready && rc_push_ready;
+  assign job_start_ready_o = (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
 
   assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
   assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
@@ -179,8 +162,6 @@ module abx_csr_walker
     return a[AddrW-1:6];
   endfunction
 
-  logic [$clog2(JobQueueDepth+1)-1:0] unused_oq_count;
-  logic [$clog2(JobQueueDepth+1)-1:0] unused_wq_count;
   logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
   logic [5:0] unused_split;
   assign unused_split = split_threshold_i[5:0];
@@ -188,29 +169,6 @@ module abx_csr_walker
   // a job without reads still reports a count of zero
   logic start_no_reads;
   assign start_no_reads = job_start_valid_i && job_start_ready_o && reads_none;
-
-  // the request side is idle at a start, so the final pointer's line takes the next buffer line
-  assign oq_push.tag = job_start_tag_i;
-  assign oq_push.reads = !reads_none;
-  assign oq_push.final_ptr = req_ptr_q;
-  assign oq_push.one_line = first_ptr_addr[AddrW-1:6] == final_ptr_addr[AddrW-1:6];
-  assign oq_push.final_word = final_ptr_addr[5:2];
-  assign oq_push.first_word = first_ptr_addr[5:2];
-
-  abx_fifo #(
-      .Width($bits(open_job_t)),
-      .Depth(JobQueueDepth)
-  ) u_open_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(job_start_valid_i && job_start_ready_o),
-      .push_ready_o(oq_push_ready),
-      .push_data_i (oq_push),
-      .pop_valid_o (oq_pop_valid),
-      .pop_ready_i (oq_pop_ready),
-      .pop_data_o  (oq_job),
-      .count_o     (unused_oq_count)
-  );
 
   abx_fifo #(
       .Width(32),
@@ -335,155 +293,37 @@ module abx_csr_walker
     end
   end
 
-  // opener: sends each job's edge range as soon as its two pointer lines are in, while the
-  // consumer may still walk earlier jobs
-  typedef enum logic [1:0] {
-    O_IDLE,
-    O_FINAL,
-    O_FIRST,
-    O_SEND
-  } open_state_e;
-
-  open_state_e o_state_q, o_state_d;
-  job_tag_t o_tag_q, o_tag_d;
-  buf_ptr_t o_ptr_q, o_ptr_d;
-  logic o_one_line_q, o_one_line_d;
-  logic [3:0] o_final_word_q, o_final_word_d;
-  logic [3:0] o_first_word_q, o_first_word_d;
-  logic [31:0] o_final_q, o_final_d;
-  logic [31:0] o_first_q, o_first_d;
-  logic o_live_q, o_live_d;
-
-  logic [BufIdxW-1:0] o_slot;
-  logic [3:0] o_word;
-  logic o_requested;
-  logic o_line_ready;
-  logic o_abort;
-  logic [31:0] o_value;
-  logic so_load;
-  stream_open_t so_d;
-  logic so_busy;
-
-  assign o_slot = o_ptr_q[BufIdxW-1:0];
-  assign o_word = (o_state_q == O_FINAL) ? o_final_word_q : o_first_word_q;
-  // the slot may still hold an older line until the opener's own line has been requested
-  assign o_requested = buf_ptr_t'(o_ptr_q - cons_ptr_q) < buf_ptr_t'(req_ptr_q - cons_ptr_q);
-  assign o_line_ready = o_requested && (&buf_valid_q[o_slot]);
-  assign o_abort = job_abort_i[o_tag_q];
-  assign o_value = buf_data_q[o_slot][o_word[3]][o_word[2:0]*32+:32];
-  assign so_busy = so_valid_o && !so_ready_i;
-
-  always_comb begin
-    o_state_d = o_state_q;
-    o_tag_d = o_tag_q;
-    o_ptr_d = o_ptr_q;
-    o_one_line_d = o_one_line_q;
-    o_final_word_d = o_final_word_q;
-    o_first_word_d = o_first_word_q;
-    o_final_d = o_final_q;
-    o_first_d = o_first_q;
-    o_live_d = o_live_q;
-    oq_pop_ready = 1'b0;
-    wq_push = 1'b0;
-    so_load = 1'b0;
-    so_d = '0;
-
-    unique case (o_state_q)
-      O_IDLE: begin
-        if (oq_pop_valid) begin
-          oq_pop_ready = 1'b1;
-          o_tag_d = oq_job.tag;
-          o_ptr_d = oq_job.final_ptr;
-          o_one_line_d = oq_job.one_line;
-          o_final_word_d = oq_job.final_word;
-          o_first_word_d = oq_job.first_word;
-          o_live_d = 1'b0;
-          o_state_d = oq_job.reads ? O_FINAL : O_SEND;
-        end
-      end
-
-      // an aborted job may never read its lines, so the abort is checked first
-      O_FINAL: begin
-        if (o_abort) begin
-          o_state_d = O_SEND;
-        end else if (o_line_ready) begin
-          o_final_d = o_value;
-          if (buf_err_q[o_slot]) begin
-            o_state_d = O_SEND;
-          end else begin
-            o_ptr_d   = o_one_line_q ? o_ptr_q : o_ptr_q + buf_ptr_t'(1);
-            o_state_d = O_FIRST;
-          end
-        end
-      end
-
-      O_FIRST: begin
-        if (o_abort) begin
-          o_state_d = O_SEND;
-        end else if (o_line_ready) begin
-          o_first_d = o_value;
-          o_live_d  = !buf_err_q[o_slot] && o_value <= o_final_q;
-          o_state_d = O_SEND;
-        end
-      end
-
-      // a job that reads nothing or fails on its first two pointers opens an empty range
-      O_SEND: begin
-        if (!so_busy && wq_push_ready) begin
-          so_load = 1'b1;
-          so_d.tag = o_tag_q;
-          if (o_live_q) begin
-            so_d.edge_first = o_first_q;
-            so_d.edge_end = o_final_q;
-            so_d.weighted = job_ctx_i[o_tag_q].op == OP_WSUM;
-          end
-          wq_push = 1'b1;
-          o_state_d = O_IDLE;
-        end
-      end
-
-      default: o_state_d = O_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      o_state_q <= O_IDLE;
-      o_tag_q <= '0;
-      o_ptr_q <= '0;
-      o_one_line_q <= 1'b0;
-      o_final_word_q <= '0;
-      o_first_word_q <= '0;
-      o_final_q <= '0;
-      o_first_q <= '0;
-      o_live_q <= 1'b0;
-    end else begin
-      o_state_q <= o_state_d;
-      o_tag_q <= o_tag_d;
-      o_ptr_q <= o_ptr_d;
-      o_one_line_q <= o_one_line_d;
-      o_final_word_q <= o_final_word_d;
-      o_first_word_q <= o_first_word_d;
-      o_final_q <= o_final_d;
-      o_first_q <= o_first_d;
-      o_live_q <= o_live_d;
-    end
-  end
-
-  // jobs whose range is out, in order, for the consumer
-  abx_fifo #(
-      .Width(JobTagW),
-      .Depth(JobQueueDepth)
-  ) u_walk_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wq_push),
-      .push_ready_o(wq_push_ready),
-      .push_data_i (o_tag_q),
-      .pop_valid_o (wq_pop_valid),
-      .pop_ready_i (wq_pop_ready),
-      .pop_data_o  (wq_tag),
-      .count_o     (unused_wq_count)
+  // the opener sends each job's edge range as soon as its two pointer lines are in, while
+  // earlier jobs may still be walked. the request side is idle at a start, so the final
+  // pointer's line takes the next buffer line.
+  abx_csr_walker_open #(
+      .BufLines     (BufLines),
+      .JobQueueDepth(JobQueueDepth)
+  ) u_open (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_abort_i       (job_abort_i),
+      .start_valid_i     (job_start_valid_i && job_start_ready_o),
+      .start_ready_o     (open_ready),
+      .start_tag_i       (job_start_tag_i),
+      .start_reads_i     (!reads_none),
+      .start_weighted_i  (start_ctx.op == OP_WSUM),
+      .start_final_ptr_i (req_ptr_q),
+      .start_one_line_i  (first_ptr_addr[AddrW-1:6] == final_ptr_addr[AddrW-1:6]),
+      .start_final_word_i(final_ptr_addr[5:2]),
+      .start_first_word_i(first_ptr_addr[5:2]),
+      .buf_valid_i       (buf_valid_q),
+      .buf_err_i         (buf_err_q),
+      .buf_data_i        (buf_data_q),
+      .req_ptr_i         (req_ptr_q),
+      .cons_ptr_i        (cons_ptr_q),
+      .cons_pop_i        (cons_pop),
+      .so_valid_o        (so_valid_o),
+      .so_ready_i        (so_ready_i),
+      .so_o              (so_o),
+      .walk_valid_o      (walk_valid),
+      .walk_ready_i      (walk_ready),
+      .walk_tag_o        (walk_tag)
   );
 
   // consumer: walks the pointers of one job at a time
@@ -572,7 +412,7 @@ module abx_csr_walker
     c_buf_left_d = c_buf_left_q;
     final_load = 1'b0;
     advance = 1'b0;
-    wq_pop_ready = 1'b0;
+    walk_ready = 1'b0;
     rc_pop_ready = 1'b0;
     cons_pop = 1'b0;
     slot_take = 1'b0;
@@ -585,9 +425,9 @@ module abx_csr_walker
 
     unique case (c_state_q)
       C_IDLE: begin
-        if (wq_pop_valid) begin
-          wq_pop_ready = 1'b1;
-          c_tag_d = wq_tag;
+        if (walk_valid) begin
+          walk_ready = 1'b1;
+          c_tag_d = walk_tag;
           c_lines_d = '0;
           c_seg_d = 1'b0;
           c_seg_pos_d = '0;
@@ -595,11 +435,11 @@ module abx_csr_walker
           c_err_d = ERR_NONE;
           c_err_node_d = '0;
           c_fin_d = 1'b0;
-          c_node_d = job_ctx_i[wq_tag].node_first;
-          c_left_d = job_ctx_i[wq_tag].node_count;
-          c_word_d = 4'(final_word_of(job_ctx_i[wq_tag]));
-          if (job_ctx_i[wq_tag].invalid || job_ctx_i[wq_tag].fetch_error
-              || job_ctx_i[wq_tag].node_count == '0) begin
+          c_node_d = job_ctx_i[walk_tag].node_first;
+          c_left_d = job_ctx_i[walk_tag].node_count;
+          c_word_d = 4'(final_word_of(job_ctx_i[walk_tag]));
+          if (job_ctx_i[walk_tag].invalid || job_ctx_i[walk_tag].fetch_error
+              || job_ctx_i[walk_tag].node_count == '0) begin
             c_state_d = C_END;
           end else begin
             c_state_d = C_FINAL;
@@ -717,8 +557,8 @@ module abx_csr_walker
         end
         ITEM_JOB_END: begin
           item_d.node = c_err_node_q;
-          item_d.err = c_err_q;
-          c_state_d = C_DRAIN;
+          item_d.err  = c_err_q;
+          c_state_d   = C_DRAIN;
         end
         default: begin
           // one segment of the current node, the whole node unless it is a hub
@@ -832,15 +672,11 @@ module abx_csr_walker
   // output registers
   slot_item_t item_q;
   logic item_valid_q;
-  stream_open_t so_q;
-  logic so_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_valid_q <= 1'b0;
       item_q <= '0;
-      so_valid_q <= 1'b0;
-      so_q <= '0;
     end else begin
       if (item_load) begin
         item_valid_q <= 1'b1;
@@ -848,19 +684,11 @@ module abx_csr_walker
       end else if (item_ready_i) begin
         item_valid_q <= 1'b0;
       end
-      if (so_load) begin
-        so_valid_q <= 1'b1;
-        so_q <= so_d;
-      end else if (so_ready_i) begin
-        so_valid_q <= 1'b0;
-      end
     end
   end
 
   assign item_valid_o = item_valid_q;
   assign item_o = item_q;
-  assign so_valid_o = so_valid_q;
-  assign so_o = so_q;
 
   // the slot table entry is written as the slot is handed out
   assign slot_info_valid_o = item_load;
@@ -881,7 +709,6 @@ module abx_csr_walker
 
   // checks
   `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
-  `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
   `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
   `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
   `ABX_ASSERT_NEVER(take_without_slot, slot_take && !slot_any)
@@ -892,9 +719,6 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
-  `ABX_ASSERT_NEVER(pop_line_before_open,
-                    cons_pop && (o_state_q == O_FINAL || o_state_q == O_FIRST) && o_requested
-                    && cons_slot == o_slot)
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
 

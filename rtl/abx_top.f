@@ -15,6 +15,7 @@ abx_cmd_regs.sv
 abx_cmd_ring.sv
 abx_cmd_check.sv
 abx_cmd.sv
+abx_csr_walker_open.sv
 abx_csr_walker.sv
 abx_index_streamer_stream.sv
 abx_index_streamer_distance.sv
