@@ -148,7 +148,7 @@ Channels
    * - ``so``
      - walker, streamer
      - ``stream_open_t``, a job's edge range
-     - valid/ready, once per job
+     - valid/ready, once per job, in job order
    * - ``item``
      - walker, streamer
      - ``slot_item_t``, node, segment, degree-0 run or job end
@@ -257,11 +257,25 @@ CSR walker
 ----------
 
 The walker reads the line holding the job's final row pointer first, then
-streams row-pointer lines from ``node_first`` upward into a small window
-that runs ahead of use. It checks every pointer against its predecessor and
-the final pointer and stops the job at the first violation with a job end
-carrying ERR_ROWPTR_BAD. It sends the job's edge range to the streamer
-before the first item.
+streams row-pointer lines from ``node_first`` upward into a window of eight
+lines that runs ahead of use and across job boundaries. Two readers take the
+jobs in the window in order: the opener and the walk.
+
+The opener (``abx_csr_walker_open``) reads a job's final and first pointers
+as soon as their lines arrive and sends the job's edge range to the index
+streamer. Because the window runs ahead, the next job's range usually leaves
+while the current job is still being walked. A job that reads no pointers,
+fails on either of those two lines or is aborted before they arrive opens an
+empty range, so every job opens exactly one range, in job order. The opener
+reads a window slot only after its own line has been requested, because
+until then the slot can still hold an older line.
+
+The walk takes a job only after its range has been sent, so it never frees a
+line that the opener still needs. It checks every pointer against its
+predecessor and the final pointer and stops the job at the first violation
+with a job end carrying ERR_ROWPTR_BAD. The opener applies the same checks
+to the first two pointers, so it opens an empty range exactly when the walk
+fails the job there.
 
 Slots are taken in order from a pool of ``DEST_SLOTS``. A node of degree
 above the split threshold takes one slot per segment, marked first and last.
@@ -291,7 +305,8 @@ stall, formed with shifts and one small multiply, and clamped to 64 lines.
 The next job's stream opens as soon as the walker sends its edge range, but
 it allocates buffer lines only once the current job's last line of the same
 stream has been requested, so the current job can never be starved of
-buffer space. The streamer reads a half line per cycle into a staging
+buffer space. From then on it prefetches up to the distance, less one line,
+so that with the range sent early the job boundary costs no round trip. The streamer reads a half line per cycle into a staging
 register and hands out up to four edges of one slot per beat, with their
 FP32 weights as read.
 
@@ -645,6 +660,14 @@ The figures below are recomputed from the sizes above at 400 MHz.
    * - dispatch
      - one descriptor round trip plus about 16 cycles per job, under 1% of a
        job of 1,000 nodes at use case 1 rates
+   * - job boundary, index streams
+     - the next job's pointer lines are requested once at most six lines
+       (96 nodes) of the current job are left in the walker's window. Its
+       range must then arrive one pointer round trip later and still lead
+       the boundary by one index round trip, so the last 96 nodes must hold
+       at least 2 x 150 x 2 = 600 edges at 2 edges per cycle (degree 6.25),
+       or degree 11 at 3.5 edges per cycle. Lower degrees still stall at
+       the boundary
    * - arithmetic stages
      - FP32 add 4, FP32 multiply 3, index x stride 3, at 1.1 ns per 32-bit
        add stage and 1.5 ns per 16 x 16 multiply
