@@ -94,7 +94,8 @@ Findings
        cycles. The next job's streams open early.
      - unit_index_streamer ``sequential_stall`` (0.75% of cycles over 24
        back-to-back jobs) and its counter identities; top_ops
-       ``test_counters``; top_usecase_6 measures 8.4% stall cycles and fails (see Known Issues)
+       ``test_counters``; top_usecase_6 (0.76% stall cycles over back-to-back
+       200-node jobs, with the walker sending each job's edge range ahead)
    * - DR-9
      - A degree-1 node holding BF16 0xFFC0 passed every stage and was
        written as is, and FP32 0x7F800001 rounded to BF16 +Inf.

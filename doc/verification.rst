@@ -434,7 +434,7 @@ Counters and performance
    * - use case 6: index demand stalls under 1%
      - ``test_use_case_6_counters``
      - sequential streams, back-to-back jobs, exact counters against the model
-     - written, 8.4%, fails on the figure (known issue)
+     - written, 0.76%
 
 Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
 classification and the prefetch accounting other than N) are checked only
