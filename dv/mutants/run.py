@@ -354,7 +354,8 @@ def main():
         summary.append((row, outcome, seconds, verdict))
         if args.update_table and not status.startswith(("waived", "equivalent", "removed")):
             row["status"] = new_status
-        elif args.update_table and outcome in ("no build", "line gone") and status.startswith("waived"):
+        elif (args.update_table and outcome in ("no build", "line gone")
+              and status.startswith(("waived", "equivalent"))):
             row["status"] = new_status
 
     if args.update_table:
