@@ -159,11 +159,14 @@ class WriteMemory:
         self.accepted = 0
         self.errors = []
         self.clock = clock
-        cocotb.start_soon(self._accept())
+        self.accept_task = cocotb.start_soon(self._accept())
         cocotb.start_soon(self._respond())
         cocotb.start_soon(self._watch())
 
     def clear(self):
+        # a burst cut by the reset must not take the W beats of the next one
+        self.accept_task.cancel()
+        self.accept_task = cocotb.start_soon(self._accept())
         self.pending_b.clear()
         self.answered.clear()
         self.aw_starts.clear()
