@@ -66,10 +66,10 @@ module abx_csr_walker
   logic [31:0] req_count_q, req_count_d;
   buf_ptr_t req_ptr_q, cons_ptr_q;
 
-  logic cq_push_ready;
-  logic cq_pop_valid;
-  logic cq_pop_ready;
-  job_tag_t cq_tag;
+  logic open_ready;
+  logic walk_valid;
+  logic walk_ready;
+  job_tag_t walk_tag;
 
   logic rc_push_valid;
   logic rc_push_ready;
@@ -88,7 +88,7 @@ module abx_csr_walker
   assign start_ctx = job_ctx_i[job_start_tag_i];
   assign req_ctx = job_ctx_i[req_tag_q];
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
-  assign job_start_ready_o = (req_state_q == REQ_IDLE) && cq_push_ready && rc_push_ready;
+  assign job_start_ready_o = (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
 
   assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
   assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
@@ -162,7 +162,6 @@ module abx_csr_walker
     return a[AddrW-1:6];
   endfunction
 
-  logic [$clog2(JobQueueDepth+1)-1:0] unused_cq_count;
   logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
   logic [5:0] unused_split;
   assign unused_split = split_threshold_i[5:0];
@@ -170,21 +169,6 @@ module abx_csr_walker
   // a job without reads still reports a count of zero
   logic start_no_reads;
   assign start_no_reads = job_start_valid_i && job_start_ready_o && reads_none;
-
-  abx_fifo #(
-      .Width(JobTagW),
-      .Depth(JobQueueDepth)
-  ) u_cons_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(job_start_valid_i && job_start_ready_o),
-      .push_ready_o(cq_push_ready),
-      .push_data_i (job_start_tag_i),
-      .pop_valid_o (cq_pop_valid),
-      .pop_ready_i (cq_pop_ready),
-      .pop_data_o  (cq_tag),
-      .count_o     (unused_cq_count)
-  );
 
   abx_fifo #(
       .Width(32),
@@ -309,6 +293,39 @@ module abx_csr_walker
     end
   end
 
+  // the opener sends each job's edge range as soon as its two pointer lines are in, while
+  // earlier jobs may still be walked. the request side is idle at a start, so the final
+  // pointer's line takes the next buffer line.
+  abx_csr_walker_open #(
+      .BufLines     (BufLines),
+      .JobQueueDepth(JobQueueDepth)
+  ) u_open (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_abort_i       (job_abort_i),
+      .start_valid_i     (job_start_valid_i && job_start_ready_o),
+      .start_ready_o     (open_ready),
+      .start_tag_i       (job_start_tag_i),
+      .start_reads_i     (!reads_none),
+      .start_weighted_i  (start_ctx.op == OP_WSUM),
+      .start_final_ptr_i (req_ptr_q),
+      .start_one_line_i  (first_ptr_addr[AddrW-1:6] == final_ptr_addr[AddrW-1:6]),
+      .start_final_word_i(final_ptr_addr[5:2]),
+      .start_first_word_i(first_ptr_addr[5:2]),
+      .buf_valid_i       (buf_valid_q),
+      .buf_err_i         (buf_err_q),
+      .buf_data_i        (buf_data_q),
+      .req_ptr_i         (req_ptr_q),
+      .cons_ptr_i        (cons_ptr_q),
+      .cons_pop_i        (cons_pop),
+      .so_valid_o        (so_valid_o),
+      .so_ready_i        (so_ready_i),
+      .so_o              (so_o),
+      .walk_valid_o      (walk_valid),
+      .walk_ready_i      (walk_ready),
+      .walk_tag_o        (walk_tag)
+  );
+
   // consumer: walks the pointers of one job at a time
   typedef enum logic [2:0] {
     C_IDLE,
@@ -327,9 +344,9 @@ module abx_csr_walker
   node_t c_node_q, c_node_d;
   logic [31:0] c_left_q, c_left_d;
   logic [31:0] c_lines_q, c_lines_d;
-  logic c_so_sent_q, c_so_sent_d;
   logic c_seg_q, c_seg_d;
   logic [31:0] c_seg_pos_q, c_seg_pos_d;
+  logic [31:0] c_rest_q, c_rest_d;
   logic c_zero_q, c_zero_d;
   node_t c_zero_node_q, c_zero_node_d;
   logic [31:0] c_zero_run_q, c_zero_run_d;
@@ -352,8 +369,11 @@ module abx_csr_walker
 
   logic item_load;
   slot_item_t item_d;
-  logic so_load;
-  stream_open_t so_d;
+  logic [31:0] seg_rest;
+  logic emit;
+  item_kind_e emit_kind;
+  logic next_node;
+  err_e fail;
 
   assign c_ctx = job_ctx_i[c_tag_q];
   assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN) && (c_err_q != ERR_NONE);
@@ -368,9 +388,8 @@ module abx_csr_walker
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
   logic item_busy;
-  logic so_busy;
   assign item_busy = item_valid_o && !item_ready_i;
-  assign so_busy   = so_valid_o && !so_ready_i;
+  assign seg_rest  = c_seg_q ? c_rest_q : degree;
 
   always_comb begin
     c_state_d = c_state_q;
@@ -381,9 +400,9 @@ module abx_csr_walker
     c_node_d = c_node_q;
     c_left_d = c_left_q;
     c_lines_d = c_lines_q;
-    c_so_sent_d = c_so_sent_q;
     c_seg_d = c_seg_q;
     c_seg_pos_d = c_seg_pos_q;
+    c_rest_d = c_rest_q;
     c_zero_d = c_zero_q;
     c_zero_node_d = c_zero_node_q;
     c_zero_run_d = c_zero_run_q;
@@ -393,32 +412,34 @@ module abx_csr_walker
     c_buf_left_d = c_buf_left_q;
     final_load = 1'b0;
     advance = 1'b0;
-    cq_pop_ready = 1'b0;
+    walk_ready = 1'b0;
     rc_pop_ready = 1'b0;
     cons_pop = 1'b0;
     slot_take = 1'b0;
     item_load = 1'b0;
     item_d = '0;
-    so_load = 1'b0;
-    so_d = '0;
+    emit = 1'b0;
+    emit_kind = ITEM_NODE;
+    fail = ERR_NONE;
+    next_node = 1'b0;
 
     unique case (c_state_q)
       C_IDLE: begin
-        if (cq_pop_valid) begin
-          cq_pop_ready = 1'b1;
-          c_tag_d = cq_tag;
+        if (walk_valid) begin
+          walk_ready = 1'b1;
+          c_tag_d = walk_tag;
           c_lines_d = '0;
-          c_so_sent_d = 1'b0;
           c_seg_d = 1'b0;
+          c_seg_pos_d = '0;
           c_zero_d = 1'b0;
           c_err_d = ERR_NONE;
           c_err_node_d = '0;
           c_fin_d = 1'b0;
-          c_node_d = job_ctx_i[cq_tag].node_first;
-          c_left_d = job_ctx_i[cq_tag].node_count;
-          c_word_d = 4'(final_word_of(job_ctx_i[cq_tag]));
-          if (job_ctx_i[cq_tag].invalid || job_ctx_i[cq_tag].fetch_error
-              || job_ctx_i[cq_tag].node_count == '0) begin
+          c_node_d = job_ctx_i[walk_tag].node_first;
+          c_left_d = job_ctx_i[walk_tag].node_count;
+          c_word_d = 4'(final_word_of(job_ctx_i[walk_tag]));
+          if (job_ctx_i[walk_tag].invalid || job_ctx_i[walk_tag].fetch_error
+              || job_ctx_i[walk_tag].node_count == '0) begin
             c_state_d = C_END;
           end else begin
             c_state_d = C_FINAL;
@@ -428,9 +449,7 @@ module abx_csr_walker
 
       C_FINAL: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ABORT;
         end else if (line_ready) begin
           cons_pop = 1'b1;
           final_load = 1'b1;
@@ -440,9 +459,7 @@ module abx_csr_walker
           c_buf_left_d = 32'(final_ptr_line_of(c_ctx) - first_ptr_of(c_ctx));
           c_fin_d = (final_ptr_line_of(c_ctx) == first_ptr_of(c_ctx));
           if (line_err) begin
-            c_err_d = ERR_ROWPTR_READ;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_READ;
           end else begin
             c_state_d = C_FIRST;
           end
@@ -451,28 +468,16 @@ module abx_csr_walker
 
       C_FIRST: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
-        end else if (line_ready && !so_busy) begin
+          fail = ERR_ABORT;
+        end else if (line_ready) begin
           c_word_d = c_word_q + 4'd1;
           c_prev_d = word_value;
           advance  = 1'b1;
           if (line_err) begin
-            c_err_d = ERR_ROWPTR_READ;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_READ;
           end else if (word_value > c_final_q) begin
-            c_err_d = ERR_ROWPTR_BAD;
-            c_err_node_d = c_node_q;
-            c_state_d = C_END;
+            fail = ERR_ROWPTR_BAD;
           end else begin
-            so_load = 1'b1;
-            so_d.tag = c_tag_q;
-            so_d.edge_first = word_value;
-            so_d.edge_end = c_final_q;
-            so_d.weighted = (c_ctx.op == OP_WSUM);
-            c_so_sent_d = 1'b1;
             c_state_d = C_WALK;
           end
         end
@@ -480,51 +485,16 @@ module abx_csr_walker
 
       C_WALK: begin
         if (c_abort) begin
-          c_err_d = ERR_ABORT;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ABORT;
         end else if (c_seg_q) begin
           // the rest of a hub, one segment per cycle
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d.kind = ITEM_NODE;
-            item_d.tag = c_tag_q;
-            item_d.slot = slot_next;
-            item_d.node = c_node_q;
-            item_d.degree = degree;
-            item_d.edge_base = c_prev_q + c_seg_pos_q;
-            item_d.seg_pos = c_seg_pos_q;
-            item_d.seg_first = 1'b0;
-            if (degree - c_seg_pos_q > threshold) begin
-              item_d.seg_edges = threshold;
-              item_d.seg_last = 1'b0;
-              c_seg_pos_d = c_seg_pos_q + threshold;
-            end else begin
-              item_d.seg_edges = degree - c_seg_pos_q;
-              item_d.seg_last = 1'b1;
-              c_seg_d = 1'b0;
-              c_seg_pos_d = '0;
-              c_prev_d = word_value;
-              c_node_d = c_node_q + 32'd1;
-              c_left_d = c_left_q - 32'd1;
-              c_word_d = c_word_q + 4'd1;
-              advance = 1'b1;
-              if (c_left_q == 32'd1) begin
-                c_state_d = C_END;
-              end
-            end
-          end
+          emit = 1'b1;
         end else if (c_left_q == '0) begin
           c_state_d = C_END;
         end else if (line_ready && line_err) begin
-          c_err_d = ERR_ROWPTR_READ;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ROWPTR_READ;
         end else if (line_ready && (word_value < c_prev_q || word_value > c_final_q)) begin
-          c_err_d = ERR_ROWPTR_BAD;
-          c_err_node_d = c_node_q;
-          c_state_d = C_END;
+          fail = ERR_ROWPTR_BAD;
         end else if (line_ready && degree == '0) begin
           // degree-0 nodes join the open run
           c_zero_d = 1'b1;
@@ -534,85 +504,17 @@ module abx_csr_walker
           end else begin
             c_zero_run_d = c_zero_run_q + 32'd1;
           end
-          c_node_d = c_node_q + 32'd1;
-          c_left_d = c_left_q - 32'd1;
-          c_word_d = c_word_q + 4'd1;
-          advance  = 1'b1;
-          if (c_left_q == 32'd1) begin
-            c_state_d = C_END;
-          end
-        end else if (line_ready && c_zero_q) begin
-          // close the run before the next node
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
-            c_zero_d = 1'b0;
-          end
+          next_node = 1'b1;
         end else if (line_ready) begin
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d.kind = ITEM_NODE;
-            item_d.tag = c_tag_q;
-            item_d.slot = slot_next;
-            item_d.node = c_node_q;
-            item_d.degree = degree;
-            item_d.edge_base = c_prev_q;
-            item_d.seg_pos = '0;
-            item_d.seg_first = 1'b1;
-            if (degree > threshold) begin
-              item_d.seg_edges = threshold;
-              item_d.seg_last = 1'b0;
-              c_seg_d = 1'b1;
-              c_seg_pos_d = threshold;
-            end else begin
-              item_d.seg_edges = degree;
-              item_d.seg_last = 1'b1;
-              c_prev_d = word_value;
-              c_node_d = c_node_q + 32'd1;
-              c_left_d = c_left_q - 32'd1;
-              c_word_d = c_word_q + 4'd1;
-              advance = 1'b1;
-              if (c_left_q == 32'd1) begin
-                c_state_d = C_END;
-              end
-            end
-          end
+          // an open run closes before the next node
+          emit = 1'b1;
+          emit_kind = c_zero_q ? ITEM_ZERO : ITEM_NODE;
         end
       end
 
       C_END: begin
-        // an open run of degree-0 nodes goes out first, then the stream open if none was sent,
-        // then the job end
-        if (c_zero_q) begin
-          if (!item_busy && slot_any) begin
-            slot_take = 1'b1;
-            item_load = 1'b1;
-            item_d = zero_item(c_tag_q, slot_next, c_zero_node_q, c_zero_run_q);
-            c_zero_d = 1'b0;
-          end
-        end else if (!c_so_sent_q) begin
-          if (!so_busy) begin
-            so_load = 1'b1;
-            so_d.tag = c_tag_q;
-            so_d.edge_first = '0;
-            so_d.edge_end = '0;
-            so_d.weighted = 1'b0;
-            c_so_sent_d = 1'b1;
-          end
-        end else if (!item_busy && slot_any) begin
-          slot_take = 1'b1;
-          item_load = 1'b1;
-          item_d.kind = ITEM_JOB_END;
-          item_d.tag = c_tag_q;
-          item_d.slot = slot_next;
-          item_d.node = c_err_node_q;
-          item_d.err = c_err_q;
-          item_d.seg_first = 1'b1;
-          item_d.seg_last = 1'b1;
-          c_state_d = C_DRAIN;
-        end
+        emit = 1'b1;
+        emit_kind = c_zero_q ? ITEM_ZERO : ITEM_JOB_END;
       end
 
       C_DRAIN: begin
@@ -630,6 +532,66 @@ module abx_csr_walker
 
       default: c_state_d = C_IDLE;
     endcase
+
+    if (fail != ERR_NONE) begin
+      c_err_d = fail;
+      c_err_node_d = c_node_q;
+      c_state_d = C_END;
+    end
+
+    // item building, one slot each
+    if (emit && !item_busy && slot_any) begin
+      slot_take = 1'b1;
+      item_load = 1'b1;
+      item_d.kind = emit_kind;
+      item_d.tag = c_tag_q;
+      item_d.slot = slot_next;
+      item_d.node = c_node_q;
+      item_d.seg_first = 1'b1;
+      item_d.seg_last = 1'b1;
+      unique case (emit_kind)
+        ITEM_ZERO: begin
+          item_d.node = c_zero_node_q;
+          item_d.zero_run = c_zero_run_q;
+          c_zero_d = 1'b0;
+        end
+        ITEM_JOB_END: begin
+          item_d.node = c_err_node_q;
+          item_d.err  = c_err_q;
+          c_state_d   = C_DRAIN;
+        end
+        default: begin
+          // one segment of the current node, the whole node unless it is a hub
+          item_d.degree = degree;
+          item_d.edge_base = c_prev_q + c_seg_pos_q;
+          item_d.seg_pos = c_seg_pos_q;
+          item_d.seg_first = !c_seg_q;
+          if (seg_rest > threshold) begin
+            item_d.seg_edges = threshold;
+            item_d.seg_last = 1'b0;
+            c_seg_d = 1'b1;
+            c_seg_pos_d = c_seg_pos_q + threshold;
+            c_rest_d = seg_rest - threshold;
+          end else begin
+            item_d.seg_edges = seg_rest;
+            c_seg_d = 1'b0;
+            c_seg_pos_d = '0;
+            c_prev_d = word_value;
+            next_node = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    if (next_node) begin
+      c_node_d = c_node_q + 32'd1;
+      c_left_d = c_left_q - 32'd1;
+      c_word_d = c_word_q + 4'd1;
+      advance  = 1'b1;
+      if (c_left_q == 32'd1) begin
+        c_state_d = C_END;
+      end
+    end
 
     // leaving a buffered line at its last word frees it
     if (advance && last_word && !c_fin_q) begin
@@ -658,19 +620,6 @@ module abx_csr_walker
     return a[5:2];
   endfunction
 
-  function automatic slot_item_t zero_item(input job_tag_t tag, input slot_t slot,
-                                           input node_t node, input logic [31:0] run);
-    slot_item_t it;
-    it = '0;
-    it.kind = ITEM_ZERO;
-    it.tag = tag;
-    it.slot = slot;
-    it.node = node;
-    it.zero_run = run;
-    it.seg_first = 1'b1;
-    it.seg_last = 1'b1;
-    return it;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -682,9 +631,9 @@ module abx_csr_walker
       c_node_q <= '0;
       c_left_q <= '0;
       c_lines_q <= '0;
-      c_so_sent_q <= 1'b0;
       c_seg_q <= 1'b0;
       c_seg_pos_q <= '0;
+      c_rest_q <= '0;
       c_zero_q <= 1'b0;
       c_zero_node_q <= '0;
       c_zero_run_q <= '0;
@@ -701,9 +650,9 @@ module abx_csr_walker
       c_node_q <= c_node_d;
       c_left_q <= c_left_d;
       c_lines_q <= c_lines_d;
-      c_so_sent_q <= c_so_sent_d;
       c_seg_q <= c_seg_d;
       c_seg_pos_q <= c_seg_pos_d;
+      c_rest_q <= c_rest_d;
       c_zero_q <= c_zero_d;
       c_zero_node_q <= c_zero_node_d;
       c_zero_run_q <= c_zero_run_d;
@@ -723,15 +672,11 @@ module abx_csr_walker
   // output registers
   slot_item_t item_q;
   logic item_valid_q;
-  stream_open_t so_q;
-  logic so_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_valid_q <= 1'b0;
       item_q <= '0;
-      so_valid_q <= 1'b0;
-      so_q <= '0;
     end else begin
       if (item_load) begin
         item_valid_q <= 1'b1;
@@ -739,19 +684,11 @@ module abx_csr_walker
       end else if (item_ready_i) begin
         item_valid_q <= 1'b0;
       end
-      if (so_load) begin
-        so_valid_q <= 1'b1;
-        so_q <= so_d;
-      end else if (so_ready_i) begin
-        so_valid_q <= 1'b0;
-      end
     end
   end
 
   assign item_valid_o = item_valid_q;
   assign item_o = item_q;
-  assign so_valid_o = so_valid_q;
-  assign so_o = so_q;
 
   // the slot table entry is written as the slot is handed out
   assign slot_info_valid_o = item_load;
@@ -772,7 +709,6 @@ module abx_csr_walker
 
   // checks
   `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
-  `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
   `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
   `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
   `ABX_ASSERT_NEVER(take_without_slot, slot_take && !slot_any)
