@@ -376,7 +376,7 @@ Operations and formats
        rounds each way; STATUS must not change during the hold, and port 1
        completes at most 14 AR transfers from the write's BVALID until
        STATUS.port1_active reads 0
-     - written, fails with up to 31 transfers (known issue)
+     - written, fails with up to 32 transfers (known issue)
    * - cached jobs with heavy reuse
      - ``test_cached_jobs``
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to
@@ -474,7 +474,7 @@ Counters and performance
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle
        printed on ``MEASURE`` lines and not held to a target, results against
        ``maximum.reduceat``
-     - written, 2.72 and 1.99
+     - written, 3.10 and 2.19
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
