@@ -1148,7 +1148,8 @@ makes them visible, then writes RING_TAIL. A ring is full at 2^RING_SIZE - 1
 descriptors, and software must not move RING_TAIL past RING_HEAD.
 
 A ring is eligible when it is enabled, its RING_SIZE is 1 to 16, it has work,
-and it has no descriptor held for a fence. Dispatch takes place only while all of
+its descriptor at RING_HEAD has arrived in the block (see Descriptor
+read-ahead), and it has no descriptor held for a fence. Dispatch takes place only while all of
 these hold:
 
 - CPL_SIZE is 1 to 16 and CPL_ERR.valid is 0;
@@ -1164,16 +1165,29 @@ rotates, and the winner is the first eligible ring after the one that was
 last selected at that priority, in the order 0, 1, 2, 3, 0. After reset the
 rotation of every priority starts at ring 0.
 
-For the selected ring the command processor reads the descriptor at
-RING_HEAD. If the read returns an error, a descriptor fetch error job is
-dispatched. Otherwise the descriptor is checked. A valid descriptor with
+If the selected ring's descriptor read returned an error, a descriptor fetch
+error job is dispatched. Otherwise the descriptor is checked. A valid descriptor with
 fence or invalidate set is held inside the block while any earlier job of its
 ring is in flight. Its ring is not eligible meanwhile, and other rings are
 selected. When the wait is over, a held descriptor with invalidate set starts
 a cache invalidate, which must complete before it is dispatched, and a held
 descriptor with only fence set is dispatched. All other descriptors are
-dispatched at once. A descriptor is read once, unless an abort discards it
-while it is held (see Aborting a ring).
+dispatched at once. A descriptor is read once, unless its ring is disabled
+or aborted before it is dispatched (see Descriptor read-ahead).
+
+Descriptor read-ahead
+---------------------
+
+Descriptors are read before their ring is selected. For every enabled ring
+with a valid RING_SIZE, the command processor reads the ring's descriptors in
+ring order from RING_HEAD towards RING_TAIL, up to four ahead of dispatch.
+Priority is decided only among the rings whose descriptor at RING_HEAD has
+arrived. A higher-priority ring whose read is still in flight is therefore
+passed over, and a lower-priority ring whose descriptor is present is
+dispatched in its place. A ring whose descriptor at RING_HEAD has arrived
+always wins over every ring of lower priority. Clearing RING_CTRL.enable or
+aborting the ring discards the descriptors it has read ahead, and they are
+read again once the ring is enabled.
 
 Dispatch reserves the next completion slot, loads the job and advances
 RING_HEAD by one. Jobs receive completion slots and write their records in
