@@ -29,7 +29,9 @@ module abx_feature_cache
     input  logic       [CacheBanks-1:0] rob_wr_ready_i,
     output rob_write_t [CacheBanks-1:0] rob_wr_o,
 
-    input logic port1_active_i,
+    input  logic       port1_active_i,
+    input  logic       port1_drain_i,
+    output logic [1:0] rd_busy_o,
 
     input  logic inval_req_i,
     output logic inval_done_o,
@@ -138,6 +140,7 @@ module abx_feature_cache
         .rd_req_o       (rd_req[b]),
         .rd_ready_i     (rd_ready[b]),
         .use_port1_i    (use_port1),
+        .drain_i        (port1_drain_i),
         .ret_valid_i    (ret_valid[b]),
         .ret_mshr_i     (ret_mshr),
         .ret_data_i     (ret_data),
@@ -195,6 +198,18 @@ module abx_feature_cache
       for (int p = 0; p < 2; p++) begin
         if (grant_valid[p] && grant[p] == BankW'(b) && fill_req_ready_i[p]) begin
           rd_ready[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a read presented to a port, granted or not, holds off that port's drain point
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_busy_o[p] = 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        if (rd_valid[b] && rd_port[b] == 1'(p)) begin
+          rd_busy_o[p] = 1'b1;
         end
       end
     end

@@ -26,6 +26,7 @@ module abx_feature_cache_bank
     output feat_req_t rd_req_o,
     input  logic      rd_ready_i,
     input  logic      use_port1_i,
+    input  logic      drain_i,
 
     // fill returns for this bank
     input logic  [1:0]            ret_valid_i,
@@ -426,12 +427,25 @@ module abx_feature_cache_bank
     end
   end
 
-  // stage 3 reads
+  // stage 3 reads. while the port-1 setting drains, an odd read would change
+  // port, so it is held back, unless it is already presented: a presented read
+  // keeps its port and payload until it is taken.
   logic rd_odd;
+  logic rd_hold;
+  logic rd_shown_q;
 
   assign rd_odd = s3_op_q == OP_MISS ? Bank % 2 == 1 : s3_req_q.entry[0];
-  assign rd_valid_o = s3_valid_q && s3_op_q != OP_HIT;
+  assign rd_hold = drain_i && rd_odd && !rd_shown_q;
+  assign rd_valid_o = s3_valid_q && s3_op_q != OP_HIT && !rd_hold;
   assign rd_port_o = use_port1_i && rd_odd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_shown_q <= 1'b0;
+    end else begin
+      rd_shown_q <= rd_valid_o && !rd_ready_i;
+    end
+  end
   assign rd_req_o.addr = {s3_req_q.addr[AddrW-1:OffsetW], OffsetW'(0)};
   assign rd_req_o.dest = s3_op_q == OP_MISS ? {1'b1, (FeatDestW - 1 - BankW - MshrW)'(0), BankW'(Bank),
                                                s3_mshr_q} : {1'b0, s3_req_q.entry};
@@ -475,6 +489,7 @@ module abx_feature_cache_bank
   `ABX_ASSERT_IMPLIES(ClearWhenIdle, clear_i, idle_o)
   `ABX_ASSERT_IMPLIES(ReplayHasRoom, replay, !s1_valid_q || s1_advance)
   `ABX_ASSERT_HANDSHAKE(ReadStable, rd_valid_o, rd_ready_i, {rd_port_o, rd_req_o})
+  `ABX_ASSERT_NEVER(OddReadDuringDrain, rd_valid_o && drain_i && rd_odd && !rd_shown_q)
   for (genvar c = 0; c < CacheLanes; c++) begin : g_lane_checks
     `ABX_ASSERT_IMPLIES(LaneBank, push_i[c], push_req_i[c].addr[OffsetW+:BankW] == BankW'(Bank))
   end

@@ -31,7 +31,9 @@ module abx_gather_issue
 
     input  logic       port1_enable_i,
     output logic       port1_active_o,
+    output logic       port1_drain_o,
     input  logic [1:0] feat_idle_i,
+    input  logic [1:0] cache_busy_i,
 
     output events_t events_o
 );
@@ -600,12 +602,15 @@ module abx_gather_issue
     assign unused_cache = ^{cache_req_ready_i, cache_push, cache_push_data};
   end
 
-  // port-1 setting, switched once the giving port has run dry
+  // port-1 setting, switched once the giving port has run dry. a cache read
+  // already presented to the giving port counts as in flight, because it must
+  // keep its port until it is taken.
   logic giving_port;
   logic drained;
 
   assign giving_port = port1_active_q ? 1'b1 : 1'b0;
-  assign drained = feat_idle_i[giving_port] && port_empty[giving_port] && !port_push[giving_port];
+  assign drained = feat_idle_i[giving_port] && port_empty[giving_port] && !port_push[giving_port]
+      && !cache_busy_i[giving_port];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -616,6 +621,7 @@ module abx_gather_issue
   end
 
   assign port1_active_o = port1_active_q;
+  assign port1_drain_o  = change_pending;
 
   // events
   always_comb begin

@@ -131,6 +131,8 @@ module abx_top
   logic [31:0] split_threshold;
   logic port1_enable;
   logic port1_active;
+  logic port1_drain;
+  logic [1:0] cache_busy;
 
   // command processor to walker
   logic job_start_valid;
@@ -390,7 +392,9 @@ module abx_top
       .cache_req_o       (cache_req),
       .port1_enable_i    (port1_enable),
       .port1_active_o    (port1_active),
+      .port1_drain_o     (port1_drain),
       .feat_idle_i       (feat_idle),
+      .cache_busy_i      (cache_busy),
       .events_o          (ev_gather)
   );
 
@@ -582,6 +586,8 @@ module abx_top
         .rob_wr_ready_i  (cache_wr_ready),
         .rob_wr_o        (cache_wr),
         .port1_active_i  (port1_active),
+        .port1_drain_i   (port1_drain),
+        .rd_busy_o       (cache_busy),
         .inval_req_i     (inval_req),
         .inval_done_o    (inval_done),
         .events_o        (ev_cache)
@@ -594,6 +600,7 @@ module abx_top
     assign cache_wr = '0;
     assign inval_done = 1'b1;
     assign ev_cache = '0;
+    assign cache_busy = '0;
   end
 
   abx_neighbor_reorder #(
@@ -731,10 +738,11 @@ module abx_top
   logic unused_top;
   assign unused_top = ^{desc_idle, desc_beat, cache_req_valid, cache_req, fill_req_ready,
                         fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
-                        feat_rsp_client};
+                        feat_rsp_client, port1_drain};
 
   // top-level checks
   `ABX_ASSERT_NEVER(port1_used_when_absent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
+  `ABX_ASSERT_IMPLIES(port1_read_while_inactive, m_axi_feat1_arvalid_o, port1_active)
   `ABX_ASSERT_NEVER(
       two_writers_one_bank,
       port_wr_valid[0] && port_wr_valid[1] && (port_wr[0].entry[2:0] == port_wr[1].entry[2:0]))

@@ -65,7 +65,9 @@ class CacheBench:
         self.port_ready_rate = 1.0
         self.rob_ready_rate = 1.0
         self.ids_per_port = 64
+        self.port_ready = [1.0, 1.0]
         self.port1_active = 1
+        self.port1_enable = None
         self.hold_lines = set()
         self.force_err = {}
         self.inval_pulse = False
@@ -84,6 +86,8 @@ class CacheBench:
         self.read_log = []
         self.errored_fills = {}
         self.poisoned = {}
+        self.presented = [None, None]
+        self.switch_log = []
 
         # results
         self.delivered = []
@@ -118,6 +122,7 @@ class CacheBench:
         dut.fill_rsp_err_i.value = 0
         dut.rob_wr_ready_i.value = 0
         dut.port1_active_i.value = 1
+        dut.port1_drain_i.value = 0
         dut.inval_req_i.value = 0
 
     def fail(self, text):
@@ -130,6 +135,11 @@ class CacheBench:
 
     def use_port1(self):
         return self.feat_ports > 1 and self.port1_active
+
+    def draining(self):
+        # the port-1 drain of gather issue: a change waits for its drain point
+        enable = self.port1_active if self.port1_enable is None else self.port1_enable
+        return self.feat_ports > 1 and enable != self.port1_active
 
     def submit(self, line, lane=None):
         if not self.free_entries:
@@ -198,7 +208,7 @@ class CacheBench:
         ready = 0
         for p in range(PORTS):
             if len(self.outstanding[p]) < self.ids_per_port and \
-                    self.rng.random() < self.port_ready_rate:
+                    self.rng.random() < self.port_ready_rate * self.port_ready[p]:
                 ready |= 1 << p
         dut.fill_req_ready_i.value = ready
 
@@ -209,6 +219,8 @@ class CacheBench:
                 rob_ready |= 1 << b
         dut.rob_wr_ready_i.value = rob_ready
         dut.port1_active_i.value = self.port1_active
+        drain = self.draining()
+        dut.port1_drain_i.value = int(drain)
         dut.inval_req_i.value = int(self.inval_pulse)
         self.inval_pulse = False
 
@@ -226,13 +238,29 @@ class CacheBench:
                 self.accepted += 1
                 self.accept_log.append((self.cycle, line, ent))
 
-        # reads issued
+        # drain point: nothing outstanding on the giving port and no read presented to it
+        giving = int(self.port1_active)
+        drained = drain and not self.outstanding[giving] and \
+            not (int(dut.rd_busy_o.value) >> giving) & 1
+
+        # reads issued; a read presented and not taken must stay as it is
         fill_valid = int(dut.fill_req_valid_o.value)
         for p in range(PORTS):
-            if (fill_valid >> p) & 1 and (ready >> p) & 1:
-                a = field_of(dut.fill_req_addr_o, p, 48)
-                dest = field_of(dut.fill_req_dest_o, p, DEST_W)
-                self._issue(p, a, dest)
+            shown = None
+            if (fill_valid >> p) & 1:
+                shown = (field_of(dut.fill_req_addr_o, p, 48),
+                         field_of(dut.fill_req_dest_o, p, DEST_W))
+                if p == 1 and not self.use_port1():
+                    self.fail("read presented on port 1 while it is inactive")
+            if self.presented[p] is not None and shown != self.presented[p]:
+                self.fail(f"read {self.presented[p]} on port {p} withdrawn or changed "
+                          f"before it was taken, now {shown}")
+            self.presented[p] = shown if shown is not None and not (ready >> p) & 1 else None
+            if shown is not None and (ready >> p) & 1:
+                self._issue(p, *shown)
+        if drained:
+            self.port1_active = int(not self.port1_active)
+            self.switch_log.append(self.cycle)
 
         # reorder writes
         wr_valid = int(dut.rob_wr_valid_o.value)

@@ -28,9 +28,11 @@ module tb_abx_feature_cache
     output logic [CacheBanks-1:0][  LineW-1:0] rob_wr_data_o,
     output logic [CacheBanks-1:0]              rob_wr_err_o,
 
-    input  logic port1_active_i,
-    input  logic inval_req_i,
-    output logic inval_done_o,
+    input  logic       port1_active_i,
+    input  logic       port1_drain_i,
+    output logic [1:0] rd_busy_o,
+    input  logic       inval_req_i,
+    output logic       inval_done_o,
 
     output logic [7:0] ev_lookup_o,
     output logic [7:0] ev_hit_o,
@@ -98,6 +100,8 @@ module tb_abx_feature_cache
       .rob_wr_ready_i  (rob_wr_ready_i),
       .rob_wr_o        (rob_wr),
       .port1_active_i  (port1_active_i),
+      .port1_drain_i   (port1_drain_i),
+      .rd_busy_o       (rd_busy_o),
       .inval_req_i     (inval_req_i),
       .inval_done_o    (inval_done_o),
       .events_o        (events)

@@ -289,3 +289,54 @@ async def test_reset_in_traffic(dut):
     assert [d[2] for d in fresh.delivered] == [line_a]
     assert fresh.delivered[0][3] is False
     fresh.finish()
+
+
+@cocotb.test()
+async def test_port1_change_with_reads_presented(dut):
+    """Port 1 disabled while it takes no read and fills wait on it.
+
+    The fills already presented to port 1 stay there until taken, odd reads that
+    come later wait for the drain point, and the setting changes only once port 1
+    has nothing presented or outstanding. Before the drain input and the busy
+    output existed, the setting changed as soon as port 1 had nothing
+    outstanding, so the fill presented on port 1 moved to port 0 before it was
+    taken, and the ReadStable and FillRequestStable checks failed.
+    """
+    bench = await bench_of(dut, seed=32)
+    two = bench.feat_ports > 1
+    bench.latency = (5, 30)
+    bench.port_ready = [1.0, 0.0]
+    early = [bench.make_line(b, s, 2) for b in range(8) for s in range(2)]
+    for line in early:
+        bench.submit(line)
+    await bench.run(40)
+    if two:
+        assert bench.presented[1] is not None, "no fill waiting on port 1"
+        assert not bench.outstanding[1], "port 1 took a read"
+    port1_before = len([r for r in bench.read_log if r.port == 1])
+
+    # a one-port build ignores the setting
+    bench.port1_enable = 0
+    await bench.run(60)
+    late = [bench.make_line(b, s, 3) for b in range(1, 8, 2) for s in range(2)]
+    for line in late:
+        bench.submit(line)
+    await bench.run(60)
+    assert not bench.switch_log, "setting changed with a read presented"
+
+    bench.port_ready = [1.0, 1.0]
+    if two:
+        await wait_for(bench, lambda: bench.port1_active == 0, what="the drain point")
+    after_clear = [r for r in bench.read_log if r.port == 1][port1_before:]
+    assert len(after_clear) <= 8, f"{len(after_clear)} reads on port 1 after the clear"
+    assert not [r for r in after_clear if r.line in late], "a later odd read went to port 1"
+    await bench.drain()
+    assert {r.line for r in bench.read_log} >= set(early + late)
+    if two:
+        assert after_clear, "no read presented on port 1 at the clear"
+        assert not [r for r in bench.read_log if r.port == 1 and r.issued > bench.switch_log[0]]
+        dut._log.info("%d reads on port 1 after the clear, drain point at cycle %d",
+                      len(after_clear), bench.switch_log[0])
+    else:
+        assert not [r for r in bench.read_log if r.port == 1], "read on port 1 of a one-port build"
+    bench.finish()

@@ -50,7 +50,9 @@ module tb_abx_gather_issue
 
     input  logic       port1_enable_i,
     output logic       port1_active_o,
+    output logic       port1_drain_o,
     input  logic [1:0] feat_idle_i,
+    input  logic [1:0] cache_busy_i,
     output logic [2:0] edges_o
 );
 
@@ -106,7 +108,9 @@ module tb_abx_gather_issue
       .cache_req_o       (),
       .port1_enable_i    (port1_enable_i),
       .port1_active_o    (port1_active_o),
+      .port1_drain_o     (port1_drain_o),
       .feat_idle_i       (feat_idle_i),
+      .cache_busy_i      (cache_busy_i),
       .events_o          (events)
   );
 

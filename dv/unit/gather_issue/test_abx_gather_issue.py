@@ -153,12 +153,14 @@ def drive_beat(dut, pending):
 
 async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, ready=0.8,
               latency=(5, 200), max_cycles=100_000, clock=True, stop_after=None,
-              first_cycle=False):
+              first_cycle=False, busy_rate=0.0):
     """Reset, then feed the jobs and check every entry and read against the model.
 
     With stop_after the run ends after that many cycles with traffic still in
     flight. With first_cycle the first beat is presented in the cycle of the
-    reset release.
+    reset release. With busy_rate the cache reports a read presented to each
+    port at that rate, and the setting must not change while the giving port
+    has one.
     """
     if two_ports is None:
         two_ports = int(dut.FeatPorts.value) == 2
@@ -175,6 +177,7 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     dut.req_ready_i.value = 0
     dut.port1_enable_i.value = int(two_ports)
     dut.feat_idle_i.value = 3
+    dut.cache_busy_i.value = 0
     dut.job_abort_i.value = sum(1 << j.tag for j in jobs if j.aborted)
     dut.feat_base_i.value = pack([j.base for j in jobs[:4]], 48)
     dut.feat_stride_i.value = pack([j.stride for j in jobs[:4]], 16)
@@ -201,6 +204,7 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     edges_in = 0
     switches = 0
     active = int(two_ports)
+    busy = 0
     want_edges = sum(b["count"] for job in jobs for b in job.beats if b["kind"] == ITEM_NODE)
     if first_cycle:
         pending = beats.popleft()
@@ -237,6 +241,9 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             pending = beats.popleft()
         drive_beat(dut, pending)
         dut.req_ready_i.value = int(rng.random() < ready) | (int(rng.random() < ready) << 1)
+        busy_before = busy
+        busy = int(rng.random() < busy_rate) | (int(rng.random() < busy_rate) << 1)
+        dut.cache_busy_i.value = busy
 
         await ReadOnly()
         if pending is not None and int(dut.edge_ready_o.value):
@@ -244,9 +251,13 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
                 edges_in += pending[1]["count"]
             pending = None
         if int(dut.port1_active_o.value) != active:
+            assert not busy_before >> active & 1, (
+                f"cycle {cycle}: switched with a cache read presented")
             active ^= 1
             switches += 1
             assert two_ports, "port 1 became active in a one-port build"
+        assert int(dut.port1_drain_o.value) == int(bool(two_ports) and enable != active), (
+            f"cycle {cycle}: drain flag")
         valid = int(dut.alloc_valid_o.value)
         values = {f: int(getattr(dut, f"alloc_{f}_o").value) for f in FIELDS}
         widths = {"kind": 2, "slot": 7, "pos": 32, "byte_lo": 6, "byte_len": 7, "row_off": 13,
@@ -325,6 +336,17 @@ async def port_one_toggle(dut):
     jobs = [Job(rng, t) for t in range(3)]
     switches = await run(dut, 23, jobs, int(dut.RobEntries.value), toggle_every=300)
     assert switches >= 4, f"only {switches} port-1 switches took effect"
+
+
+@cocotb.test()
+async def port_one_toggle_cache_busy(dut):
+    """Port 1 enable toggled while cache reads are presented now and then."""
+    rng = random.Random(26)
+    jobs = [Job(rng, t) for t in range(3)]
+    switches = await run(dut, 26, jobs, int(dut.RobEntries.value), toggle_every=300,
+                         busy_rate=0.6)
+    assert switches >= 4 or int(dut.FeatPorts.value) == 1, (
+        f"only {switches} port-1 switches took effect")
 
 
 @cocotb.test()
