@@ -66,8 +66,10 @@ module abx_fifo #(
       end
     end
 
+    // the pointer wraps at Depth - 1, but the guard lets synthesis see that
+    // the read stays inside an array whose depth is not a power of two
     assign pop_valid_o = count_q != '0;
-    assign pop_data_o  = mem_q[rd_ptr_q];
+    assign pop_data_o  = (32'(rd_ptr_q) < Depth) ? mem_q[rd_ptr_q] : '0;
 
   end else begin : g_ram
 

@@ -50,7 +50,8 @@ module abx_ram_1p #(
         if (we_i) begin
           mem_q[addr_i] <= wdata_i;
         end
-        rdata_q <= mem_q[addr_i];
+        // an address past the end reads 0 in simulation and in the netlist alike
+        rdata_q <= (32'(addr_i) < Depth) ? mem_q[addr_i] : '0;
       end
     end
 
@@ -94,7 +95,7 @@ module abx_ram_1p #(
         end
       end
 
-      assign rdata = rdata_row[row_q];
+      assign rdata = (32'(row_q) < Rows) ? rdata_row[row_q] : '0;
     end else begin : g_one_row
       assign row_en = en_i;
       assign rdata  = rdata_row[0];

@@ -53,7 +53,8 @@ module abx_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
+        // an address past the end reads 0 in simulation and in the netlist alike
+        rd_data_q <= (32'(rd_addr_i) < Depth) ? mem_q[rd_addr_i] : '0;
       end
     end
 
@@ -103,7 +104,7 @@ module abx_ram_1r1w #(
         end
       end
 
-      assign rd_data = rd_data_row[rd_row_q];
+      assign rd_data = (32'(rd_row_q) < Rows) ? rd_data_row[rd_row_q] : '0;
     end else begin : g_one_row
       assign row_wr_en = wr_en_i;
       assign row_rd_en = rd_en_i;
