@@ -1,6 +1,8 @@
 `include "abx_assert.svh"
 
-module abx_fifo #(
+module abx_fifo
+  import abx_ram_pkg::*;
+#(
     parameter  int unsigned Width      = 32,
     parameter  int unsigned Depth      = 4,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
@@ -16,7 +18,6 @@ module abx_fifo #(
     output logic [CountWidth-1:0] count_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned PtrWidth = $clog2(Depth);
 
   logic push;

@@ -1,6 +1,8 @@
 `include "abx_assert.svh"
 
-module abx_ram_1p #(
+module abx_ram_1p
+  import abx_ram_pkg::*;
+#(
     parameter  int unsigned Depth     = 64,
     parameter  int unsigned Width     = 32,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -12,32 +14,6 @@ module abx_ram_1p #(
     input  logic [    Width-1:0] wdata_i,
     output logic [    Width-1:0] rdata_o
 );
-
-  localparam int unsigned FlopMaxBits = 4096;
-
-  // platform single-port shapes, depth and width
-  localparam int unsigned ShapeCount = 9;
-  localparam int unsigned ShapeDepth[ShapeCount] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int unsigned ShapeWidth[ShapeCount] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-
-  // fewest padded bits, then fewest tiles
-  function automatic int unsigned pick_shape(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    int unsigned best_bits = '1;
-    int unsigned best_tiles = '1;
-    for (int unsigned s = 0; s < ShapeCount; s++) begin
-      int unsigned rows = (depth + ShapeDepth[s] - 1) / ShapeDepth[s];
-      int unsigned columns = (width + ShapeWidth[s] - 1) / ShapeWidth[s];
-      int unsigned tiles = rows * columns;
-      int unsigned bits = tiles * ShapeDepth[s] * ShapeWidth[s];
-      if (bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-        best = s;
-        best_bits = bits;
-        best_tiles = tiles;
-      end
-    end
-    return best;
-  endfunction
 
   if (Depth * Width <= FlopMaxBits) begin : g_flops
 
@@ -59,13 +35,11 @@ module abx_ram_1p #(
 
   end else begin : g_macros
 
-    localparam int unsigned Shape = pick_shape(Depth, Width);
-    localparam int unsigned MacroDepth = ShapeDepth[Shape];
-    localparam int unsigned MacroWidth = ShapeWidth[Shape];
-    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned PaddedWidth = Columns * MacroWidth;
+    localparam ram_tiling_t Tiling = tiling(RamOnePort, Depth, Width);
+    localparam int unsigned MacroAddrWidth = $clog2(Tiling.macro_depth);
+    localparam int unsigned MacroWidth = Tiling.macro_width;
+    localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned PaddedWidth = Tiling.columns * MacroWidth;
 
     logic [MacroAddrWidth-1:0] addr;
     logic [PaddedWidth-1:0] wdata;
@@ -103,14 +77,14 @@ module abx_ram_1p #(
 
     // macro tiles
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Columns; c++) begin : g_column
+      for (genvar c = 0; c < Tiling.columns; c++) begin : g_column
         logic [MacroWidth-1:0] wdata_tile;
         logic [MacroWidth-1:0] rdata_tile;
 
         assign wdata_tile = wdata[c*MacroWidth+:MacroWidth];
         assign rdata_row[r][c*MacroWidth+:MacroWidth] = rdata_tile;
 
-        if (Shape == 0) begin : g_64x21
+        if (Tiling.shape == 0) begin : g_64x21
           fakeram7_64x21 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -119,7 +93,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 1) begin : g_64x25
+        end else if (Tiling.shape == 1) begin : g_64x25
           fakeram7_64x25 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -128,7 +102,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 2) begin : g_64x28
+        end else if (Tiling.shape == 2) begin : g_64x28
           fakeram7_64x28 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -137,7 +111,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 3) begin : g_64x256
+        end else if (Tiling.shape == 3) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -146,7 +120,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 4) begin : g_128x64
+        end else if (Tiling.shape == 4) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -155,7 +129,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 5) begin : g_256x32
+        end else if (Tiling.shape == 5) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -164,7 +138,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 6) begin : g_256x34
+        end else if (Tiling.shape == 6) begin : g_256x34
           fakeram7_256x34 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),
@@ -173,7 +147,7 @@ module abx_ram_1p #(
               .wd_in (wdata_tile),
               .rd_out(rdata_tile)
           );
-        end else if (Shape == 7) begin : g_256x256
+        end else if (Tiling.shape == 7) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk   (clk_i),
               .ce_in (row_en[r]),

@@ -1,6 +1,8 @@
 `include "abx_assert.svh"
 
-module abx_ram_1r1w #(
+module abx_ram_1r1w
+  import abx_ram_pkg::*;
+#(
     parameter  int unsigned Depth     = 64,
     parameter  int unsigned Width     = 32,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -13,32 +15,6 @@ module abx_ram_1r1w #(
     input  logic [AddrWidth-1:0] rd_addr_i,
     output logic [    Width-1:0] rd_data_o
 );
-
-  localparam int unsigned FlopMaxBits = 4096;
-
-  // platform register file shapes, depth and width
-  localparam int unsigned ShapeCount = 3;
-  localparam int unsigned ShapeDepth[ShapeCount] = '{32, 64, 128};
-  localparam int unsigned ShapeWidth[ShapeCount] = '{46, 64, 64};
-
-  // fewest padded bits, then fewest tiles
-  function automatic int unsigned pick_shape(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    int unsigned best_bits = '1;
-    int unsigned best_tiles = '1;
-    for (int unsigned s = 0; s < ShapeCount; s++) begin
-      int unsigned rows = (depth + ShapeDepth[s] - 1) / ShapeDepth[s];
-      int unsigned columns = (width + ShapeWidth[s] - 1) / ShapeWidth[s];
-      int unsigned tiles = rows * columns;
-      int unsigned bits = tiles * ShapeDepth[s] * ShapeWidth[s];
-      if (bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-        best = s;
-        best_bits = bits;
-        best_tiles = tiles;
-      end
-    end
-    return best;
-  endfunction
 
   if (Depth * Width <= FlopMaxBits) begin : g_flops
 
@@ -62,13 +38,11 @@ module abx_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned Shape = pick_shape(Depth, Width);
-    localparam int unsigned MacroDepth = ShapeDepth[Shape];
-    localparam int unsigned MacroWidth = ShapeWidth[Shape];
-    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned PaddedWidth = Columns * MacroWidth;
+    localparam ram_tiling_t Tiling = tiling(RamReadWrite, Depth, Width);
+    localparam int unsigned MacroAddrWidth = $clog2(Tiling.macro_depth);
+    localparam int unsigned MacroWidth = Tiling.macro_width;
+    localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned PaddedWidth = Tiling.columns * MacroWidth;
 
     logic [MacroAddrWidth-1:0] wr_addr;
     logic [MacroAddrWidth-1:0] rd_addr;
@@ -113,14 +87,14 @@ module abx_ram_1r1w #(
 
     // macro tiles
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Columns; c++) begin : g_column
+      for (genvar c = 0; c < Tiling.columns; c++) begin : g_column
         logic [MacroWidth-1:0] wr_data_tile;
         logic [MacroWidth-1:0] rd_data_tile;
 
         assign wr_data_tile = wr_data[c*MacroWidth+:MacroWidth];
         assign rd_data_row[r][c*MacroWidth+:MacroWidth] = rd_data_tile;
 
-        if (Shape == 0) begin : g_32x46
+        if (Tiling.shape == 0) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_rd_en[r]),
@@ -132,7 +106,7 @@ module abx_ram_1r1w #(
               .wdata_in (wr_data_tile),
               .wmask_in ({MacroWidth{1'b1}})
           );
-        end else if (Shape == 1) begin : g_64x64
+        end else if (Tiling.shape == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_rd_en[r]),
