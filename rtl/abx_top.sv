@@ -740,6 +740,164 @@ module abx_top
                         fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
                         feat_rsp_client, port1_drain};
 
+`ifndef SYNTHESIS
+  // AXI handshakes: once VALID is high, VALID and the payload hold until READY, on the
+  // block's own channels and on those driven by the interconnect and the memories
+  localparam int unsigned AxAttrW = 25;  // len, size, burst, lock, cache, prot, qos
+
+  abx_handshake_check #(
+      .Width(DescIdW + AddrW + AxAttrW)
+  ) u_check_desc_ar (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .valid_i(m_axi_desc_arvalid_o),
+      .ready_i(m_axi_desc_arready_i),
+      .payload_i({
+        m_axi_desc_arid_o,
+        m_axi_desc_araddr_o,
+        m_axi_desc_arlen_o,
+        m_axi_desc_arsize_o,
+        m_axi_desc_arburst_o,
+        m_axi_desc_arlock_o,
+        m_axi_desc_arcache_o,
+        m_axi_desc_arprot_o,
+        m_axi_desc_arqos_o
+      })
+  );
+
+  abx_handshake_check #(
+      .Width(DescIdW + DescDataW + 3)
+  ) u_check_desc_r (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (m_axi_desc_rvalid_i),
+      .ready_i  (m_axi_desc_rready_o),
+      .payload_i({m_axi_desc_rid_i, m_axi_desc_rdata_i, m_axi_desc_rresp_i, m_axi_desc_rlast_i})
+  );
+
+  for (genvar p = 0; p < 2; p++) begin : g_check_feat
+    abx_handshake_check #(
+        .Width(FeatIdW + AddrW + AxAttrW)
+    ) u_check_ar (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .valid_i(feat_arvalid[p]),
+        .ready_i(feat_arready[p]),
+        .payload_i({
+          feat_arid[p],
+          feat_araddr[p],
+          feat_arlen[p],
+          feat_arsize[p],
+          feat_arburst[p],
+          feat_arlock[p],
+          feat_arcache[p],
+          feat_arprot[p],
+          feat_arqos[p]
+        })
+    );
+
+    abx_handshake_check #(
+        .Width(FeatIdW + LineW + 3)
+    ) u_check_r (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .valid_i  (feat_rvalid[p]),
+        .ready_i  (feat_rready[p]),
+        .payload_i({feat_rid[p], feat_rdata[p], feat_rresp[p], feat_rlast[p]})
+    );
+  end
+
+  abx_handshake_check #(
+      .Width(OutIdW + AddrW + AxAttrW)
+  ) u_check_out_aw (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .valid_i(m_axi_out_awvalid_o),
+      .ready_i(m_axi_out_awready_i),
+      .payload_i({
+        m_axi_out_awid_o,
+        m_axi_out_awaddr_o,
+        m_axi_out_awlen_o,
+        m_axi_out_awsize_o,
+        m_axi_out_awburst_o,
+        m_axi_out_awlock_o,
+        m_axi_out_awcache_o,
+        m_axi_out_awprot_o,
+        m_axi_out_awqos_o
+      })
+  );
+
+  abx_handshake_check #(
+      .Width(LineW + 65)
+  ) u_check_out_w (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (m_axi_out_wvalid_o),
+      .ready_i  (m_axi_out_wready_i),
+      .payload_i({m_axi_out_wdata_o, m_axi_out_wstrb_o, m_axi_out_wlast_o})
+  );
+
+  abx_handshake_check #(
+      .Width(OutIdW + 2)
+  ) u_check_out_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (m_axi_out_bvalid_i),
+      .ready_i  (m_axi_out_bready_o),
+      .payload_i({m_axi_out_bid_i, m_axi_out_bresp_i})
+  );
+
+  abx_handshake_check #(
+      .Width(LiteAddrW + 3)
+  ) u_check_lite_aw (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (s_axil_awvalid_i),
+      .ready_i  (s_axil_awready_o),
+      .payload_i({s_axil_awaddr_i, s_axil_awprot_i})
+  );
+
+  abx_handshake_check #(
+      .Width(LiteDataW + 4)
+  ) u_check_lite_w (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (s_axil_wvalid_i),
+      .ready_i  (s_axil_wready_o),
+      .payload_i({s_axil_wdata_i, s_axil_wstrb_i})
+  );
+
+  abx_handshake_check #(
+      .Width(2)
+  ) u_check_lite_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (s_axil_bvalid_o),
+      .ready_i  (s_axil_bready_i),
+      .payload_i(s_axil_bresp_o)
+  );
+
+  abx_handshake_check #(
+      .Width(LiteAddrW + 3)
+  ) u_check_lite_ar (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (s_axil_arvalid_i),
+      .ready_i  (s_axil_arready_o),
+      .payload_i({s_axil_araddr_i, s_axil_arprot_i})
+  );
+
+  abx_handshake_check #(
+      .Width(LiteDataW + 2)
+  ) u_check_lite_r (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .valid_i  (s_axil_rvalid_o),
+      .ready_i  (s_axil_rready_i),
+      .payload_i({s_axil_rdata_o, s_axil_rresp_o})
+  );
+`endif
+
   // top-level checks
   `ABX_ASSERT_NEVER(port1_used_when_absent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
   `ABX_ASSERT_IMPLIES(port1_read_while_inactive, m_axi_feat1_arvalid_o, port1_active)
