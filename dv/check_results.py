@@ -2,7 +2,9 @@
 
 A run passes only if its simulator exited 0, its log holds no HDL error line and
 its results file lists at least one test and no failure. A missing results file, a crash, a time-out or a
-failed build counts as one failure of the run.
+failed build counts as one failure of the run. A run folder holding a file
+expected_error names the one assertion that the run must fire: it passes only if
+that assertion's error is logged and no other, and the simulator may then exit 1.
 """
 
 import argparse
@@ -36,19 +38,28 @@ def read_run(folder, known=None):
     expected = []
     passed = failed = skipped = 0
 
+    expect_file = folder / "expected_error"
+    expect = expect_file.read_text().strip() if expect_file.exists() else None
+
     exit_file = folder / "exit_code"
     code = exit_file.read_text().strip() if exit_file.exists() else "missing"
-    if code != "0":
+    if code != "0" and not (expect and code == "1"):
         problems.append(f"simulator exit {code} ({EXIT_MEANING.get(code, 'crash or HDL error')})")
 
     # an assertion that fails under cocotb does not always change the exit code
     log = folder / "log"
+    fired = False
     if log.exists():
         with open(log, errors="replace") as text:
             for line in text:
                 if line.startswith("ERROR: ") or "%Error" in line:
+                    if expect and line.rstrip().endswith(f".{expect}: {expect}"):
+                        fired = True
+                        continue
                     problems.append(f"HDL error in log: {line.strip()[:160]}")
                     break
+    if expect and not fired:
+        problems.append(f"expected assertion {expect} did not fire")
 
     results = folder / "results.xml"
     if not results.exists():

@@ -49,6 +49,7 @@ $(1).lists := $(3) $(SIM_MACROS)
 $(1).modules := $(4)
 $(1).path := $(5)
 $(1).params := $(6)
+$(1).expect := $(8)
 $(1).sims := $(filter $(or $(SIM),$(SIMS)),$(or $(7),$(SIMS)))
 $(1).build := build/verilator/$(2)-$(shell printf '%s' '$(6) $(3)' | md5sum | cut -c1-8)
 $(1).runs := $$(foreach sim,$$($(1).sims),build/test/$(1)/$$(sim))
@@ -66,6 +67,7 @@ define cocotb_run_rule
 .PHONY: build/test/$(1)/$(2)
 build/test/$(1)/$(2): $(if $(filter verilator,$(2)),$($(1).build)/.built)
 	@rm -rf $$@ && mkdir -p $$@
+	@$(if $($(1).expect),echo $($(1).expect) > $$@/expected_error,true)
 	@cd $$@ && if [ $(2) != verilator ] || [ -x $(abspath $($(1).build))/Vtop ]; then \
 	  env $$(call cocotb_env,$(1)) timeout $(TEST_TIMEOUT) $$(call cocotb_run_$(2),$(1)) > log 2>&1; \
 	  echo $$$$? > exit_code; else echo build > exit_code; fi

@@ -205,3 +205,142 @@ async def issue_rate(dut):
     # with single-beat reads the ids recycle at the R rate, with two beats at half of it
     assert rate >= (0.95 if bench.beats == 1 else 0.47), f"{rate:.3f} AR per cycle"
     await bench.drain()
+
+
+class Directed:
+    """One client and a subordinate that answers only when told to."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.ids = int(dut.NumIds.value)
+        self.beats = int(dut.BeatsPerReq.value)
+        self.data_w = int(dut.DataW.value)
+        self.clients = int(dut.NumClients.value)
+        self.rng = random.Random(12)
+        self.cycle = 0
+
+    async def tick(self):
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+
+    async def request(self, addr, dest, limit=200):
+        """Present a request on client 0 and return the cycle it is taken."""
+        dut = self.dut
+        dut.req_valid_i.value = 1
+        dut.req_addr_i.value = addr
+        dut.req_dest_i.value = dest
+        for _ in range(limit):
+            await ReadOnly()
+            taken = int(dut.req_ready_o.value) & 1
+            await self.tick()
+            if taken:
+                dut.req_valid_i.value = 0
+                return self.cycle - 1
+        raise AssertionError(f"request for dest {dest} not taken in {limit} cycles")
+
+    async def next_ar(self, limit=50):
+        """Accept the next AR and return (cycle, id, address)."""
+        dut = self.dut
+        dut.m_axi_arready_i.value = 1
+        for _ in range(limit):
+            await ReadOnly()
+            if int(dut.m_axi_arvalid_o.value):
+                found = (self.cycle, int(dut.m_axi_arid_o.value), int(dut.m_axi_araddr_o.value))
+                await self.tick()
+                dut.m_axi_arready_i.value = 0
+                return found
+            await self.tick()
+        raise AssertionError("no AR")
+
+    async def return_burst(self, ident, dest):
+        """Send every beat of one burst on ID ident and check that each beat comes
+        out one cycle later for dest."""
+        dut = self.dut
+        previous = None
+        for index in range(self.beats + 1):
+            if index < self.beats:
+                data = self.rng.getrandbits(self.data_w)
+                dut.m_axi_rvalid_i.value = 1
+                dut.m_axi_rid_i.value = ident
+                dut.m_axi_rdata_i.value = data
+                dut.m_axi_rresp_i.value = 0
+                dut.m_axi_rlast_i.value = int(index == self.beats - 1)
+            else:
+                dut.m_axi_rvalid_i.value = 0
+                dut.m_axi_rlast_i.value = 0
+            await ReadOnly()
+            if previous is not None:
+                got = int(dut.rsp_dest_o.value)
+                assert int(dut.rsp_valid_o.value), f"ID {ident} beat {index - 1}: no response"
+                assert got == dest, f"ID {ident} beat {index - 1}: dest {got}, want {dest}"
+                assert int(dut.rsp_client_o.value) == 0, "response for another client"
+                assert int(dut.rsp_data_o.value) == previous, f"ID {ident}: data"
+                assert not int(dut.rsp_err_o.value), f"ID {ident}: error"
+            previous = data if index < self.beats else None
+            await self.tick()
+        return self.cycle - 2
+
+
+@cocotb.test()
+async def id_reissued_at_once(dut):
+    """C12: a returned ID reissued at once to a new destination.
+
+    Every ID is taken, one is returned and a waiting request takes it in the
+    cycles that follow. A return on that ID right after the new AR must land at
+    the new destination, not at the one of the earlier read.
+    """
+    await reset(dut)
+    bench = Directed(dut)
+    owner = {}
+    for n in range(bench.ids):
+        await bench.request(0x1000 + 64 * n, n)
+        _, ident, addr = await bench.next_ar()
+        assert addr == 0x1000 + 64 * n, f"AR address for request {n}"
+        assert ident not in owner, f"ID {ident} issued twice"
+        owner[ident] = n
+    assert sorted(owner) == list(range(bench.ids))
+
+    # every ID is in use, so the next request waits
+    fresh_dest = bench.ids
+    dut.req_valid_i.value = 1
+    dut.req_addr_i.value = 0x9000
+    dut.req_dest_i.value = fresh_dest
+    for _ in range(5):
+        await ReadOnly()
+        assert not int(dut.req_ready_o.value), "request taken with no ID free"
+        await bench.tick()
+
+    victim = bench.ids // 2
+    last_beat = await bench.return_burst(victim, owner[victim])
+
+    # the waiting request takes the returned ID within a few cycles of RLAST
+    dut.m_axi_arready_i.value = 1
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.req_ready_o.value) & 1:
+            break
+        await bench.tick()
+    else:
+        raise AssertionError("waiting request not taken after the ID returned")
+    taken = bench.cycle
+    await bench.tick()
+    dut.req_valid_i.value = 0
+    ar_cycle, ident, addr = await bench.next_ar()
+    assert ident == victim, f"reissued ID {ident}, want {victim}"
+    assert addr == 0x9000
+    assert taken - last_beat <= 3, f"ID reissued {taken - last_beat} cycles after RLAST"
+    dut._log.info("ID %d returned at cycle %d, taken again at %d, AR at %d", victim, last_beat,
+                  taken, ar_cycle)
+
+    # the second return on the ID goes to the new destination
+    await bench.return_burst(victim, fresh_dest)
+
+    # the others still reach their own destinations
+    for ident in sorted(owner):
+        if ident == victim:
+            continue
+        await bench.return_burst(ident, owner[ident])
+    for _ in range(3):
+        await bench.tick()
+    await ReadOnly()
+    assert int(dut.idle_o.value), "not idle after every read returned"
