@@ -229,6 +229,10 @@ Channels
      - command processor, gather issue, ports
      - port-1 request, setting in force, port idle
      - level
+   * - ``port1_drain``, ``cache_busy`` (2)
+     - gather issue, cache
+     - change pending, a cache read presented to port p
+     - level
 
 Access side
 ===========
@@ -308,9 +312,12 @@ reaches the execute side.
 
 Bypassed lines are sent by entry parity (even to port 0, odd to port 1) and
 cached lines to the cache bank queues. When ``port1_enable`` changes, gather
-holds the reads whose port would change until the port giving them up
-reports ``feat_idle``, then switches and updates ``port1_active``. This keeps
-one writer per reorder bank.
+raises ``port1_drain`` and holds the reads whose port would change. It
+switches and updates ``port1_active`` once the port giving them up reports
+``feat_idle``, its own queue for that port is empty and ``cache_busy`` shows
+no cache read presented to it. This keeps one writer per reorder bank, and a
+read presented to the giving port, which must keep its port until taken, is
+issued and returned before the switch.
 
 Feature cache
 -------------
@@ -381,14 +388,22 @@ slot.
 
 Apart from a full reorder write queue (see Neighbor reorder), the pipeline
 stalls only when the request in stage 3 needs a read (a miss or a
-non-allocating read) and its port has no free ID. Stages 1 to 3 then hold
-while stage 4 drains, and the fill engine and releases go on.
+non-allocating read) and its port has no free ID, or the read is held back
+during a port-1 change (below). Stages 1 to 3 then hold while stage 4
+drains, and the fill engine and releases go on.
 
 Fills of bank b use feature port b mod 2, or port 0 when port 1 is not
-active. A bank handles one fill at a time. It delivers the line to the
-targets of the current fill one per cycle, in merge order, from a fill
-register, and only when no delivery is left does it take the next returned
-fill, lowest MSHR number first. An OKAY fill writes data and tag in one
+active. Stage 3 chooses the port from ``port1_active`` in every cycle in
+which it presents a read. While ``port1_drain`` is high it holds back an odd
+read (a fill of an odd bank or a non-allocating read of an odd entry),
+whose port would change, unless the read was already presented in the
+previous cycle. A presented read keeps its port and payload until the port
+takes it, because the setting cannot change while ``cache_busy`` shows it.
+
+A bank handles one fill at a time. It delivers the line to the targets of
+the current fill one per cycle, in merge order, from a fill register, and
+only when no delivery is left does it take the next returned fill, lowest
+MSHR number first. An OKAY fill writes data and tag in one
 cycle. The write waits while stage 3 holds a hit, because the data array has
 one port, or while stage 2 holds a request that hits the victim way. Stage 1
 takes no new request while the write waits, so the wait lasts at most two
@@ -427,6 +442,13 @@ list at the end of its cycle, and the ID can be issued again from the next
 cycle. ``idle`` reports that no ID is in use and ``beat`` strobes the
 counters. The descriptor instance arbitrates its four clients round robin,
 one AR per cycle.
+
+The ID table is written when a request is taken and read when a beat
+arrives, so an ID that returns and is taken again at once routes its next
+return to the new destination. A return on an ID that is not outstanding is
+a fault of the environment. It fires the manager's assertion
+``ReturnWasOutstanding`` in simulation, and an ID past the end of the table
+reads destination 0 in simulation and in the netlist alike.
 
 Execute side
 ============
@@ -517,7 +539,11 @@ Every array above 4,096 bits sits behind ``abx_ram_1p`` (one port) or
 ``abx_ram_1r1w`` (one read, one write port). The wrappers tile the array over
 the platform macro shape that wastes the fewest bits (fewest tiles on a tie)
 and keep smaller arrays in flops. One-port arrays map to fakeram7 macros,
-two-port arrays to fakeregfile macros. Mapping at the default build:
+two-port arrays to fakeregfile macros. The shape tables and the tiling choice
+are kept once, in the package ``abx_ram_pkg``, for both wrappers. A flop
+array or FIFO whose depth is not a power of two (the ID tables and ID free
+lists at 192 entries) reads 0 for an address past its end, so synthesis and
+simulation agree on every read. Mapping at the default build:
 
 .. list-table::
    :header-rows: 1
@@ -584,6 +610,12 @@ contention in its bank queues and its reorder write queues. The
 descriptor-port clients reserve their buffer space before each request, and
 the next job's index streams wait for the current job's last request. A full
 completion ring holds dispatch, never the pipeline.
+
+On every AXI channel of the top, VALID and the payload must hold from the
+cycle VALID rises until READY. ``abx_handshake_check`` checks this in every
+simulation, for the channels the block drives and for those driven by the
+interconnect and the memories, so a protocol fault of either side is
+reported. It is compiled out of synthesis.
 
 Budgets
 =======

@@ -44,7 +44,7 @@ Findings
      - high
      - A change of the port-1 enable takes effect at a drain point, shown in
        STATUS.port1_active.
-     - top_control ``test_port1_toggle_bypassed`` and ``test_port1_toggle_cached``; unit_gather_issue ``port_one_toggle``
+     - top_control ``test_port1_toggle_bypassed`` and ``test_port1_toggle_cached``; unit_gather_issue ``port_one_toggle`` and ``port_one_toggle_cache_busy``; unit_feature_cache ``test_port1_change_with_reads_presented``
    * - DR-4
      - Two requests for one line in consecutive cycles both missed in
        stage 1 and took two MSHRs. A request that saw an MSHR could merge

@@ -497,6 +497,17 @@ meanwhile. A write that restores the setting in force before the drain point can
 the change. Results never depend on the setting. With ``FEAT_PORTS`` = 1
 the bit reads 0 and writes to it are ignored.
 
+A read that the block has already committed to port 1 when a write clearing
+port1_enable takes effect is still issued on port 1. These are at most 4 reads
+of bypassed jobs waiting for the port, at most 2 reads accepted by the port
+and not yet transferred on AR, and at most one cache fill or non-allocating
+read per cache bank that was already presented to the port. From the first
+cycle in which BVALID of that write is high until STATUS.port1_active reads 0,
+port 1 therefore completes at most 14 AR transfers, or 6 when ``CACHE_KB`` is
+0, and no AR transfer after that. Once ARVALID is high on a feature port, the
+request and its ID stay on that port until ARREADY, whatever happens to the
+setting meanwhile.
+
 Output port
 -----------
 
@@ -1825,6 +1836,11 @@ outcome listed.
      - one clear may serve both
    * - CTRL.port1_enable changes with reads outstanding
      - the change waits for the drain point, and results are unchanged
+   * - CTRL.port1_enable is cleared while port 1 holds ARREADY low with
+       reads presented or waiting for it
+     - the reads committed to port 1 stay there until taken (see Port-1
+       enable), STATUS.port1_active falls only after they have returned, and
+       every later read goes to port 0
    * - the next job's index stream opens while the current job's stream is
        still running
      - the next stream allocates buffer lines only after the current job's
