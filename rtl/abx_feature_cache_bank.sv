@@ -427,13 +427,13 @@ module abx_feature_cache_bank
     end
   end
 
-  // stage 3 reads. while the port-1 setting drains, an odd read would change
-  // port, so it is held back, unless it is already presented: a presented read
-  // keeps its port and payload until it is taken.
+  // stage 3 reads
   logic rd_odd;
   logic rd_hold;
   logic rd_shown_q;
 
+  // an odd read would change port at a port-1 change, so it waits while one is
+  // pending. a read already presented keeps its port and payload until taken.
   assign rd_odd = s3_op_q == OP_MISS ? Bank % 2 == 1 : s3_req_q.entry[0];
   assign rd_hold = drain_i && rd_odd && !rd_shown_q;
   assign rd_valid_o = s3_valid_q && s3_op_q != OP_HIT && !rd_hold;
@@ -446,6 +446,7 @@ module abx_feature_cache_bank
       rd_shown_q <= rd_valid_o && !rd_ready_i;
     end
   end
+
   assign rd_req_o.addr = {s3_req_q.addr[AddrW-1:OffsetW], OffsetW'(0)};
   assign rd_req_o.dest = s3_op_q == OP_MISS ? {1'b1, (FeatDestW - 1 - BankW - MshrW)'(0), BankW'(Bank),
                                                s3_mshr_q} : {1'b0, s3_req_q.entry};
