@@ -39,9 +39,9 @@ Features not yet built
 Targets missed
 ==============
 
-Both tests below stay in the suite and fail on their figure only. They are
-listed in ``dv/known_failures.txt``, so they are reported on every run and
-not counted as failures. No attempt at either target has been made yet.
+The test below stays in the suite and fails on its figure only. It is listed
+in ``dv/known_failures.txt``, so it is reported on every run and not counted
+as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -58,15 +58,6 @@ not counted as failures. No attempt at either target has been made yet.
      - Short-row groups hold rows of one node only, so nodes of degree not a
        multiple of four leave row positions empty (see shared lane groups
        above).
-   * - use case 6, index demand stall cycles over back-to-back jobs with
-       sequential streams (``make test-top_usecase_6``)
-     - 8.4%
-     - under 1%
-     - About one round trip (142 cycles) is lost at every job boundary with
-       200-node jobs: the next job's edge range reaches the index streamer
-       only once the CSR walker has finished the current job, so its first
-       index line is requested late. The index streamer alone measures 0.75%
-       (``make test-unit_index_streamer``).
 
 Weaknesses
 ==========
@@ -77,33 +68,26 @@ Weaknesses
 
    * - Item
      - Description
-   * - port-1 enable changed while cache jobs run
-     - Gather issue drains its own reads before switching, but a cache fill
-       or non-allocating read already waiting on the giving port moves to the
-       other port when the setting changes, which would break the request's
-       handshake. Found by reading the design. ``test_port1_toggle_cached``
-       (``make test-top_control``) toggles the setting six times during
-       cached jobs with the giving port stalled and has not reproduced it.
-   * - descriptor read-ahead
-     - The command processor reads up to four descriptors ahead of dispatch
-       per ring and compares priorities only among rings whose next
-       descriptor has arrived, so the dispatch order can depend on memory
-       latency. Disabling or aborting a ring discards its read-ahead, which
-       is read again later.
    * - area
      - Normalization combines partials with three 64-lane adder levels
        instead of one shared bank, and the reorder and unpack units keep
        large output and input buffers in flops.
-   * - port-1 reads after the disable write
-     - After a write that clears port 1's enable, up to 4 bypassed and up to
-       32 cached reads are still presented on port 1 before STATUS shows the
-       change. The specification does not say whether reads in that window
-       must already be held.
    * - CI time
      - ``.ci/run`` took 50 minutes on 8 cores from a clean clone, far past
        the ten-minute aim, mostly in the Verilator build of the top, the
        top-level runs and the mutation runs.
-   * - write-error test tolerance
-     - The top-level write-error test allows two cycles after the error
-       response before a new burst counts as late, where the design needs
-       none.
+   * - cache banks held during a port-1 change
+     - While a change of the port-1 setting waits for its drain point, a
+       cache bank whose stage 3 holds a read that would change port takes no
+       further lookup, hits included, until the switch. Results are
+       unaffected.
+   * - expected-assertion run on one simulator
+     - ``unit_rd_mgr_stray_return``, which must fire the read manager's
+       ReturnWasOutstanding assertion, runs on the simulator only.
+   * - index streams at job boundaries of low-degree jobs
+     - The walker's eight-line row-pointer window lets the next job's edge
+       range out only once at most 96 nodes of the current job are left, so
+       low-degree jobs still lose part of a round trip at each boundary. A
+       probe of back-to-back 200-node jobs of average degree 4 at a 150-cycle
+       latency measured 1.9% index demand stall cycles. No test in the suite
+       covers it.
