@@ -1,6 +1,8 @@
 `include "abx_assert.svh"
 
-module abx_fifo #(
+module abx_fifo
+  import abx_ram_pkg::*;
+#(
     parameter  int unsigned Width      = 32,
     parameter  int unsigned Depth      = 4,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
@@ -16,7 +18,6 @@ module abx_fifo #(
     output logic [CountWidth-1:0] count_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned PtrWidth = $clog2(Depth);
 
   logic push;
@@ -66,8 +67,10 @@ module abx_fifo #(
       end
     end
 
+    // the pointer wraps at Depth - 1, but the guard lets synthesis see that
+    // the read stays inside an array whose depth is not a power of two
     assign pop_valid_o = count_q != '0;
-    assign pop_data_o  = mem_q[rd_ptr_q];
+    assign pop_data_o  = (32'(rd_ptr_q) < Depth) ? mem_q[rd_ptr_q] : '0;
 
   end else begin : g_ram
 
