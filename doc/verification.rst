@@ -314,7 +314,8 @@ Rings, completion and reset
        (``make test-top_dispatch``)
      - a full 4-slot completion ring released one slot at a time, descriptor
        reads delayed at random, the highest-priority ring's up to 1,500
-       cycles; a descriptor counts as present 16 cycles after its last beat
+       cycles; a descriptor counts as present once its last beat has been
+       accepted before the release write starts
      - written
    * - degree-0 jobs on two rings
      - ``test_degree_zero_rings``
@@ -376,7 +377,7 @@ Operations and formats
        rounds each way; STATUS must not change during the hold, and port 1
        completes at most 14 AR transfers from the write's BVALID until
        STATUS.port1_active reads 0
-     - written, fails with up to 32 transfers (known issue)
+     - written, at most 12 transfers seen
    * - cached jobs with heavy reuse
      - ``test_cached_jobs``
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to

@@ -12,8 +12,8 @@ PRIORITY = {0: 0, 1: 3, 2: 1, 3: 2}
 JOBS = {0: 3, 1: 8, 2: 4, 3: 5}
 FILLERS = 3
 # cycles between the last beat of a descriptor and the release of a completion slot, for
-# the descriptor to count as present
-SETTLE = 16
+# the descriptor to count as present; the release write itself takes a few cycles more
+SETTLE = 0
 
 
 def tiny_job(env):
@@ -70,8 +70,8 @@ async def test_present_descriptor_of_higher_priority_wins(dut):
         await ClockCycles(dut.clk, int(env.rng.integers(0, 300)))
         now = env.cycles.now
         waiting = [r for r in JOBS if heads[r] < env.rings[r]["tail"]]
-        present = [r for r in waiting
-                   if arrivals.arrived.get(next_descriptor(r), now) + SETTLE <= now]
+        arrived = [(r, arrivals.arrived.get(next_descriptor(r))) for r in waiting]
+        present = [r for r, cycle in arrived if cycle is not None and cycle + SETTLE <= now]
         cons = (cons + 1) % 4
         await env.write(REG_CPL_CONS, cons)
         await wait_prod(env, (FILLERS + turn + 1) % 4)
