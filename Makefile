@@ -16,6 +16,7 @@ BUILD_nocache ?= -GCACHE_KB=0
 include dv/cocotb.mk
 include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
+include dv/formal/formal.mk
 
 .PHONY: all ci lint test elab model clean
 all: ci
