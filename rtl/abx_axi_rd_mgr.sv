@@ -311,4 +311,36 @@ module abx_axi_rd_mgr
                       32'(m_axi_rid_i) < NumIds && issued_q[m_axi_rid_i])
 `endif
 
+`ifndef SYNTHESIS
+  // reserved destinations, for the checks only
+  logic [NumIds-1:0] reserved_q;
+  logic [NumIds-1:0][TableW-1:0] reserved_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      if (ar_fire) begin
+        reserved_q[ar_id] <= 1'b0;
+      end
+      if (accept) begin
+        reserved_q[new_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      reserved_dest_q[new_id] <= {grant, req_dest_i[grant]};
+    end
+  end
+
+  `ABX_ASSERT_IMPLIES(TakeFreeId, accept, 32'(new_id) < NumIds && !reserved_q[new_id]
+                      && !issued_q[new_id])
+  `ABX_ASSERT_IMPLIES(IssueReserved, ar_fire, reserved_q[ar_id])
+  `ABX_ASSERT_IMPLIES(AnswerToReserved, rsp_valid_o, issued_q[rid_q]
+                      && {rsp_client_o, rsp_dest_o} == reserved_dest_q[rid_q])
+  `ABX_ASSERT_IMPLIES(IdleNoneIssued, idle_o, issued_q == '0 && reserved_q == '0)
+`endif
+
 endmodule
