@@ -243,4 +243,56 @@ module abx_feature_cache_mshr
   `ABX_ASSERT_NEVER(ErroredFillWrite, fill_write_o && err_q[fill_mshr])
   `ABX_ASSERT_HANDSHAKE(DeliverStable, deliver_valid_o, deliver_ready_i, deliver_o)
 
+`ifndef SYNTHESIS
+  // targets joined and delivered per MSHR, for the checks only
+  logic [Mshrs-1:0][CountW-1:0] joined_q;
+  logic [Mshrs-1:0][CountW-1:0] delivered_q;
+  rob_idx_t [Mshrs-1:0][Targets-1:0] joined_entry_q;
+  logic deliver_fire;
+  logic [Mshrs-1:0] release_now;
+
+  assign deliver_fire = deliver_busy_q && deliver_ready_i;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      release_now[m] = state_q[m] == M_DONE && !(held_valid_i && held_mshr_i == MshrW'(m));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joined_q <= '0;
+      delivered_q <= '0;
+    end else begin
+      if (deliver_fire) begin
+        delivered_q[deliver_mshr_q] <= delivered_q[deliver_mshr_q] + 1'b1;
+      end
+      for (int m = 0; m < Mshrs; m++) begin
+        if (release_now[m]) begin
+          joined_q[m] <= '0;
+          delivered_q[m] <= '0;
+        end
+      end
+      if (alloc_i || merge_i) begin
+        joined_q[update_mshr_i] <= (alloc_i ? '0 : joined_q[update_mshr_i]) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i || merge_i) begin
+      joined_entry_q[update_mshr_i][alloc_i ? '0 : joined_q[update_mshr_i][MshrW-1:0]] <= target_i;
+    end
+  end
+
+  `ABX_ASSERT_IMPLIES(MergeOwnLine, merge_i, line_q[update_mshr_i] == alloc_line_i)
+  `ABX_ASSERT_IMPLIES(DeliverJoinedTarget, deliver_fire,
+                      delivered_q[deliver_mshr_q] < joined_q[deliver_mshr_q]
+                      && deliver_o.entry
+                      == joined_entry_q[deliver_mshr_q][delivered_q[deliver_mshr_q][MshrW-1:0]])
+  for (genvar m = 0; m < Mshrs; m++) begin : g_release_checks
+    `ABX_ASSERT_IMPLIES(ReleaseAfterDelivery, release_now[m], delivered_q[m] == joined_q[m])
+  end
+`endif
+
 endmodule
