@@ -5,8 +5,6 @@ descriptor
 [options]
 mode prove
 
-
-
 [engines]
 abc pdr
 

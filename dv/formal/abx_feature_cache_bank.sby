@@ -1,6 +1,7 @@
+# bounded, because pdr did not converge on this harness
 [options]
 mode bmc
-depth 10
+depth 14
 
 [engines]
 abc bmc3

@@ -1,6 +1,7 @@
+# bounded, because pdr did not converge on this harness
 [options]
 mode bmc
-depth 7
+depth 8
 
 [engines]
 abc bmc3
