@@ -539,4 +539,64 @@ module abx_neighbor_reorder
   `ABX_ASSERT_NEVER(AllocateBusyEntry, alloc_fault != '0)
 `endif
 
+`ifndef SYNTHESIS
+  // allocation order carried to the retire port, for the checks only
+  logic [31:0] alloc_seq_q;
+  logic [31:0] pop_seq_q;
+  logic [31:0] entry_seq_q[RobEntries];
+  logic [RetireWidth-1:0][31:0] s1_seq_q;
+  logic [1:0][RetireWidth-1:0][31:0] buf_seq_q;
+  logic [RetireWidth-1:0] seq_fault;
+  logic [3:0] pop_count;
+  logic head_ready;
+  logic [1:0] head_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < EdgesPerBeat; j++) begin
+      if (alloc_valid_i[j]) begin
+        entry_seq_q[tail_q+idx_t'(j)] <= alloc_seq_q + 32'(j);
+      end
+    end
+    for (int i = 0; i < RetireWidth; i++) begin
+      s1_seq_q[i] <= entry_seq_q[head_q+idx_t'(i)];
+    end
+    if (inflight_q) begin
+      buf_seq_q[buf_wr_q] <= s1_seq_q;
+    end
+  end
+
+  always_comb begin
+    pop_count = '0;
+    for (int i = 0; i < RetireWidth; i++) begin
+      seq_fault[i] = pop && retire_valid_o[i] && buf_seq_q[buf_rd_q][i] != pop_seq_q + 32'(i);
+      pop_count = pop_count + 4'(retire_valid_o[i]);
+    end
+  end
+
+  // the oldest entry is ready once written, or at once for a marker
+  assign head_ready = allocated_q[head_q] && (written_q[head_q] || marker_q[head_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_seq_q <= '0;
+      pop_seq_q <= '0;
+      head_wait_q <= '0;
+    end else begin
+      alloc_seq_q <= alloc_seq_q + 32'(alloc_count);
+      if (pop) begin
+        pop_seq_q <= pop_seq_q + 32'(pop_count);
+      end
+      if (head_ready && retire_ready_i && !take[0]) begin
+        head_wait_q <= head_wait_q + 1'b1;
+      end else begin
+        head_wait_q <= '0;
+      end
+    end
+  end
+
+  `ABX_ASSERT_NEVER(RetireOutOfOrder, seq_fault != '0)
+  `ABX_ASSERT_NEVER(RetireBeyondAllocation, pop && 32'(pop_count) > alloc_seq_q - pop_seq_q)
+  `ABX_ASSERT_NEVER(HeadRetireLate, head_wait_q == 2'd2)
+`endif
+
 endmodule
