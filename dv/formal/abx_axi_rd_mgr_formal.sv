@@ -10,18 +10,18 @@ module abx_axi_rd_mgr_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input logic  [1:0]       req_valid_i,
-    input logic  [1:0][AddrBits-1:0] req_addr_i,
-    input logic  [1:0][DestW-1:0] req_dest_i,
-    input logic              arready_i,
-    input logic              rvalid_i,
-    input logic  [IdW-1:0]   rid_i,
-    input logic  [1:0]       rresp_i,
+    input logic [    1:0]               req_valid_i,
+    input logic [    1:0][AddrBits-1:0] req_addr_i,
+    input logic [    1:0][   DestW-1:0] req_dest_i,
+    input logic                         arready_i,
+    input logic                         rvalid_i,
+    input logic [IdW-1:0]               rid_i,
+    input logic [    1:0]               rresp_i,
 
     // free choice, held for the whole run
-    input logic  [AddrBits-1:0] track_addr,
-    input logic               track_client,
-    input logic  [DestW-1:0]  track_dest
+    input logic [AddrBits-1:0] track_addr,
+    input logic                track_client,
+    input logic [   DestW-1:0] track_dest
 );
 
   localparam int unsigned BeatW = (BeatsPerReq > 1) ? $clog2(BeatsPerReq) : 1;
@@ -101,9 +101,9 @@ module abx_axi_rd_mgr_formal
   logic [DestW-1:0] track_dest_q;
 
   always_ff @(posedge clk_i) begin
-    track_addr_q <= track_addr;
+    track_addr_q   <= track_addr;
     track_client_q <= track_client;
-    track_dest_q <= track_dest;
+    track_dest_q   <= track_dest;
   end
 
   always_comb begin
@@ -141,8 +141,8 @@ module abx_axi_rd_mgr_formal
   logic [NumIds-1:0][BeatW-1:0] beats_q;
 
   assign ar_fire = arvalid && arready_i;
-  assign r_fire = rvalid_i && rready;
-  assign rlast = beats_q[rid_i] == BeatW'(BeatsPerReq - 1);
+  assign r_fire  = rvalid_i && rready;
+  assign rlast   = beats_q[rid_i] == BeatW'(BeatsPerReq - 1);
 
   always_comb begin
     if (rvalid_i) begin
@@ -190,7 +190,7 @@ module abx_axi_rd_mgr_formal
   end
 
   assign track_take = |(is_track & req_ready);
-  assign track_rsp = rsp_valid && rsp_client == track_client && rsp_dest == track_dest;
+  assign track_rsp  = rsp_valid && rsp_client == track_client && rsp_dest == track_dest;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -11,9 +11,9 @@ module abx_feature_cache_bank_formal
     input logic rd_ready_i,
     input logic use_port1_i,
 
-    input logic [1:0]       ret_valid_i,
-    input logic [1:0][2:0]  ret_mshr_i,
-    input logic [1:0]       ret_err_i,
+    input logic [1:0]      ret_valid_i,
+    input logic [1:0][2:0] ret_mshr_i,
+    input logic [1:0]      ret_err_i,
 
     input logic hit_ready_i,
     input logic deliver_ready_i,

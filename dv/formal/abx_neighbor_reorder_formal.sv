@@ -2,7 +2,7 @@ module abx_neighbor_reorder_formal
   import abx_pkg::*;
 #(
     parameter int unsigned RobEntries = 16,
-    parameter int unsigned HeadBound = 1
+    parameter int unsigned HeadBound  = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,12 +11,12 @@ module abx_neighbor_reorder_formal
     input logic [EdgesPerBeat-1:0]      alloc_marker_i,
     input logic [EdgesPerBeat-1:0][6:0] alloc_bytes_i,
 
-    input logic [1:0]                 port_valid_i,
-    input logic [1:0][$clog2(RobEntries)-1:0] port_entry_i,
-    input logic [1:0]                 port_err_i,
-    input logic [CacheBanks-1:0]      cache_valid_i,
+    input logic [           1:0]                         port_valid_i,
+    input logic [           1:0][$clog2(RobEntries)-1:0] port_entry_i,
+    input logic [           1:0]                         port_err_i,
+    input logic [CacheBanks-1:0]                         cache_valid_i,
     input logic [CacheBanks-1:0][$clog2(RobEntries)-1:0] cache_entry_i,
-    input logic [CacheBanks-1:0]      cache_err_i,
+    input logic [CacheBanks-1:0]                         cache_err_i,
 
     input logic retire_ready_i,
 
@@ -108,8 +108,8 @@ module abx_neighbor_reorder_formal
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       port_wr[p].entry = rob_idx_t'(port_entry_i[p]);
-      port_wr[p].err = port_err_i[p];
-      port_wr[p].data = '0;
+      port_wr[p].err   = port_err_i[p];
+      port_wr[p].data  = '0;
       if (port_valid_i[p]) begin
         assume (writable(port_entry_i[p]));
         assume (port_entry_i[p][0] == 1'(p));
@@ -117,8 +117,8 @@ module abx_neighbor_reorder_formal
     end
     for (int c = 0; c < CacheBanks; c++) begin
       cache_wr[c].entry = rob_idx_t'(cache_entry_i[c]);
-      cache_wr[c].err = cache_err_i[c];
-      cache_wr[c].data = '0;
+      cache_wr[c].err   = cache_err_i[c];
+      cache_wr[c].data  = '0;
       if (cache_wait_q[c]) begin
         assume (cache_valid_i[c] && cache_entry_i[c] == cache_entry_q[c]
                 && cache_err_i[c] == cache_err_q[c]);
@@ -229,9 +229,9 @@ module abx_neighbor_reorder_formal
         end
       end
       for (int c = 0; c < CacheBanks; c++) begin
-        cache_wait_q[c] <= cache_valid_i[c] && !cache_ready[c];
+        cache_wait_q[c]  <= cache_valid_i[c] && !cache_ready[c];
         cache_entry_q[c] <= cache_entry_i[c];
-        cache_err_q[c] <= cache_err_i[c];
+        cache_err_q[c]   <= cache_err_i[c];
         if (cache_valid_i[c]) begin
           queued_q[cache_entry_i[c]] <= !cache_ready[c];
           if (cache_ready[c]) begin
@@ -241,7 +241,7 @@ module abx_neighbor_reorder_formal
       end
       for (int j = 0; j < EdgesPerBeat; j++) begin
         if (alloc_valid_i[j]) begin
-          busy_q[tail_q+idx_t'(j)] <= 1'b1;
+          busy_q[tail_q+idx_t'(j)]   <= 1'b1;
           marker_q[tail_q+idx_t'(j)] <= alloc_marker_i[j];
         end
         if (alloc_pick[j]) begin
