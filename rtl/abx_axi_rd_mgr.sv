@@ -335,11 +335,11 @@ module abx_axi_rd_mgr
     end
   end
 
-  `ABX_ASSERT_IMPLIES(TakeFreeId, accept, 32'(new_id) < NumIds && !reserved_q[new_id]
-                      && !issued_q[new_id])
+  `ABX_ASSERT_IMPLIES(TakeFreeId, accept,
+                      32'(new_id) < NumIds && !reserved_q[new_id] && !issued_q[new_id])
   `ABX_ASSERT_IMPLIES(IssueReserved, ar_fire, reserved_q[ar_id])
-  `ABX_ASSERT_IMPLIES(AnswerToReserved, rsp_valid_o, issued_q[rid_q]
-                      && {rsp_client_o, rsp_dest_o} == reserved_dest_q[rid_q])
+  `ABX_ASSERT_IMPLIES(AnswerToReserved, rsp_valid_o,
+                      issued_q[rid_q] && {rsp_client_o, rsp_dest_o} == reserved_dest_q[rid_q])
   `ABX_ASSERT_IMPLIES(IdleNoneIssued, idle_o, issued_q == '0 && reserved_q == '0)
 `endif
 

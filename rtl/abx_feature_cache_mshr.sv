@@ -250,8 +250,12 @@ module abx_feature_cache_mshr
   rob_idx_t [Mshrs-1:0][Targets-1:0] joined_entry_q;
   logic deliver_fire;
   logic [Mshrs-1:0] release_now;
+  logic [MshrW-1:0] join_slot;
+  rob_idx_t next_target;
 
   assign deliver_fire = deliver_busy_q && deliver_ready_i;
+  assign join_slot = alloc_i ? '0 : joined_q[update_mshr_i][MshrW-1:0];
+  assign next_target = joined_entry_q[deliver_mshr_q][delivered_q[deliver_mshr_q][MshrW-1:0]];
 
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
@@ -281,15 +285,14 @@ module abx_feature_cache_mshr
 
   always_ff @(posedge clk_i) begin
     if (alloc_i || merge_i) begin
-      joined_entry_q[update_mshr_i][alloc_i ? '0 : joined_q[update_mshr_i][MshrW-1:0]] <= target_i;
+      joined_entry_q[update_mshr_i][join_slot] <= target_i;
     end
   end
 
   `ABX_ASSERT_IMPLIES(MergeOwnLine, merge_i, line_q[update_mshr_i] == alloc_line_i)
-  `ABX_ASSERT_IMPLIES(DeliverJoinedTarget, deliver_fire,
-                      delivered_q[deliver_mshr_q] < joined_q[deliver_mshr_q]
-                      && deliver_o.entry
-                      == joined_entry_q[deliver_mshr_q][delivered_q[deliver_mshr_q][MshrW-1:0]])
+  `ABX_ASSERT_IMPLIES(
+      DeliverJoinedTarget, deliver_fire,
+      delivered_q[deliver_mshr_q] < joined_q[deliver_mshr_q] && deliver_o.entry == next_target)
   for (genvar m = 0; m < Mshrs; m++) begin : g_release_checks
     `ABX_ASSERT_IMPLIES(ReleaseAfterDelivery, release_now[m], delivered_q[m] == joined_q[m])
   end

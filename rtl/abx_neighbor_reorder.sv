@@ -579,7 +579,7 @@ module abx_neighbor_reorder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_seq_q <= '0;
-      pop_seq_q <= '0;
+      pop_seq_q   <= '0;
       head_wait_q <= '0;
     end else begin
       alloc_seq_q <= alloc_seq_q + 32'(alloc_count);
