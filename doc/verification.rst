@@ -188,6 +188,163 @@ prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Tests that fail for a reason listed in Known
 Issues are named in ``dv/known_failures.txt`` and reported apart.
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` at small
+sizes and fails unless every run reports PASS. A failed, undecided or
+unfinished run, or one whose status is missing, fails the target. A full run
+took 3 minutes 51 seconds with two runs at a time. A pdr run that finds a
+counterexample ends with status ERROR instead of FAIL, because SymbiYosys
+fails to convert its trace, and ``mode bmc`` with ``smtbmc`` on the same
+harness gives the trace.
+
+Each harness instantiates one unit and drives its inputs freely, under only
+the rules that the unit's neighbours keep. One request, reorder entry or
+target is picked by a free input held for the whole run (or by a free choice
+at allocation), and shadow state follows that one alone, so a property shown
+for it holds for every one. The assertions are immediate assertions in the
+harness. Every property also exists as a concurrent assertion in the unit's
+RTL, which runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 9 10 9 20
+
+   * - Property
+     - Module
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - RTL assertion
+   * - an ID is issued only while free and in range, and no ID is in use
+       when idle
+     - ``abx_axi_rd_mgr``
+     - 3 IDs, 2 clients, 1 and 2 beats
+     - abc pdr
+     - unbounded
+     - proved
+     - ``IdIssuedTwice``, ``IdInRange``, ``IdleNoneIssued``
+   * - an ID is issued only with its destination reserved, and every return
+       answers that destination once per beat
+     - ``abx_axi_rd_mgr``
+     - 3 IDs, 2 clients, 1 and 2 beats
+     - abc pdr
+     - unbounded
+     - proved
+     - ``TakeFreeId``, ``IssueReserved``, ``AnswerToReserved``
+   * - entries retire in allocation order, none twice and none beyond what
+       was allocated
+     - ``abx_neighbor_reorder``
+     - 16 entries, 8 slots, 2 ports
+     - abc bmc3
+     - 8 cycles
+     - no failure
+     - ``RetireOutOfOrder``, ``RetireBeyondAllocation``,
+       ``RetireLanesFromZero``
+   * - no entry retires before it is written (a marker at once)
+     - ``abx_neighbor_reorder``
+     - 16 entries, 8 slots, 2 ports
+     - abc bmc3
+     - 8 cycles
+     - no failure
+     - ``RetireUnwrittenEntry``
+   * - the oldest entry, once written (a marker once allocated), waits at
+       most one cycle to be taken while the consumer is ready
+     - ``abx_neighbor_reorder``
+     - 16 entries, 8 slots, 2 ports
+     - abc bmc3
+     - 8 cycles
+     - no failure
+     - ``HeadRetireLate``
+   * - at most one live MSHR per line
+     - ``abx_feature_cache_bank``
+     - 8 KB build, 4 lines
+     - abc bmc3
+     - 14 cycles
+     - no failure
+     - ``OneMshrPerLine``
+   * - a merge joins a live MSHR of its own line, never a released one
+     - ``abx_feature_cache_bank``
+     - 8 KB build, 4 lines
+     - abc bmc3
+     - 14 cycles
+     - no failure
+     - ``MergeLive``, ``MergeOwnLine``
+   * - every merged target is delivered exactly once, before its MSHR is
+       released
+     - ``abx_feature_cache_bank``
+     - 8 KB build, 4 lines
+     - abc bmc3
+     - 14 cycles
+     - no failure
+     - ``DeliverJoinedTarget``, ``ReleaseAfterDelivery``
+   * - an errored fill writes neither the tag nor the data array
+     - ``abx_feature_cache_bank``
+     - 8 KB build, 4 lines
+     - abc bmc3
+     - 14 cycles
+     - no failure
+     - ``ErroredFillWrite``
+
+The depth of a bounded run counts clock cycles from the reset cycle, so a
+property holds on every trace of that length and is unchecked beyond it.
+The reorder buffer and the bank are bounded because pdr did not converge on
+them within ten minutes, and k-induction would need invariants on the array
+contents that the harnesses do not state.
+
+The harnesses keep these rules of the neighbouring units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Rules
+   * - read manager
+     - a request holds its address and destination until taken; memory
+       returns only IDs that are outstanding, the beats of a burst in order
+       with RLAST on the last; the picked request is the only one with its
+       address and its destination
+   * - reorder buffer
+     - allocation lanes are filled from lane 0 and stay within the free
+       count kept from ``retired_count``, as gather issue keeps it; rows are
+       at most 64 bytes; only allocated, unwritten data entries are
+       written, each once, port p writing entries of parity p; a cache write
+       holds until taken; no slot facts are written
+   * - feature cache bank
+     - requests stay within the queue room; fill returns come only for fill
+       reads issued and not yet returned, at most one per MSHR per cycle; no
+       invalidate; the picked target is the only request with its entry
+       number
+
+Each run was also made once on a copy of the RTL with a planted one-line
+fault, and failed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Run
+     - Fault
+     - Failed property
+   * - read manager, 1 beat
+     - ``accept`` no longer waits for a free ID
+     - an ID is issued only while free (pdr, a trace of 7 cycles)
+   * - read manager, 2 beats
+     - an ID is released on every beat instead of the last
+     - no ID in use when idle (pdr, and bmc at cycle 6)
+   * - reorder buffer
+     - a retire lane no longer needs its entry valid
+     - never beyond what was allocated (cycle 3)
+   * - feature cache bank
+     - an errored fill asks for the array write like an OKAY one
+     - an errored fill writes neither array (cycle 7)
+   * - feature cache bank
+     - a lookup that saw an MSHR merges without checking it is still live
+     - a merge joins a live MSHR (cycle 8)
+
 Test plan
 =========
 
