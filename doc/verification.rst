@@ -338,6 +338,9 @@ fault, and failed:
    * - reorder buffer
      - a retire lane no longer needs its entry valid
      - never beyond what was allocated (cycle 3)
+   * - reorder buffer
+     - the read stage takes each lane's data from the next bank
+     - allocation order and none twice (cycle 4)
    * - feature cache bank
      - an errored fill asks for the array write like an OKAY one
      - an errored fill writes neither array (cycle 7)
