@@ -68,20 +68,40 @@ def make_copy(source, dest):
             raise FileNotFoundError(path)
 
 
+def find_line(lines, number, old):
+    """the line that holds the old text, nearest to the recorded one; (number, problem)
+
+    Other changes move the recorded lines, so a line that no longer reads as
+    the old text is looked for in the whole file. Two places equally near
+    are no answer.
+    """
+    if number <= len(lines) and lines[number - 1].strip() == old:
+        return number, None
+    found = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+    if not found:
+        return None, "line gone: the old text is no longer in the file"
+    nearest = min(abs(place - number) for place in found)
+    closest = [place for place in found if abs(place - number) == nearest]
+    if len(closest) > 1:
+        return None, (f"ambiguous: the old text is on lines {closest[0]} and {closest[1]}, "
+                      f"equally near line {number}")
+    return closest[0], None
+
+
 def apply(copy, row):
-    """put the row's new text on its line; None, or why it can't be applied"""
+    """put the row's new text on its line; (line number, None) or (None, why it can't be applied)"""
     path = copy / row["file"]
     if not path.exists():
-        return "line gone: file missing"
+        return None, "line gone: file missing"
     lines = path.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return f"line gone: line {number} no longer reads as the old text"
+    number, problem = find_line(lines, int(row["line"]), row["old"])
+    if problem:
+        return None, problem
     line = lines[number - 1]
     indent = line[:len(line) - len(line.lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return None
+    return number, None
 
 
 def run_test(copy, test, venv, timeout, sim, first_failure=True):
@@ -311,10 +331,12 @@ def main():
         limit = max(300, int(10 * seconds))
         copy = build / row["id"]
         make_copy(root, copy)
-        gone = apply(copy, row)
-        if gone:
-            print(f"{row['id']}: {gone}", flush=True)
-            return (row, "line gone", gone, 0.0)
+        number, problem = apply(copy, row)
+        if problem:
+            print(f"{row['id']}: {problem}", flush=True)
+            return (row, "line gone" if problem.startswith("line gone") else "error", problem, 0.0)
+        if number != int(row["line"]):
+            print(f"{row['id']}: line {row['line']} is now line {number} of {row['file']}", flush=True)
         outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim)
         detail = re.sub(r"\S*/rtl/", "rtl/", detail)
         if outcome != "no build":
