@@ -303,21 +303,21 @@ The harnesses keep these rules of the neighbouring units:
    * - Unit
      - Rules
    * - read manager
-     - a request holds its address and destination until taken; memory
-       returns only IDs that are outstanding, the beats of a burst in order
-       with RLAST on the last; the picked request is the only one with its
-       address and its destination
+     - A request holds its address and destination until taken. Memory
+       returns only IDs that are outstanding, and the beats of a burst in
+       order with RLAST on the last. The picked request is the only one with
+       its address and its destination.
    * - reorder buffer
-     - allocation lanes are filled from lane 0 and stay within the free
-       count kept from ``retired_count``, as gather issue keeps it; rows are
-       at most 64 bytes; only allocated, unwritten data entries are
-       written, each once, port p writing entries of parity p; a cache write
-       holds until taken; no slot facts are written
+     - Allocation lanes are filled from lane 0 and stay within the free
+       count kept from ``retired_count``, as gather issue keeps it. Rows are
+       at most 64 bytes. Only allocated, unwritten data entries are written,
+       each once, and port p writes entries of parity p. A cache write holds
+       until taken. No slot facts are written.
    * - feature cache bank
-     - requests stay within the queue room; fill returns come only for fill
-       reads issued and not yet returned, at most one per MSHR per cycle; no
-       invalidate; the picked target is the only request with its entry
-       number
+     - Requests stay within the queue room. Fill returns come only for fill
+       reads issued and not yet returned, at most one per MSHR in a cycle.
+       There is no invalidate. The picked target is the only request with
+       its entry number.
 
 Each run was also made once on a copy of the RTL with a planted one-line
 fault, and failed:
