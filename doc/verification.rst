@@ -193,11 +193,12 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` at small
 sizes and fails unless every run reports PASS. A failed, undecided or
-unfinished run, or one whose status is missing, fails the target. A full run
-took 3 minutes 51 seconds with two runs at a time. A pdr run that finds a
-counterexample ends with status ERROR instead of FAIL, because SymbiYosys
-fails to convert its trace, and ``mode bmc`` with ``smtbmc`` on the same
-harness gives the trace.
+unfinished run, or one whose status is missing, fails the target. Two full
+runs, two SymbiYosys runs at a time on a shared machine, took 3 minutes
+51 seconds and 5 minutes 11 seconds. A pdr run that finds a counterexample
+ends with status ERROR instead of FAIL, because SymbiYosys fails to convert
+its trace, and ``mode bmc`` with ``smtbmc`` on the same harness gives the
+trace.
 
 Each harness instantiates one unit and drives its inputs freely, under only
 the rules that the unit's neighbours keep. One request, reorder entry or
