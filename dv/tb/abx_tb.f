@@ -1,1 +1,6 @@
 abx_tb_top.sv
+abx_cover_top.sv
+abx_cover_walker.sv
+abx_cover_reorder.sv
+abx_cover_cache.sv
+abx_cover_writeback.sv
