@@ -6,6 +6,9 @@ SIMS := $(SIM_MAIN) verilator
 SEED ?= 1
 TEST_TIMEOUT ?= 3000
 VERILATOR_BUILD_JOBS ?= 2
+# every Verilator build counts line, branch and cover point hits, so make
+# coverage reads the data of the test runs themselves
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 # each asked once, when first needed
@@ -31,7 +34,7 @@ cocotb_env = COCOTB_TOPLEVEL=$($(1).top) \
 
 # $(call verilator_build,directory,top,parameters,file lists)
 verilator_build = verilator --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
-  --vpi --public-flat-rw --assert --timescale 1ns/1ps \
+  --vpi --public-flat-rw --assert $(VERILATOR_COVERAGE) --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module $(2) $(3) $(addprefix -F ,$(abspath $(4))) \
   -Mdir $(1) --prefix Vtop -o Vtop \
@@ -66,9 +69,10 @@ define cocotb_run_rule
 .PHONY: build/test/$(1)/$(2)
 build/test/$(1)/$(2): $(if $(filter verilator,$(2)),$($(1).build)/.built)
 	@rm -rf $$@ && mkdir -p $$@
-	@cd $$@ && if [ $(2) != verilator ] || [ -x $(abspath $($(1).build))/Vtop ]; then \
+	@cd $$@ && start=$$$$(date +%s) && if [ $(2) != verilator ] || [ -x $(abspath $($(1).build))/Vtop ]; then \
 	  env $$(call cocotb_env,$(1)) timeout $(TEST_TIMEOUT) $$(call cocotb_run_$(2),$(1)) > log 2>&1; \
-	  echo $$$$? > exit_code; else echo build > exit_code; fi
+	  echo $$$$? > exit_code; else echo build > exit_code; fi; \
+	  echo $$$$(( $$$$(date +%s) - start )) > seconds
 	@$$(PYTHON) dv/check_results.py --run $$@
 endef
 
@@ -79,6 +83,8 @@ VERILATOR_BUILDS += $($(1).build)
 $($(1).build)/.built:
 	@mkdir -p $($(1).build)
 	@echo "verilator build of $($(1).top) $($(1).params) in $($(1).build)"
-	@$$(call verilator_build,$($(1).build),$($(1).top),$($(1).params),$($(1).lists)) \
-	  > $($(1).build)/build.log 2>&1 || { echo "verilator build failed: $($(1).build)/build.log"; rm -f $($(1).build)/Vtop; }
+	@start=$$$$(date +%s); \
+	  $$(call verilator_build,$($(1).build),$($(1).top),$($(1).params),$($(1).lists)) \
+	  > $($(1).build)/build.log 2>&1 || { echo "verilator build failed: $($(1).build)/build.log"; rm -f $($(1).build)/Vtop; }; \
+	  echo $$$$(( $$$$(date +%s) - start )) > $($(1).build)/seconds
 endef
