@@ -1,8 +1,9 @@
-"""Reads the results of cocotb runs and fails on anything but a clean pass.
+"""Reads the results of cocotb runs and CI steps and fails on anything but a clean pass.
 
 A run passes only if its simulator exited 0, its log holds no HDL error line and
 its results file lists at least one test and no failure. A missing results file, a crash, a time-out or a
-failed build counts as one failure of the run.
+failed build counts as one failure of the run. A CI step passes only if its
+command exited 0.
 """
 
 import argparse
@@ -13,7 +14,8 @@ from pathlib import Path
 EXIT_MEANING = {"124": "timed out", "build": "build failed"}
 
 # tests that fail for a reason listed in doc/known_issues.rst: reported, never passed,
-# and kept out of the failure count; a crash or HDL error of their run still fails
+# and kept out of the failure count; a crash or HDL error of their run still fails.
+# a CI step is named as run "ci" and test STEP.
 KNOWN_FILE = Path(__file__).resolve().parent / "known_failures.txt"
 
 
@@ -80,13 +82,119 @@ def read_run(folder, known=None):
     return passed, failed, skipped, problems, expected
 
 
+def seconds_of(folder):
+    path = Path(folder) / "seconds"
+    return f" in {path.read_text().strip()} s" if path.exists() else ""
+
+
+def read_step(folder):
+    """(exit code, seconds, finish time) of one CI step folder; None where missing"""
+    values = []
+    for name in ("exit_code", "seconds", "finished"):
+        path = Path(folder) / name
+        text = path.read_text().strip() if path.exists() else ""
+        values.append(int(text) if text.lstrip("-").isdigit() else None)
+    return values
+
+
+def report_step(folder):
+    code, seconds, _ = read_step(folder)
+    name = Path(folder).name
+    if code == 0:
+        print(f"PASS step {name} in {seconds} s")
+        return
+    print(f"FAIL step {name}: exit {code} after {seconds} s, see {folder}/log")
+    log = Path(folder) / "log"
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines()[-15:]:
+            print(f"  {line}")
+
+
+def longest_jobs(runs, count=12):
+    """the longest test runs and Verilator builds, by their recorded seconds"""
+    jobs = []
+    builds = set()
+    for folder in runs:
+        path = Path(folder) / "seconds"
+        if path.exists():
+            jobs.append((int(path.read_text()), "/".join(Path(folder).parts[-2:])))
+    for path in Path("build/verilator").glob("*/seconds"):
+        builds.add((int(path.read_text()), f"verilator build {path.parent.name}"))
+    return sorted(jobs + sorted(builds), reverse=True)[:count]
+
+
+def report_ci(steps, runs, start, known):
+    """one line per step, the longest jobs, and the count of every test and step"""
+    total_passed = total_failed = total_skipped = 0
+    notes = []
+    print(f"{'step':18} {'result':7} {'seconds':>8} {'done at':>8}")
+    for folder in steps:
+        name = Path(folder).name
+        code, seconds, finished = read_step(folder)
+        if name == "test":
+            # the runs overlap other steps, so the test step shows their summed time and the last one's end
+            times = [Path(run) / "seconds" for run in runs if (Path(run) / "seconds").exists()]
+            builds = list(Path("build/verilator").glob("*/seconds"))
+            seconds = sum(int(path.read_text()) for path in times + builds)
+            finished = max([int(path.stat().st_mtime) for path in times] + [finished or 0])
+        done = f"{finished - start}" if finished is not None and start else "?"
+        if code is None:
+            verdict = "MISSING"
+        elif code == 0:
+            verdict = "PASS"
+        else:
+            verdict = "KNOWN" if ("ci", name) in known else "FAIL"
+        print(f"{name:18} {verdict:7} {seconds if seconds is not None else '?':>8} {done:>8}")
+        if name == "test":
+            # the test step is counted by its tests
+            for run in runs:
+                passed, failed, skipped, _, expected = read_run(run, known)
+                total_passed += passed
+                total_failed += failed
+                total_skipped += skipped
+                notes += [f"{'/'.join(Path(run).parts[-2:])} {item}" for item in expected]
+            if code is None:
+                total_failed += 1
+        elif code == 0:
+            total_passed += 1
+        elif ("ci", name) in known:
+            notes.append(f"step {name}: {known[('ci', name)]}")
+        else:
+            total_failed += 1
+    print("longest jobs:")
+    for seconds, name in longest_jobs(runs):
+        print(f"  {seconds:6} s  {name}")
+    return total_passed, total_failed, total_skipped, notes
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--run", action="store_true", help="report one run and never fail")
+    parser.add_argument("--step", action="store_true", help="report one CI step and never fail")
+    parser.add_argument("--ci", action="store_true", help="report CI step folders and the runs of the test step")
+    parser.add_argument("--start", type=int, default=0, help="start of the CI run, seconds since the epoch")
+    parser.add_argument("--runs", nargs="*", default=[], help="run folders of the test step")
     parser.add_argument("folders", nargs="*")
     args = parser.parse_args()
 
+    if args.step:
+        for folder in args.folders:
+            report_step(folder)
+        return 0
+
     known = read_known()
+    if args.ci:
+        total_passed, total_failed, total_skipped, notes = report_ci(args.folders, args.runs, args.start, known)
+        if notes:
+            print(f"{len(notes)} known failures, not counted (doc/known_issues.rst):")
+            for item in notes:
+                print(f"  {item}")
+        line = f"{total_passed} passed, {total_failed} failed"
+        if total_skipped:
+            line += f", {total_skipped} skipped"
+        print(line)
+        return 0 if total_failed == 0 and total_passed > 0 else 1
+
     total_passed = total_failed = total_skipped = 0
     total_known = []
     for folder in args.folders:
@@ -98,7 +206,7 @@ def main():
         run = "/".join(Path(folder).parts[-2:])
         if args.run or problems:
             verdict = "FAIL" if problems else "PASS"
-            print(f"{verdict} {run}: {passed} passed, {failed} failed")
+            print(f"{verdict} {run}: {passed} passed, {failed} failed{seconds_of(folder)}")
             for problem in problems:
                 print(f"  {problem}, see {folder}/log")
         for item in expected:
