@@ -96,7 +96,7 @@ def run_test(copy, test, venv, timeout, sim, first_failure=True):
     folder = copy / "build" / "test" / test / sim
     start = time.monotonic()
     stopped = None
-    with (copy / "make.log").open("w") as log:
+    with (copy / f"make-{test}.log").open("w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                                    env={**os.environ, "MAKEFLAGS": ""})
         while process.poll() is None:
@@ -119,7 +119,7 @@ def run_test(copy, test, venv, timeout, sim, first_failure=True):
     if stopped:
         return (*stopped, seconds)
     if not folder.is_dir():
-        return "error", f"no {sim} run of {test}, see {copy}/make.log", seconds
+        return "error", f"no {sim} run of {test}, see {copy}/make-{test}.log", seconds
     code_file = folder / "exit_code"
     code = code_file.read_text().strip() if code_file.exists() else "missing"
     log_text = (folder / "log").read_text(errors="replace") if (folder / "log").exists() else ""
@@ -296,11 +296,17 @@ def main():
     base = build / "base"
     make_copy(root, base)
     baseline = {}
-    for test in sorted({row["test"] for row in chosen if not row["status"].startswith("removed")}):
-        outcome, detail, seconds = run_test(base, test, venv, 3600, args.sim, first_failure=False)
-        baseline[test] = (outcome, seconds)
-        print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
-              + ("" if outcome == "survived" else f" ({detail})"), flush=True)
+    tests = sorted({row["test"] for row in chosen if not row["status"].startswith("removed")})
+
+    def run_baseline(test):
+        return test, run_test(base, test, venv, 3600, args.sim, first_failure=False)
+
+    # the tests write to their own run folders, so they share the copy side by side
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, (outcome, detail, seconds) in pool.map(run_baseline, tests):
+            baseline[test] = (outcome, seconds)
+            print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
+                  + ("" if outcome == "survived" else f" ({detail})"), flush=True)
 
     def mutate(row):
         if row["status"].startswith("removed"):
