@@ -17,17 +17,56 @@ include dv/cocotb.mk
 include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
 
-.PHONY: all ci lint test elab model clean
+# top-level runs first, since they and the top's Verilator build take longest
+TOP_VERILATOR_RUNS := $(filter build/test/top_%/verilator,$(TEST_RUNS))
+TEST_ORDER := $(TOP_VERILATOR_RUNS) $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS)
+VERILATOR_RUNS := $(filter %/verilator,$(TEST_RUNS))
+
+.PHONY: all ci lint test elab coverage coverage-target model clean
 all: ci
 
-# every step runs, so one failure does not hide another
+# every step runs and records its outcome in build/ci/STEP, so one failure
+# does not hide another. the top's Verilator build and runs go to a make of
+# their own beside the one for everything else, sharing its job slots, because
+# a single make starts a run whose build is still going only once it has
+# started every other job.
+CI_STEPS := mutants lint elab test coverage coverage-target
+CI_LATE := test coverage coverage-target
+CI_EARLY := $(filter-out $(CI_LATE),$(CI_STEPS))
+CI_DIR := build/ci
+CI_START := $(shell date +%s)
+
+# $(call ci_step,name,command): runs the command and records its outcome
+ci_step = @rm -rf $(CI_DIR)/$(1) && mkdir -p $(CI_DIR)/$(1) && start=$$(date +%s); \
+  ( $(2) ) > $(CI_DIR)/$(1)/log 2>&1; echo $$? > $(CI_DIR)/$(1)/exit_code; \
+  echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$(1)/seconds; date +%s > $(CI_DIR)/$(1)/finished; \
+  $(PYTHON) dv/check_results.py --step $(CI_DIR)/$(1)
+
+.PHONY: ci-top ci-rest ci-late $(addprefix ci-,$(CI_STEPS))
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	exit $$status
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); status=0; \
+	  $(MAKE) --no-print-directory ci-top & top=$$!; \
+	  $(MAKE) --no-print-directory ci-rest || status=1; wait $$top || status=1; \
+	  $(MAKE) --no-print-directory ci-late || status=1; \
+	  $(PYTHON) dv/check_results.py --ci --start $(CI_START) $(addprefix $(CI_DIR)/,$(CI_STEPS)) \
+	    --runs $(TEST_RUNS) || status=1; \
+	  exit $$status
+
+ci-top: $(TOP_VERILATOR_RUNS)
+ci-rest: $(addprefix ci-,$(CI_EARLY)) $(filter-out $(TOP_VERILATOR_RUNS),$(TEST_ORDER))
+ci-late: $(addprefix ci-,$(CI_LATE))
+
+$(addprefix ci-,$(CI_EARLY)): ci-%:
+	$(call ci_step,$*,$(MAKE) --no-print-directory $*)
+
+ci-test:
+	$(call ci_step,test,$(PYTHON) dv/check_results.py $(TEST_RUNS))
+
+ci-coverage:
+	$(call ci_step,coverage,$(PYTHON) dv/coverage/report.py $(VERILATOR_RUNS))
+
+ci-coverage-target: ci-coverage
+	$(call ci_step,coverage-target,$(PYTHON) dv/coverage/report.py --check)
 
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build $(1), the builds are $(BUILDS)))
 
@@ -51,14 +90,22 @@ elab-%:
 	@mkdir -p build/elab/$*
 	cd build/elab/$* && $(call syn_lint,$(TOP),$(BUILD_$*),$(DESIGN_LISTS))
 
-test: $(TEST_RUNS)
-	@$(PYTHON) dv/check_results.py $^
+test: $(TEST_ORDER)
+	@$(PYTHON) dv/check_results.py $(TEST_RUNS)
+
+# line, branch and cover point hits of every Verilator run, merged into
+# build/coverage; coverage-target then compares them with the targets
+coverage: $(VERILATOR_RUNS)
+	@$(PYTHON) dv/coverage/report.py $^
+
+coverage-target:
+	@$(PYTHON) dv/coverage/report.py --check
 
 model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/pycache
+	rm -rf build/test build/verilator build/elab build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/
