@@ -34,6 +34,8 @@ CI_STEPS := mutants lint elab test coverage coverage-target
 CI_LATE := test coverage coverage-target
 CI_EARLY := $(filter-out $(CI_LATE),$(CI_STEPS))
 CI_DIR := build/ci
+# the top's Verilator build holds up seven runs, so it compiles wider than the others
+CI_TOP_BUILD_JOBS ?= 4
 CI_START := $(shell date +%s)
 
 # $(call ci_step,name,command): runs the command and records its outcome
@@ -45,7 +47,7 @@ ci_step = @rm -rf $(CI_DIR)/$(1) && mkdir -p $(CI_DIR)/$(1) && start=$$(date +%s
 .PHONY: ci-top ci-rest ci-late $(addprefix ci-,$(CI_STEPS))
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); status=0; \
-	  $(MAKE) --no-print-directory ci-top & top=$$!; \
+	  $(MAKE) --no-print-directory ci-top VERILATOR_BUILD_JOBS=$(CI_TOP_BUILD_JOBS) & top=$$!; \
 	  $(MAKE) --no-print-directory ci-rest || status=1; wait $$top || status=1; \
 	  $(MAKE) --no-print-directory ci-late || status=1; \
 	  $(PYTHON) dv/check_results.py --ci --start $(CI_START) $(addprefix $(CI_DIR)/,$(CI_STEPS)) \
