@@ -188,6 +188,85 @@ prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Tests that fail for a reason listed in Known
 Issues are named in ``dv/known_failures.txt`` and reported apart.
 
+Coverage
+========
+
+Every Verilator build of ``make test`` counts line, branch and cover point
+hits (``--coverage-line --coverage-user``), and every Verilator run writes
+``coverage.dat`` into its run folder. ``make coverage`` takes these files from
+the unit and top-level runs, merges them with ``verilator_coverage`` into
+``build/coverage/coverage.dat``, writes annotated sources to
+``build/coverage/annotated`` and prints the figures of every file of ``rtl/``
+and their total, followed by the hit count of every cover point. The report
+fails when a Verilator run has left no data, when a line of the data cannot
+be parsed and when an exclusion matches no point. ``make coverage-target``
+reads the merged data again and fails, naming each miss, when line or branch
+coverage of ``rtl/`` is below 90% or a cover point has no hit. In ``make ci``
+the two are separate steps, so a missed target is reported apart from
+missing data.
+
+A line is a source line of a statement block that Verilator instruments. It
+is hit when a block holding it has run in any instance and any build. A
+branch is one arm of an ``if`` or of a conditional operator. Case items
+count as lines. Only code that some Verilator build elaborates is counted,
+so the generate branches of parameter sets that run on the simulator alone
+(no cache, 16 and 128 slots, one feature port, 32 and 256 reads outstanding)
+appear only where a unit test builds them.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` lists every exclusion as a file pattern, a
+selector and a reason. The selector takes the whole file (``file``), every
+line that reads a given text (``line TEXT``) or an ``ifndef SYNTHESIS``
+block from its first line to its ``endif`` (``block TEXT``). Only code that
+cannot be reached in the shipped design is excluded: the simulation models
+of the memory macros, code that exists only for the assertions, and the
+default arms of case statements that cover every value of their selector.
+
+Cover points
+------------
+
+The cover points of the test plan are written as cover properties and
+covergroups in testbench files (``dv/tb/abx_cover_*.sv``) that are bound into
+the units, so they run in every top-level simulation and are counted in the
+Verilator runs. Verilator's ``get_coverage()`` returns 0, so the hits are
+read from the coverage data, where a property is named by its module and
+label and a bin by its covergroup, coverpoint and bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Condition
+   * - ``abx_cover_walker.slot_pool_full``
+     - every destination slot is in use
+   * - ``abx_cover_walker.degree_zero_run``
+     - the walker hands out a run of degree-0 nodes
+   * - ``abx_cover_walker.hub_split``
+     - a node leaves as its first segment, with more to follow
+   * - ``abx_cover_walker.abort_mid_hub``
+     - an abort reaches the walker while it still owes segments of a hub
+   * - ``abx_cover_reorder.reorder_full``
+     - every reorder entry is allocated
+   * - ``abx_cover_cache.mshr_target_list_full``
+     - a miss finds its line's MSHR without target room and is sent on
+       without allocating
+   * - ``abx_cover_cache.non_allocating_miss``
+     - any miss that reads memory without allocating
+   * - ``abx_cover_writeback.burst_cut_at_4kb``
+     - the next line of a run starts a new 4 KB page, so the burst ends
+   * - ``cg_job.cp_op``, ``cg_job.cp_in_fmt``, ``cg_job.cp_out_fmt``,
+       ``cg_job.x_op_in_fmt``
+     - every operation, feature format and output format, and every
+       operation on every feature format, over dispatched jobs that pass
+       the descriptor check
+   * - ``cg_error.cp_err``
+     - every error class (descriptor fetch and check, row-pointer read and
+       order, index and weight read, index range, feature read, output
+       write, abort) in a completion record
+
 Test plan
 =========
 
