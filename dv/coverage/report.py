@@ -97,13 +97,16 @@ def excluded_lines(root, relative, selector):
         if kind == "line" and stripped == text:
             lines.add(number)
         elif kind == "block":
-            # a block runs from its opening line to the next `endif at the same indentation
+            # a block runs from its opening line to the next end keyword or `endif at its indentation
             if not inside and stripped == text:
                 inside = True
                 indent = len(content) - len(content.lstrip())
+                lines.add(number)
+                continue
             if inside:
                 lines.add(number)
-                if stripped.startswith("`endif") and len(content) - len(content.lstrip()) == indent:
+                if (stripped.startswith(("end", "`endif"))
+                        and len(content) - len(content.lstrip()) == indent):
                     inside = False
     return lines
 
