@@ -218,11 +218,13 @@ Exclusions
 
 ``dv/coverage/exclusions.txt`` lists every exclusion as a file pattern, a
 selector and a reason. The selector takes the whole file (``file``), every
-line that reads a given text (``line TEXT``) or an ``ifndef SYNTHESIS``
-block from its first line to its ``endif`` (``block TEXT``). Only code that
-cannot be reached in the shipped design is excluded: the simulation models
-of the memory macros, code that exists only for the assertions, and the
-default arms of case statements that cover every value of their selector.
+line that reads a given text (``line TEXT``) or a block from the line that
+reads a given text to the next ``end`` keyword or ``endif`` at its
+indentation (``block TEXT``). Only code that never runs in a simulation of
+the shipped design is excluded, each entry with its reason: the simulation
+models of the memory macros, constant functions that only elaboration
+evaluates, code that exists only for the assertions, and default arms of
+case statements whose selector cannot take any other value.
 
 Cover points
 ------------
@@ -328,6 +330,11 @@ Main path
      - ``test_random_start`` (registered with the simulator's random
        two-state start)
      - reset from random flop contents
+     - written
+   * - output port held off under rows of 1,024 elements
+     - ``test_output_stall_fills_reorder`` (module ``test_abx_backpressure``,
+       registered in ``dv/tests_backpressure.mk``)
+     - every reorder entry allocated, results equal to the model
      - written
 
 Rings, completion and reset
