@@ -188,6 +188,17 @@ prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Tests that fail for a reason listed in Known
 Issues are named in ``dv/known_failures.txt`` and reported apart.
 
+``make ci`` runs the steps mutants, lint, elab, test, coverage and
+coverage-target under one make. Each step records its exit code, log and
+time in ``build/ci/STEP``, so a failing step never stops the others. The top's
+Verilator build and its runs go to a second make that shares the job slots,
+because a single make starts a run whose build is still in progress only
+after it has started every other job. The run closes with a table of the
+steps, their times and the longest jobs, and a ``N passed, N failed`` line
+that counts every test and every other step. A step that fails for a reason
+listed in Known Issues can be named in ``dv/known_failures.txt`` as run
+``ci`` with the step's name.
+
 Coverage
 ========
 
