@@ -1,2 +1,7 @@
 abx_tb_hold_check.sv
 abx_tb_top.sv
+abx_cover_top.sv
+abx_cover_walker.sv
+abx_cover_reorder.sv
+abx_cover_cache.sv
+abx_cover_writeback.sv
