@@ -31,7 +31,7 @@ all: ci
 # their own beside the one for everything else, sharing its job slots, because
 # a single make starts a run whose build is still going only once it has
 # started every other job.
-CI_STEPS := mutants lint elab test coverage coverage-target
+CI_STEPS := mutants lint elab formal test coverage coverage-target
 CI_LATE := test coverage coverage-target
 CI_EARLY := $(filter-out $(CI_LATE),$(CI_STEPS))
 CI_DIR := build/ci
