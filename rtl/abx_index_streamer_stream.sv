@@ -234,16 +234,29 @@ module abx_index_streamer_stream
   // next demand position, used for the run-ahead limit
   logic entered_d;
   logic [LineNumW-1:0] demand_line_d;
+  logic [LineNumW-1:0] limit_fresh;
+  logic [LineNumW-1:0] limit_entered;
+  logic [LineNumW-1:0] limit_held;
+  logic [LineNumW-1:0] limit_d;
+
+  // each candidate limit is added from flops ahead of the late close and
+  // classify selects, so that no add sits behind the demand-line update
+  assign limit_fresh = LineNumW'(distance_i) - LineNumW'(1);
+  assign limit_entered = dm_last_line_i + LineNumW'(distance_i);
+  assign limit_held = entered_q ? demand_line_q + LineNumW'(distance_i) : limit_fresh;
 
   always_comb begin
     entered_d = entered_q;
     demand_line_d = demand_line_q;
+    limit_d = limit_held;
     if (dm_close_i) begin
       entered_d = 1'b0;
       demand_line_d = '0;
+      limit_d = limit_fresh;
     end else if (classify_enter) begin
       entered_d = 1'b1;
       demand_line_d = dm_last_line_i;
+      limit_d = limit_entered;
     end
   end
 
@@ -310,8 +323,7 @@ module abx_index_streamer_stream
       // demand position
       entered_q <= entered_d;
       demand_line_q <= demand_line_d;
-      limit_q <= entered_d ? demand_line_d + LineNumW'(distance_i)
-          : LineNumW'(distance_i) - LineNumW'(1);
+      limit_q <= limit_d;
       if (dm_close_i) begin
         rec_closed_q[demand_ptr_q] <= 1'b1;
         demand_ptr_q <= demand_ptr_q + RecW'(1);
