@@ -76,8 +76,11 @@ module abx_index_streamer_distance
   logic [RateW-1:0] window_edges_q;
   logic [RateW+RateShift-1:0] rate_acc_q;
   logic [RateW-1:0] window_total;
+  logic [RateW+RateShift-1:0] rate_kept;
 
+  // the beat's edge count arrives late, so it is added last
   assign window_total = window_edges_q + RateW'(edges_i);
+  assign rate_kept = rate_acc_q - (rate_acc_q >> RateShift) + (RateW + RateShift)'(window_edges_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +91,7 @@ module abx_index_streamer_distance
       window_q <= window_q + WindowW'(1);
       if (window_q == '1) begin
         window_edges_q <= '0;
-        rate_acc_q <= rate_acc_q - (rate_acc_q >> RateShift) + (RateW + RateShift)'(window_total);
+        rate_acc_q <= rate_kept + (RateW + RateShift)'(edges_i);
       end else begin
         window_edges_q <= window_total;
       end
