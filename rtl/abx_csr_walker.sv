@@ -63,6 +63,8 @@ module abx_csr_walker
   job_tag_t req_tag_q, req_tag_d;
   line_addr_t req_line_q, req_line_d;
   line_addr_t req_last_q, req_last_d;
+  line_addr_t req_first_q, req_first_d;
+  logic req_one_q, req_one_d;
   logic [31:0] req_count_q, req_count_d;
   buf_ptr_t req_ptr_q, cons_ptr_q;
 
@@ -81,12 +83,10 @@ module abx_csr_walker
   logic req_fire;
   logic reads_none;
   job_ctx_t start_ctx;
-  job_ctx_t req_ctx;
   addr_t first_ptr_addr;
   addr_t final_ptr_addr;
 
   assign start_ctx = job_ctx_i[job_start_tag_i];
-  assign req_ctx = job_ctx_i[req_tag_q];
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
   assign job_start_ready_o = (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
 
@@ -107,6 +107,8 @@ module abx_csr_walker
     req_tag_d = req_tag_q;
     req_line_d = req_line_q;
     req_last_d = req_last_q;
+    req_first_d = req_first_q;
+    req_one_d = req_one_q;
     req_count_d = req_count_q;
     rc_push_valid = 1'b0;
 
@@ -117,6 +119,8 @@ module abx_csr_walker
           req_count_d = '0;
           req_line_d  = final_ptr_addr[AddrW-1:6];
           req_last_d  = final_ptr_addr[AddrW-1:6];
+          req_first_d = first_ptr_addr[AddrW-1:6];
+          req_one_d   = line_span_of(start_ctx) == '0;
           if (!reads_none) begin
             req_state_d = REQ_FINAL;
           end
@@ -128,8 +132,8 @@ module abx_csr_walker
         end else if (req_fire) begin
           // the final pointer's line also closes the stream, so it is read only once
           req_count_d = req_count_q + 32'd1;
-          req_line_d  = first_ptr_of(req_ctx);
-          if (first_ptr_of(req_ctx) == req_last_q) begin
+          req_line_d  = req_first_q;
+          if (req_one_q) begin
             req_state_d = REQ_IDLE;
           end else begin
             req_state_d = REQ_STREAM;
@@ -156,10 +160,11 @@ module abx_csr_walker
     end
   end
 
-  function automatic line_addr_t first_ptr_of(input job_ctx_t ctx);
-    addr_t a;
-    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00});
-    return a[AddrW-1:6];
+  // lines past the first pointer's line up to the final pointer's line
+  function automatic logic [28:0] line_span_of(input job_ctx_t ctx);
+    logic [32:0] words;
+    words = 33'(ctx.node_count) + 33'(first_word_of(ctx));
+    return words[32:4];
   endfunction
 
   logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
@@ -192,6 +197,8 @@ module abx_csr_walker
       req_tag_q   <= '0;
       req_line_q  <= '0;
       req_last_q  <= '0;
+      req_first_q <= '0;
+      req_one_q   <= 1'b0;
       req_count_q <= '0;
       req_ptr_q   <= '0;
     end else begin
@@ -200,6 +207,8 @@ module abx_csr_walker
       req_line_q  <= req_line_d;
       req_count_q <= req_count_d;
       req_last_q  <= req_last_d;
+      req_first_q <= req_first_d;
+      req_one_q   <= req_one_d;
       if (req_fire) begin
         req_ptr_q <= req_ptr_q + buf_ptr_t'(1);
       end
@@ -438,6 +447,7 @@ module abx_csr_walker
           c_node_d = job_ctx_i[walk_tag].node_first;
           c_left_d = job_ctx_i[walk_tag].node_count;
           c_word_d = 4'(final_word_of(job_ctx_i[walk_tag]));
+          c_buf_left_d = 32'(line_span_of(job_ctx_i[walk_tag]));
           if (job_ctx_i[walk_tag].invalid || job_ctx_i[walk_tag].fetch_error
               || job_ctx_i[walk_tag].node_count == '0) begin
             c_state_d = C_END;
@@ -456,8 +466,7 @@ module abx_csr_walker
           c_lines_d = c_lines_q + 32'd1;
           c_final_d = word_value;
           c_word_d = 4'(first_word_of(c_ctx));
-          c_buf_left_d = 32'(final_ptr_line_of(c_ctx) - first_ptr_of(c_ctx));
-          c_fin_d = (final_ptr_line_of(c_ctx) == first_ptr_of(c_ctx));
+          c_fin_d = c_buf_left_q == '0;
           if (line_err) begin
             fail = ERR_ROWPTR_READ;
           end else begin
@@ -601,12 +610,6 @@ module abx_csr_walker
       c_fin_d = (c_buf_left_q == 32'd1);
     end
   end
-
-  function automatic line_addr_t final_ptr_line_of(input job_ctx_t ctx);
-    addr_t a;
-    a = ctx.rowptr_base + AddrW'({ctx.node_first, 2'b00}) + AddrW'({ctx.node_count, 2'b00});
-    return a[AddrW-1:6];
-  endfunction
 
   function automatic logic [3:0] first_word_of(input job_ctx_t ctx);
     addr_t a;
