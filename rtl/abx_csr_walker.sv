@@ -379,6 +379,8 @@ module abx_csr_walker
   logic item_load;
   slot_item_t item_d;
   logic [31:0] seg_rest;
+  logic [32:0] split_bound;
+  logic split;
   logic emit;
   item_kind_e emit_kind;
   logic next_node;
@@ -399,6 +401,11 @@ module abx_csr_walker
   logic item_busy;
   assign item_busy = item_valid_o && !item_ready_i;
   assign seg_rest  = c_seg_q ? c_rest_q : degree;
+
+  // a new node is split when its end pointer passes the previous one by more
+  // than the threshold, which keeps the degree subtract off the decision path
+  assign split_bound = 33'(c_prev_q) + 33'(threshold);
+  assign split = c_seg_q ? c_rest_q > threshold : 33'(word_value) > split_bound;
 
   always_comb begin
     c_state_d = c_state_q;
@@ -504,7 +511,7 @@ module abx_csr_walker
           fail = ERR_ROWPTR_READ;
         end else if (line_ready && (word_value < c_prev_q || word_value > c_final_q)) begin
           fail = ERR_ROWPTR_BAD;
-        end else if (line_ready && degree == '0) begin
+        end else if (line_ready && word_value == c_prev_q) begin
           // degree-0 nodes join the open run
           c_zero_d = 1'b1;
           if (!c_zero_q) begin
@@ -575,12 +582,12 @@ module abx_csr_walker
           item_d.edge_base = c_prev_q + c_seg_pos_q;
           item_d.seg_pos = c_seg_pos_q;
           item_d.seg_first = !c_seg_q;
-          if (seg_rest > threshold) begin
+          if (split) begin
             item_d.seg_edges = threshold;
             item_d.seg_last = 1'b0;
             c_seg_d = 1'b1;
             c_seg_pos_d = c_seg_pos_q + threshold;
-            c_rest_d = seg_rest - threshold;
+            c_rest_d = c_seg_q ? c_rest_q - threshold : word_value - split_bound[31:0];
           end else begin
             item_d.seg_edges = seg_rest;
             c_seg_d = 1'b0;
