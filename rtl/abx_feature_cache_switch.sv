@@ -6,7 +6,6 @@ module abx_feature_cache_switch
     parameter  int unsigned Sources = 16,
     localparam int unsigned Banks   = 8,
     localparam int unsigned BankW   = 3,
-    localparam int unsigned SourceW = $clog2(Sources),
     localparam int unsigned Depth   = 2
 ) (
     input logic clk_i,
@@ -23,30 +22,48 @@ module abx_feature_cache_switch
     output logic idle_o
 );
 
+  localparam int unsigned WriteW = $bits(rob_write_t);
+
   logic [Banks-1:0] push_ready;
   logic [Banks-1:0] push_valid;
-  rob_write_t [Banks-1:0] push_data;
+  logic [Banks-1:0][WriteW-1:0] push_data;
+  logic [Banks-1:0][Sources-1:0] request;
+  logic [Banks-1:0][Sources-1:0] pick;
   logic [Banks-1:0][Sources-1:0] grant;
-  logic [Banks-1:0][SourceW-1:0] rr_q;
+  logic [Banks-1:0][Sources-1:0] after_q;
   logic [Banks-1:0][1:0] count;
 
-  // one source per reorder bank and cycle, rotating
+  // every bit at or above the lowest set bit
+  function automatic logic [Sources-1:0] at_or_above(input logic [Sources-1:0] bits);
+    logic [Sources-1:0] seen;
+    seen = bits;
+    for (int step = 1; step < Sources; step *= 2) begin
+      seen = seen | (seen << step);
+    end
+    return seen;
+  endfunction
+
+  function automatic logic [Sources-1:0] lowest(input logic [Sources-1:0] bits);
+    return bits & ~(at_or_above(bits) << 1);
+  endfunction
+
+  // one source per reorder bank and cycle, rotating. after_q holds the
+  // sources that follow the last grant, so the pick is one-hot from flops and
+  // the data select is an AND-OR of the sources.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      logic found;
-      found = 1'b0;
-      grant[b] = '0;
-      push_data[b] = src_i[0];
-      for (int k = 0; k < Sources; k++) begin
-        logic [SourceW-1:0] s;
-        s = SourceW'(rr_q[b] + SourceW'(k));
-        if (!found && src_valid_i[s] && src_i[s].entry[BankW-1:0] == BankW'(b)) begin
-          found = 1'b1;
-          grant[b][s] = push_ready[b];
-          push_data[b] = src_i[s];
-        end
+      logic [Sources-1:0] ahead;
+      for (int s = 0; s < Sources; s++) begin
+        request[b][s] = src_valid_i[s] && src_i[s].entry[BankW-1:0] == BankW'(b);
       end
-      push_valid[b] = found && push_ready[b];
+      ahead = request[b] & after_q[b];
+      pick[b] = (ahead != '0) ? lowest(ahead) : lowest(request[b]);
+      grant[b] = push_ready[b] ? pick[b] : '0;
+      push_valid[b] = (request[b] != '0) && push_ready[b];
+      push_data[b] = '0;
+      for (int s = 0; s < Sources; s++) begin
+        push_data[b] = push_data[b] | ({WriteW{pick[b][s]}} & src_i[s]);
+      end
     end
   end
 
@@ -57,15 +74,14 @@ module abx_feature_cache_switch
     end
   end
 
+  // an empty mask after the last source picks from source 0, as a full one would
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      after_q <= '1;
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        for (int s = 0; s < Sources; s++) begin
-          if (grant[b][s]) begin
-            rr_q[b] <= SourceW'(s + 1);
-          end
+        if (push_valid[b]) begin
+          after_q[b] <= at_or_above(pick[b]) << 1;
         end
       end
     end
@@ -100,5 +116,8 @@ module abx_feature_cache_switch
     `ABX_ASSERT_IMPLIES(GrantValid, src_ready_o[s], src_valid_i[s])
   end
   `ABX_ASSERT_NEVER(TwoGrantsOneSource, $countones(src_ready_o) != $countones(push_valid))
+  for (genvar b = 0; b < Banks; b++) begin : g_pick_checks
+    `ABX_ASSERT_NEVER(PickNotOneHot, request[b] != '0 && !$onehot(pick[b]))
+  end
 
 endmodule
