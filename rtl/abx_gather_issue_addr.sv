@@ -15,8 +15,8 @@ module abx_gather_issue_addr
     output logic         in_range_o
 );
 
-  // partial products, one byte of the index each
-  logic [3:0][23:0] part_q;
+  // partial products, one byte of the index by one byte of the stride each
+  logic [3:0][1:0][15:0] part_q;
   addr_t base_q;
   logic range_q;
 
@@ -27,7 +27,9 @@ module abx_gather_issue_addr
       range_q <= 1'b0;
     end else if (valid_i) begin
       for (int i = 0; i < 4; i++) begin
-        part_q[i] <= index_i[8*i+:8] * stride_i;
+        for (int j = 0; j < 2; j++) begin
+          part_q[i][j] <= index_i[8*i+:8] * stride_i[8*j+:8];
+        end
       end
       base_q  <= base_i;
       range_q <= index_i < rows_i;
@@ -47,8 +49,10 @@ module abx_gather_issue_addr
       base2_q  <= '0;
       range2_q <= 1'b0;
     end else begin
-      low_q    <= {part_q[1], 8'd0} + 32'(part_q[0]);
-      high_q   <= {part_q[3], 8'd0} + 32'(part_q[2]);
+      low_q    <= 32'(part_q[0][0]) + {8'd0, part_q[0][1], 8'd0} + {8'd0, part_q[1][0], 8'd0}
+          + {part_q[1][1], 16'd0};
+      high_q   <= 32'(part_q[2][0]) + {8'd0, part_q[2][1], 8'd0} + {8'd0, part_q[3][0], 8'd0}
+          + {part_q[3][1], 16'd0};
       base2_q  <= base_q;
       range2_q <= range_q;
     end
