@@ -52,16 +52,6 @@ module abx_norm_pack
     logic [Lanes-1:0][LaneW-1:0] payload;
   } entry_t;
 
-  function automatic logic [2:0] lane_kind(input op_e op, input in_fmt_e in_fmt);
-    logic [1:0] kind;
-    unique case (op)
-      OP_MAX:  kind = 2'd1;
-      OP_MIN:  kind = 2'd2;
-      default: kind = 2'd0;
-    endcase
-    return {in_fmt == IN_INT8, kind};
-  endfunction
-
   function automatic logic [31:0] identity(input logic [2:0] kind);
     unique case (kind)
       3'd1: return 32'hFF80_0000;
@@ -256,7 +246,7 @@ module abx_norm_pack
   always_ff @(posedge clk_i) begin
     word_index_q <= cur_partial_q;
     word_last_q  <= 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
-    word_kind_q  <= lane_kind(cur_ctx.op, cur_ctx.in_fmt);
+    word_kind_q  <= lane_kind_of(cur_ctx.op, cur_ctx.in_fmt);
     entry_meta_q <= new_meta;
   end
 
