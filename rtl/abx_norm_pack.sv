@@ -21,11 +21,14 @@ module abx_norm_pack
 );
 
   localparam int unsigned PoolAddrW = 6;
+  localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned Levels = 3;
   localparam int unsigned OpLatency = 4;
   localparam int unsigned CombineLatency = Levels * OpLatency;
-  localparam int unsigned ChunkQueueDepth = 16;
-  localparam int unsigned ChunkQueueCountW = $clog2(ChunkQueueDepth + 1);
+  localparam int unsigned NodeQueueDepth = 8;
+  localparam int unsigned NodeCountW = $clog2(NodeQueueDepth + 1);
+  localparam int unsigned EntryQueueDepth = 32;
+  localparam int unsigned EntryCountW = $clog2(EntryQueueDepth + 1);
 
   typedef enum logic [1:0] {
     ENTRY_CHUNK,
@@ -33,12 +36,15 @@ module abx_norm_pack
     ENTRY_END
   } entry_kind_e;
 
+  // one entry is half a pool word, the lanes of one output row from elem on
   typedef struct packed {
     entry_kind_e kind;
     job_tag_t tag;
     node_t node;
-    logic [3:0] chunk;
-    logic [6:0] lanes;
+    logic [RowLenW-1:0] elem;
+    logic [4:0] lane_off;
+    logic [5:0] lanes;
+    logic row_first;
     logic row_last;
     logic [31:0] count;
     status_e status;
@@ -49,7 +55,7 @@ module abx_norm_pack
 
   typedef struct packed {
     entry_meta_t meta;
-    logic [Lanes-1:0][LaneW-1:0] payload;
+    logic [HalfLanes-1:0][LaneW-1:0] payload;
   } entry_t;
 
   function automatic logic [31:0] identity(input logic [2:0] kind);
@@ -69,6 +75,30 @@ module abx_norm_pack
   node_t [NumJobs-1:0] fail_node_q;
   edge_idx_t [NumJobs-1:0] fail_edge_q;
 
+  // node results in front of the reader
+  logic head_valid;
+  logic head_pop;
+  node_result_t head;
+  // waiver: the fill level is not needed, the queue has its own ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NodeCountW-1:0] node_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  abx_fifo #(
+      .Width($bits(node_result_t)),
+      .Depth(NodeQueueDepth)
+  ) u_node_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(node_valid_i),
+      .push_ready_o(node_ready_o),
+      .push_data_i (node_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head),
+      .count_o     (node_count)
+  );
+
   // node being read
   logic cur_valid_q;
   node_result_t cur_q;
@@ -81,12 +111,20 @@ module abx_norm_pack
   /* verilator lint_on UNUSEDSIGNAL */
   logic cur_short;
   logic [4:0] cur_chunks;
+  logic [RowLenW-1:0] cur_left;
+  logic cur_wide;
+  logic cur_half;
   logic cur_row;
   logic cur_zeros;
   logic cur_end;
   logic cur_needs_entry;
+  logic [1:0] cur_entries;
+  logic cur_last_partial;
   logic cur_last_read;
+  logic cur_fire;
   logic cur_done;
+  logic hold_q;
+  logic blocked;
   logic credit_ok;
   logic start_entry;
   logic read;
@@ -94,6 +132,13 @@ module abx_norm_pack
   assign cur_ctx = job_ctx_i[cur_q.info.tag];
   assign cur_short = cur_ctx.row_slot != '0;
   assign cur_chunks = cur_short ? 5'd1 : cur_ctx.chunks;
+  assign cur_left = cur_ctx.row_len - RowLenW'({cur_chunk_q, 6'd0});
+
+  // a chunk of more than 32 lanes is combined in two halves on consecutive
+  // cycles, a short row only in the half that holds its row slot
+  assign cur_wide = !cur_short && cur_left > RowLenW'(HalfLanes);
+  assign cur_half = cur_short && cur_q.lane_base[5];
+  assign cur_entries = cur_row && cur_wide ? 2'd2 : 2'd1;
 
   // rows of a failed or aborted job are dropped here, their words released
   assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
@@ -102,20 +147,25 @@ module abx_norm_pack
       && !job_abort_i[cur_q.info.tag];
   assign cur_end = cur_q.info.kind == ITEM_JOB_END;
   assign cur_needs_entry = cur_row ? (cur_partial_q == '0) : (cur_zeros || cur_end);
-  assign cur_last_read = 4'(cur_partial_q) == cur_q.partials_used - 4'd1
-      && 5'(cur_chunk_q) == cur_chunks - 5'd1;
+  assign cur_last_partial = 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
+  assign cur_last_read = cur_last_partial && 5'(cur_chunk_q) == cur_chunks - 5'd1;
+  assign cur_fire = cur_partial_q[0] || cur_last_partial;
+
+  // the cycle after a two-half combine starts takes no word that combines
+  // and no new entry, because level 0 and the entry line are still busy
+  assign blocked = hold_q && (cur_row ? cur_fire : cur_needs_entry);
 
   always_comb begin
     read = 1'b0;
     cur_done = 1'b0;
-    if (cur_valid_q && (!cur_needs_entry || credit_ok)) begin
+    if (cur_valid_q && !blocked && (!cur_needs_entry || credit_ok)) begin
       read = cur_row;
       cur_done = !cur_row || cur_last_read;
     end
   end
 
-  assign start_entry  = cur_valid_q && cur_needs_entry && credit_ok;
-  assign node_ready_o = !cur_valid_q || cur_done;
+  assign start_entry = cur_valid_q && !blocked && cur_needs_entry && credit_ok;
+  assign head_pop = head_valid && (!cur_valid_q || cur_done);
 
   assign pool_rd_en_o = read;
   always_comb begin
@@ -132,15 +182,17 @@ module abx_norm_pack
       cur_valid_q   <= 1'b0;
       cur_chunk_q   <= '0;
       cur_partial_q <= '0;
+      hold_q        <= 1'b0;
     end else begin
-      if (node_valid_i && node_ready_o) begin
+      hold_q <= read && cur_fire && cur_wide;
+      if (head_pop) begin
         cur_valid_q   <= 1'b1;
         cur_chunk_q   <= '0;
         cur_partial_q <= '0;
       end else if (cur_done) begin
         cur_valid_q <= 1'b0;
       end else if (read) begin
-        if (4'(cur_partial_q) == cur_q.partials_used - 4'd1) begin
+        if (cur_last_partial) begin
           cur_partial_q <= '0;
           cur_chunk_q   <= cur_chunk_q + 4'd1;
         end else begin
@@ -151,13 +203,14 @@ module abx_norm_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (node_valid_i && node_ready_o) begin
-      cur_q <= node_i;
+    if (head_pop) begin
+      cur_q <= head;
     end
   end
 
   // failures and job end status
   entry_meta_t new_meta;
+  entry_meta_t upper_meta;
 
   always_comb begin
     job_tag_t tag;
@@ -165,16 +218,12 @@ module abx_norm_pack
     new_meta = '0;
     new_meta.tag = tag;
     new_meta.node = cur_q.info.node;
-    new_meta.chunk = cur_chunk_q;
     new_meta.count = cur_q.info.zero_run;
-    if (cur_short) begin
-      new_meta.lanes = 7'(cur_ctx.row_len);
-    end else if (cur_ctx.row_len - {cur_chunk_q, 6'd0} >= RowLenW'(Lanes)) begin
-      new_meta.lanes = 7'(Lanes);
-    end else begin
-      new_meta.lanes = 7'(cur_ctx.row_len - {cur_chunk_q, 6'd0});
-    end
-    new_meta.row_last = 5'(cur_chunk_q) == cur_chunks - 5'd1;
+    new_meta.elem = cur_short ? '0 : RowLenW'({cur_chunk_q, 6'd0});
+    new_meta.lane_off = cur_short ? cur_q.lane_base[4:0] : '0;
+    new_meta.lanes = cur_wide ? 6'(HalfLanes) : 6'(cur_left);
+    new_meta.row_first = cur_short || cur_chunk_q == '0;
+    new_meta.row_last = !cur_wide && 5'(cur_chunk_q) == cur_chunks - 5'd1;
     if (cur_zeros) begin
       new_meta.kind = ENTRY_ZEROS;
     end else if (cur_end) begin
@@ -205,6 +254,14 @@ module abx_norm_pack
     end
   end
 
+  always_comb begin
+    upper_meta = new_meta;
+    upper_meta.elem = new_meta.elem + RowLenW'(HalfLanes);
+    upper_meta.lanes = (cur_left >= RowLenW'(Lanes)) ? 6'(HalfLanes) : 6'(cur_left - RowLenW'(HalfLanes));
+    upper_meta.row_first = 1'b0;
+    upper_meta.row_last = 5'(cur_chunk_q) == cur_chunks - 5'd1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       failed_q <= '0;
@@ -229,70 +286,184 @@ module abx_norm_pack
   logic [2:0] word_index_q;
   logic word_last_q;
   logic [2:0] word_kind_q;
+  logic word_wide_q;
+  logic word_half_q;
   logic entry_valid_q;
   entry_meta_t entry_meta_q;
+  logic upper_entry_q;
+  entry_meta_t upper_meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q  <= 1'b0;
       entry_valid_q <= 1'b0;
+      upper_entry_q <= 1'b0;
     end else begin
-      word_valid_q <= read;
-      entry_valid_q <= (read && cur_partial_q == 3'(cur_q.partials_used - 4'd1))
-          || (start_entry && !cur_row);
+      word_valid_q  <= read;
+      entry_valid_q <= (read && cur_last_partial) || (start_entry && !cur_row) || upper_entry_q;
+      upper_entry_q <= read && cur_last_partial && cur_wide;
     end
   end
 
   always_ff @(posedge clk_i) begin
     word_index_q <= cur_partial_q;
-    word_last_q  <= 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
+    word_last_q  <= cur_last_partial;
     word_kind_q  <= lane_kind_of(cur_ctx.op, cur_ctx.in_fmt);
-    entry_meta_q <= new_meta;
+    word_wide_q  <= cur_wide;
+    word_half_q  <= cur_half;
+    entry_meta_q <= upper_entry_q ? upper_meta_q : new_meta;
+    upper_meta_q <= upper_meta;
   end
 
-  // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials adding the identity
-  logic [Levels:0] level_valid;
-  logic [Levels-1:0][2:0] level_index;
-  logic [Levels:0] level_last;
-  logic [Levels-1:0][2:0] level_kind;
-  logic [Levels-1:0][2:0] level_kind_out;
-  logic [Levels:0][Lanes-1:0][LaneW-1:0] level_data;
+  // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials
+  // adding the identity; each level combines half a word per cycle
+  logic [Levels:0] stage_valid;
+  logic [Levels:0] stage_half;
+  logic [Levels:0][2:0] stage_index;
+  logic [Levels:0] stage_last;
+  logic [Levels:0][2:0] stage_kind;
+  logic [Levels:0][HalfLanes-1:0][LaneW-1:0] stage_data;
 
-  assign level_valid[0] = word_valid_q;
-  assign level_index[0] = word_index_q;
-  assign level_last[0]  = word_last_q;
-  assign level_kind[0]  = word_kind_q;
-  assign level_data[0]  = pool_rd_data_i;
+  assign stage_valid[0] = 1'b0;
+  assign stage_half[0]  = 1'b0;
+  assign stage_index[0] = '0;
+  assign stage_last[0]  = 1'b0;
+  assign stage_kind[0]  = '0;
+  assign stage_data[0]  = '0;
+
+  // level 0 takes a whole word per cycle and keeps the upper half of a
+  // two-half pair for the next cycle
+  logic [1:0][HalfLanes-1:0][LaneW-1:0] word_halves;
+  logic [1:0][HalfLanes-1:0][LaneW-1:0] held0_q;
+  logic held0_valid_q;
+  logic word_odd;
+  logic word_fire;
+  logic word_sel;
+  logic upper_valid_q;
+  logic upper_odd_q;
+  logic [2:0] upper_index_q;
+  logic upper_last_q;
+  logic [2:0] upper_kind_q;
+  logic [HalfLanes-1:0][LaneW-1:0] upper_q;
+
+  assign word_halves = pool_rd_data_i;
+  assign word_odd = word_index_q[0];
+  assign word_fire = word_valid_q && (word_odd || word_last_q);
+  assign word_sel = !word_wide_q && word_half_q;
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_q && !word_odd) begin
+      held0_q <= word_halves;
+    end
+    upper_q       <= word_halves[1];
+    upper_odd_q   <= word_odd;
+    upper_index_q <= word_index_q;
+    upper_last_q  <= word_last_q;
+    upper_kind_q  <= word_kind_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_valid_q <= 1'b0;
+      held0_valid_q <= 1'b0;
+    end else begin
+      upper_valid_q <= word_fire && word_wide_q;
+      if (word_valid_q) begin
+        held0_valid_q <= !word_odd && !word_last_q;
+      end
+    end
+  end
+
+  `ABX_ASSERT_NEVER(UpperHalfCollides, word_fire && upper_valid_q)
+  `ABX_ASSERT_IMPLIES(WordOddHasPartner, word_valid_q && word_odd, held0_valid_q)
+  `ABX_ASSERT_IMPLIES(WordEvenNotOverwritten, word_valid_q && !word_odd, !held0_valid_q)
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    logic [Lanes-1:0][LaneW-1:0] held_q;
-    logic odd;
     logic fire;
-    logic [Lanes-1:0] lane_valid;
+    logic half;
+    logic [2:0] index;
+    logic last;
+    logic [2:0] kind;
+    logic [HalfLanes-1:0][LaneW-1:0] a;
+    logic [HalfLanes-1:0][LaneW-1:0] b;
+    logic [HalfLanes-1:0] lane_valid;
     logic [OpLatency-1:0] valid_q;
+    logic [OpLatency-1:0] half_q;
     logic [OpLatency-1:0][2:0] index_q;
     logic [OpLatency-1:0] last_q;
     logic [OpLatency-1:0][2:0] kind_q;
 
-    assign odd  = level_index[level][level];
-    assign fire = level_valid[level] && (odd || level_last[level]);
-
-    always_ff @(posedge clk_i) begin
-      if (level_valid[level] && !odd) begin
-        held_q <= level_data[level];
+    if (level == 0) begin : g_first
+      // the held word's upper half is still in place during the second
+      // cycle, since an even word that follows lands only at its end
+      always_comb begin
+        if (upper_valid_q) begin
+          fire  = 1'b1;
+          half  = 1'b1;
+          index = upper_index_q;
+          last  = upper_last_q;
+          kind  = upper_kind_q;
+          for (int lane = 0; lane < HalfLanes; lane++) begin
+            a[lane] = held0_q[1][lane];
+            b[lane] = upper_odd_q ? upper_q[lane] : identity(upper_kind_q);
+          end
+        end else begin
+          fire  = word_fire;
+          half  = word_sel;
+          index = word_index_q;
+          last  = word_last_q;
+          kind  = word_kind_q;
+          for (int lane = 0; lane < HalfLanes; lane++) begin
+            a[lane] = word_odd ? held0_q[word_sel][lane] : word_halves[word_sel][lane];
+            b[lane] = word_odd ? word_halves[word_sel][lane] : identity(word_kind_q);
+          end
+        end
       end
+    end else begin : g_upper
+      logic [1:0][HalfLanes-1:0][LaneW-1:0] held_q;
+      logic [1:0] held_valid_q;
+      logic odd;
+
+      assign odd   = stage_index[level][level];
+      assign fire  = stage_valid[level] && (odd || stage_last[level]);
+      assign half  = stage_half[level];
+      assign index = stage_index[level];
+      assign last  = stage_last[level];
+      assign kind  = stage_kind[level];
+
+      always_ff @(posedge clk_i) begin
+        if (stage_valid[level] && !odd) begin
+          held_q[stage_half[level]] <= stage_data[level];
+        end
+      end
+
+      for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_pick
+        assign a[lane] = odd ? held_q[half][lane] : stage_data[level][lane];
+        assign b[lane] = odd ? stage_data[level][lane] : identity(kind);
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          held_valid_q <= '0;
+        end else if (stage_valid[level]) begin
+          held_valid_q[half] <= !odd && !stage_last[level];
+        end
+      end
+
+      `ABX_ASSERT_IMPLIES(OddHasPartner, stage_valid[level] && odd, held_valid_q[half])
+      `ABX_ASSERT_IMPLIES(EvenNotOverwritten, stage_valid[level] && !odd, !held_valid_q[half])
     end
 
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_lane
       abx_lane_op u_op (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .valid_i (fire),
-          .kind_i  (level_kind[level]),
-          .a_i     (odd ? held_q[lane] : level_data[level][lane]),
-          .b_i     (odd ? level_data[level][lane] : identity(level_kind[level])),
+          .kind_i  (kind),
+          .a_i     (a[lane]),
+          .b_i     (b[lane]),
           .valid_o (lane_valid[lane]),
-          .result_o(level_data[level+1][lane])
+          .result_o(stage_data[level+1][lane])
       );
     end
 
@@ -305,36 +476,23 @@ module abx_norm_pack
     end
 
     always_ff @(posedge clk_i) begin
-      index_q <= {index_q[OpLatency-2:0], level_index[level]};
-      last_q  <= {last_q[OpLatency-2:0], level_last[level]};
-      kind_q  <= {kind_q[OpLatency-2:0], level_kind[level]};
+      half_q  <= {half_q[OpLatency-2:0], half};
+      index_q <= {index_q[OpLatency-2:0], index};
+      last_q  <= {last_q[OpLatency-2:0], last};
+      kind_q  <= {kind_q[OpLatency-2:0], kind};
     end
 
-    assign level_valid[level+1]  = valid_q[OpLatency-1];
-    assign level_last[level+1]   = last_q[OpLatency-1];
-    assign level_kind_out[level] = kind_q[OpLatency-1];
-    if (level + 1 < Levels) begin : g_next
-      assign level_index[level+1] = index_q[OpLatency-1];
-      assign level_kind[level+1]  = kind_q[OpLatency-1];
-    end else begin : g_root
-      `ABX_ASSERT_IMPLIES(RootIsLast, level_valid[level+1], last_q[OpLatency-1])
-      `ABX_ASSERT_IMPLIES(RootIndexKnown, level_valid[level+1], !$isunknown(index_q[OpLatency-1]))
-    end
+    assign stage_valid[level+1] = valid_q[OpLatency-1];
+    assign stage_half[level+1]  = half_q[OpLatency-1];
+    assign stage_index[level+1] = index_q[OpLatency-1];
+    assign stage_last[level+1]  = last_q[OpLatency-1];
+    assign stage_kind[level+1]  = kind_q[OpLatency-1];
 
-    logic held_valid_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        held_valid_q <= 1'b0;
-      end else if (level_valid[level]) begin
-        held_valid_q <= !odd && !level_last[level];
-      end
-    end
-
-    `ABX_ASSERT_IMPLIES(OddHasPartner, level_valid[level] && odd, held_valid_q)
-    `ABX_ASSERT_IMPLIES(EvenNotOverwritten, level_valid[level] && !odd, !held_valid_q)
     `ABX_ASSERT(LanesAgree, lane_valid == '0 || lane_valid == '1)
   end
+
+  `ABX_ASSERT_IMPLIES(RootIsLast, stage_valid[Levels], stage_last[Levels])
+  `ABX_ASSERT_IMPLIES(RootIndexKnown, stage_valid[Levels], !$isunknown(stage_index[Levels]))
 
   // entries wait out the tree, one register and the scaling
   localparam int unsigned ScaleLatency = 6;
@@ -377,15 +535,16 @@ module abx_norm_pack
   job_ctx_t post_ctx;
   job_ctx_t push_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Lanes-1:0][LaneW-1:0] post_q;
+  logic [HalfLanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
 
   assign post_ctx = job_ctx_i[post_meta.tag];
   assign push_ctx = job_ctx_i[push_meta.tag];
 
+  // a short row moves down from its slot to lane 0
   always_ff @(posedge clk_i) begin
-    post_q <= level_data[Levels];
-    post_integer_q <= level_kind_out[Levels-1][2];
+    post_q <= stage_data[Levels] >> {tree_meta.lane_off[4:3], 8'd0};
+    post_integer_q <= stage_kind[Levels][2];
   end
 
   // scale of each job, 1.0 for FP32 and BF16 features
@@ -519,7 +678,7 @@ module abx_norm_pack
   logic factor_bypass;
   logic factor_push;
   logic factor_ready;
-  logic [ChunkQueueCountW-1:0] factor_count;
+  logic [EntryCountW-1:0] factor_count;
   logic post_mean;
 
   assign post_mean = post_valid && post_meta.kind == ENTRY_CHUNK && post_ctx.op == OP_MEAN;
@@ -544,7 +703,7 @@ module abx_norm_pack
 
   abx_fifo #(
       .Width($bits(node_factor_t)),
-      .Depth(ChunkQueueDepth)
+      .Depth(EntryQueueDepth)
   ) u_factor_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -566,12 +725,12 @@ module abx_norm_pack
   assign lane_factor_exp = use_mean_q ? mean_factor.exp : use_scale.exp - ExpW'(32);
 
   // scaling and rounding to the output precision, INT32 output passing untouched
-  logic [Lanes-1:0][LaneW-1:0] scaled;
-  logic [Lanes-1:0] scaled_valid;
-  logic [Lanes-1:0][15:0] narrowed;
+  logic [HalfLanes-1:0][LaneW-1:0] scaled;
+  logic [HalfLanes-1:0] scaled_valid;
+  logic [HalfLanes-1:0][15:0] narrowed;
   entry_t push_entry;
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_post
+  for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_post
     abx_fp32_scale u_scale (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -602,7 +761,7 @@ module abx_norm_pack
     push_entry.meta = push_meta;
     push_entry.payload = scaled;
     if (push_ctx.out_fmt == OUT_BF16) begin
-      push_entry.payload = {(Lanes * 16)'(0), narrowed};
+      push_entry.payload = {(HalfLanes * 16)'(0), narrowed};
     end
     if (push_meta.kind != ENTRY_CHUNK) begin
       push_entry.payload = '0;
@@ -619,23 +778,24 @@ module abx_norm_pack
   logic queue_pop_valid;
   logic queue_pop;
   entry_t queue_head;
-  logic [ChunkQueueCountW-1:0] queue_count;
-  logic [ChunkQueueCountW-1:0] in_flight_q;
+  logic [EntryCountW-1:0] queue_count;
+  logic [EntryCountW-1:0] in_flight_q;
   logic queue_push_ready;
 
-  assign credit_ok = 32'(queue_count) + 32'(in_flight_q) < ChunkQueueDepth;
+  assign credit_ok = 32'(queue_count) + 32'(in_flight_q) + 32'(cur_entries) <= EntryQueueDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + ChunkQueueCountW'(start_entry) - ChunkQueueCountW'(push_valid);
+      in_flight_q <= in_flight_q + (start_entry ? EntryCountW'(cur_entries) : '0)
+          - EntryCountW'(push_valid);
     end
   end
 
   abx_fifo #(
       .Width($bits(entry_t)),
-      .Depth(ChunkQueueDepth)
+      .Depth(EntryQueueDepth)
   ) u_chunk_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -649,27 +809,28 @@ module abx_norm_pack
   );
 
   abx_norm_pack_out u_out (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .job_ctx_i       (job_ctx_i),
-      .job_abort_i     (job_abort_i),
-      .entry_valid_i   (queue_pop_valid),
-      .entry_ready_o   (queue_pop),
-      .entry_kind_i    (queue_head.meta.kind),
-      .entry_tag_i     (queue_head.meta.tag),
-      .entry_node_i    (queue_head.meta.node),
-      .entry_chunk_i   (queue_head.meta.chunk),
-      .entry_lanes_i   (queue_head.meta.lanes),
-      .entry_row_last_i(queue_head.meta.row_last),
-      .entry_count_i   (queue_head.meta.count),
-      .entry_status_i  (queue_head.meta.status),
-      .entry_err_i     (queue_head.meta.err),
-      .entry_err_node_i(queue_head.meta.err_node),
-      .entry_err_edge_i(queue_head.meta.err_edge),
-      .entry_payload_i (queue_head.payload),
-      .out_valid_o     (out_valid_o),
-      .out_ready_i     (out_ready_i),
-      .out_o           (out_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_ctx_i        (job_ctx_i),
+      .job_abort_i      (job_abort_i),
+      .entry_valid_i    (queue_pop_valid),
+      .entry_ready_o    (queue_pop),
+      .entry_kind_i     (queue_head.meta.kind),
+      .entry_tag_i      (queue_head.meta.tag),
+      .entry_node_i     (queue_head.meta.node),
+      .entry_elem_i     (queue_head.meta.elem),
+      .entry_lanes_i    (queue_head.meta.lanes),
+      .entry_row_first_i(queue_head.meta.row_first),
+      .entry_row_last_i (queue_head.meta.row_last),
+      .entry_count_i    (queue_head.meta.count),
+      .entry_status_i   (queue_head.meta.status),
+      .entry_err_i      (queue_head.meta.err),
+      .entry_err_node_i (queue_head.meta.err_node),
+      .entry_err_edge_i (queue_head.meta.err_edge),
+      .entry_payload_i  (queue_head.payload),
+      .out_valid_o      (out_valid_o),
+      .out_ready_i      (out_ready_i),
+      .out_o            (out_o)
   );
 
   `ABX_ASSERT_KNOWN(NodeValidKnown, node_valid_i)
@@ -677,11 +838,16 @@ module abx_norm_pack
   `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_i, node_ready_o, node_i)
   `ABX_ASSERT_IMPLIES(QueueHasRoom, push_valid, queue_push_ready)
   `ABX_ASSERT_IMPLIES(TreeResultInStep, tree_valid && tree_meta.kind == ENTRY_CHUNK,
-                      level_valid[Levels] && level_last[Levels])
-  `ABX_ASSERT_IMPLIES(TreeResultExpected, level_valid[Levels] && level_last[Levels],
+                      stage_valid[Levels] && stage_last[Levels])
+  `ABX_ASSERT_IMPLIES(TreeResultExpected, stage_valid[Levels] && stage_last[Levels],
                       tree_valid && tree_meta.kind == ENTRY_CHUNK)
   `ABX_ASSERT_IMPLIES(PartialsFit, node_valid_i, node_i.partials_used <= 4'd8)
   `ABX_ASSERT_NEVER(FactorsOutnumberEntries, factor_count > in_flight_q)
-  `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > ChunkQueueDepth)
+  `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
+  `ABX_ASSERT_IMPLIES(SlotInHalf, tree_valid && tree_meta.kind == ENTRY_CHUNK,
+                      tree_meta.lane_off[2:0] == '0)
+  `ABX_ASSERT_IMPLIES(
+      LaneBaseFits, cur_valid_q && cur_row,
+      cur_short ? (cur_q.lane_base & (cur_ctx.row_slot - 6'd1)) == '0 : cur_q.lane_base == '0)
 
 endmodule

@@ -12,15 +12,16 @@ module abx_norm_pack_out
     input  logic       [        1:0]            entry_kind_i,
     input  job_tag_t                            entry_tag_i,
     input  node_t                               entry_node_i,
-    input  logic       [        3:0]            entry_chunk_i,
-    input  logic       [        6:0]            entry_lanes_i,
+    input  logic       [RowLenW-1:0]            entry_elem_i,
+    input  logic       [        5:0]            entry_lanes_i,
+    input  logic                                entry_row_first_i,
     input  logic                                entry_row_last_i,
     input  logic       [       31:0]            entry_count_i,
     input  status_e                             entry_status_i,
     input  err_e                                entry_err_i,
     input  node_t                               entry_err_node_i,
     input  edge_idx_t                           entry_err_edge_i,
-    input  logic       [  Lanes-1:0][LaneW-1:0] entry_payload_i,
+    input  logic       [Lanes/2-1:0][LaneW-1:0] entry_payload_i,
     output logic                                out_valid_o,
     input  logic                                out_ready_i,
     output out_piece_t                          out_o
@@ -30,6 +31,8 @@ module abx_norm_pack_out
   localparam logic [1:0] EntryZeros = 2'd1;
   localparam logic [1:0] EntryEnd = 2'd2;
   localparam int unsigned PieceBytes = LineBytes;
+  localparam int unsigned EntryLanes = Lanes / 2;
+  localparam int unsigned PieceLanes = LineW / LaneW;
 
   // waiver: only the output settings of the job are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,7 +61,7 @@ module abx_norm_pack_out
   assign span_end = left_bytes <= RowBytesW'(PieceBytes);
 
   // the abort is sampled only where a row begins, so no row is cut short
-  assign row_start = offset_q == '0 && (entry_kind_i == EntryZeros || entry_chunk_i == '0);
+  assign row_start = offset_q == '0 && (entry_kind_i == EntryZeros || entry_row_first_i);
   assign drop = entry_kind_i != EntryEnd && (row_start ? job_abort_i[entry_tag_i] : skip_q);
 
   assign load = !out_valid_o || out_ready_i;
@@ -111,9 +114,8 @@ module abx_norm_pack_out
     unique case (entry_kind_i)
       EntryChunk: begin
         piece.kind = OUT_ROW;
-        piece.row_off = RowBytesW'(entry_chunk_i) * RowBytesW'(elem_bytes) * RowBytesW'(Lanes)
-            + offset_q;
-        piece.data = entry_payload_i[offset_q[7:6]*(LineW/LaneW)+:(LineW/LaneW)];
+        piece.row_off = RowBytesW'(entry_elem_i) * RowBytesW'(elem_bytes) + offset_q;
+        piece.data = entry_payload_i[offset_q[6]*PieceLanes+:PieceLanes];
         piece.row_last = entry_row_last_i && span_end;
       end
       EntryZeros: begin
@@ -162,6 +164,6 @@ module abx_norm_pack_out
   `ABX_ASSERT_IMPLIES(ZeroRunNotEmpty, entry_valid_i && entry_kind_i == EntryZeros,
                       entry_count_i != '0)
   `ABX_ASSERT_IMPLIES(ChunkNotEmpty, entry_valid_i && entry_kind_i == EntryChunk,
-                      entry_lanes_i != '0 && entry_lanes_i <= 7'(Lanes))
+                      entry_lanes_i != '0 && entry_lanes_i <= 6'(EntryLanes))
 
 endmodule
