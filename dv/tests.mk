@@ -35,6 +35,7 @@ $(eval $(call cocotb_test,arith_fp32_to_bf16,abx_fp32_to_bf16,dv/unit/arith/arit
 $(eval $(call cocotb_test,arith_fp32_scale,abx_fp32_scale,dv/unit/arith/arith.f,test_abx_fp32_scale,dv/unit/arith,))
 $(eval $(call cocotb_test,arith_degree_recip,abx_degree_recip,dv/unit/arith/arith.f,test_abx_degree_recip,dv/unit/arith,))
 $(eval $(call cocotb_test,unit_reduce_norm,abx_reduce_harness,dv/unit/reduce/reduce.f,test_abx_reduce,dv/unit/reduce dv/unit/arith,))
+$(eval $(call cocotb_test,unit_norm,abx_norm_harness,dv/unit/norm/norm.f,test_abx_norm,dv/unit/norm dv/unit/reduce dv/unit/arith,))
 
 # top level: every module on the default build on both simulators, the cache-less
 # build and the parameter ends on the simulator, which builds in seconds

@@ -1,0 +1,13 @@
++incdir+../../../rtl/prim
+../../../rtl/abx_pkg.sv
+-F ../../../rtl/abx_prim.f
+../../../rtl/arith/abx_fp32_add.sv
+../../../rtl/arith/abx_fp32_maxmin.sv
+../../../rtl/arith/abx_fp32_to_bf16.sv
+../../../rtl/arith/abx_lane_op.sv
+../../../rtl/arith/abx_mul_split.sv
+../../../rtl/arith/abx_fp32_scale.sv
+../../../rtl/abx_degree_recip.sv
+../../../rtl/abx_norm_pack_out.sv
+../../../rtl/abx_norm_pack.sv
+abx_norm_harness.sv
