@@ -484,18 +484,51 @@ markers and failed nodes passing as results too.
 Normalization and pack
 ----------------------
 
-Normalization starts a node only after its last entry has retired without
-error, so a failing node writes nothing. It reads the node's words through
-the second copy of the pool and combines the partials in the fixed order
-with three pipelined 64-lane adder levels. The degree reciprocal is formed
-here from a table, two Newton-Raphson steps and a final correction
-(13 stages), so that it equals the integer definition exactly. One small
-multiplier forms each node's factor, the job's INT8 scale (1.0 for FP jobs)
-times the reciprocal, and a six-stage scaler per lane multiplies the FP32 or
-INT32 value by it exactly and rounds once to the output format, with ReLU
-applied before the rounding. Degree-0 runs are expanded into zero rows.
-Normalization accepts one node result per cycle and emits output pieces of
-up to 64 bytes.
+Normalization is sized to the write port, which drains one 64-byte line per
+cycle (16 FP32 or INT32 lanes, 32 BF16 lanes). Node results enter a queue of
+8, so a burst of finished nodes from the reduction does not hold the tree.
+A node starts only after its last entry has retired without error, so a
+failing node writes nothing.
+
+The node's words are read through the second copy of the pool, one word per
+cycle, and combined in the fixed order by three pairing levels of 32 lanes
+each. A level works on half a word per cycle. A chunk of more than 32 lanes
+takes its lower half in the cycle its odd or last word arrives and its upper
+half in the next, so in that next cycle the reader takes no word that is odd
+or last. A short row is combined only in the half that holds its row slot
+(``lane_base``), and is moved down to lane 0 after the last level. Several
+nodes can therefore share one pool word, each reading it in turn. Every half
+chunk becomes one entry of at most 32 lanes, and the reader reserves space
+for it in a queue of 32 entries before the first read.
+
+The degree reciprocal is formed from a table, two Newton-Raphson steps and a
+final correction (13 stages), so that it equals the integer definition
+exactly. One small multiplier forms each node's factor, the job's INT8 scale
+(1.0 for FP jobs) times the reciprocal. Thirty-two six-stage scalers
+multiply the FP32 or INT32 lanes of an entry by it exactly and round once to
+the output format, with ReLU applied before the rounding. Degree-0 runs are
+expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Reads per chunk
+     - Cycles per chunk
+   * - short, any partial count u
+     - u
+     - u
+   * - long, chunk of up to 32 lanes
+     - u
+     - u
+   * - long, more than 32 lanes, u even
+     - u
+     - u
+   * - long, more than 32 lanes, u odd
+     - u
+     - u + 1
 
 Writeback and counters
 ----------------------
