@@ -257,7 +257,8 @@ module abx_norm_pack
   always_comb begin
     upper_meta = new_meta;
     upper_meta.elem = new_meta.elem + RowLenW'(HalfLanes);
-    upper_meta.lanes = (cur_left >= RowLenW'(Lanes)) ? 6'(HalfLanes) : 6'(cur_left - RowLenW'(HalfLanes));
+    upper_meta.lanes = (cur_left >= RowLenW'(Lanes)) ? 6'(HalfLanes)
+        : 6'(cur_left - RowLenW'(HalfLanes));
     upper_meta.row_first = 1'b0;
     upper_meta.row_last = 5'(cur_chunk_q) == cur_chunks - 5'd1;
   end
@@ -317,19 +318,12 @@ module abx_norm_pack
 
   // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials
   // adding the identity; each level combines half a word per cycle
-  logic [Levels:0] stage_valid;
-  logic [Levels:0] stage_half;
-  logic [Levels:0][2:0] stage_index;
-  logic [Levels:0] stage_last;
-  logic [Levels:0][2:0] stage_kind;
-  logic [Levels:0][HalfLanes-1:0][LaneW-1:0] stage_data;
-
-  assign stage_valid[0] = 1'b0;
-  assign stage_half[0]  = 1'b0;
-  assign stage_index[0] = '0;
-  assign stage_last[0]  = 1'b0;
-  assign stage_kind[0]  = '0;
-  assign stage_data[0]  = '0;
+  logic [Levels:1] stage_valid;
+  logic [Levels:1] stage_half;
+  logic [Levels:1][2:0] stage_index;
+  logic [Levels:1] stage_last;
+  logic [Levels:1][2:0] stage_kind;
+  logic [Levels:1][HalfLanes-1:0][LaneW-1:0] stage_data;
 
   // level 0 takes a whole word per cycle and keeps the upper half of a
   // two-half pair for the next cycle

@@ -140,6 +140,7 @@ module abx_norm_harness
   assign out_err_o = piece.err;
 
   // a word the testbench rewrites must not be read in the same cycle
-  `ABX_ASSERT_NEVER(PoolWriteMeetsRead, pool_wr_en_i && pool_rd_en && pool_wr_addr_i == pool_rd_addr)
+  `ABX_ASSERT_NEVER(PoolWriteMeetsRead,
+                    pool_wr_en_i && pool_rd_en && pool_wr_addr_i == pool_rd_addr)
 
 endmodule
