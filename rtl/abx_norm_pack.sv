@@ -151,8 +151,8 @@ module abx_norm_pack
   assign cur_last_read = cur_last_partial && 5'(cur_chunk_q) == cur_chunks - 5'd1;
   assign cur_fire = cur_partial_q[0] || cur_last_partial;
 
-  // the cycle after a two-half combine starts takes no word that combines
-  // and no new entry, because level 0 and the entry line are still busy
+  // the cycle after a two-half pair starts takes no odd or last word and no
+  // new entry, because level 0 and the entry line are still busy with it
   assign blocked = hold_q && (cur_row ? cur_fire : cur_needs_entry);
 
   always_comb begin
