@@ -597,8 +597,8 @@ module abx_norm_pack
   logic recip_valid;
   logic [31:0] recip_factor;
   logic [5:0] recip_shift;
-  job_tag_t [RecipLatency-1:0] recip_tag_q;
-  job_tag_t recip_tag;
+  job_tag_t [RecipLatency-2:0] recip_tag_q;
+  scale_t recip_scale_q;
 
   assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN;
 
@@ -612,11 +612,12 @@ module abx_norm_pack
       .shift_o (recip_shift)
   );
 
+  // the job scale is picked a cycle before the reciprocal is ready, to keep
+  // the select off the factor multiplier's input
   always_ff @(posedge clk_i) begin
-    recip_tag_q <= {recip_tag_q[RecipLatency-2:0], cur_q.info.tag};
+    recip_tag_q   <= {recip_tag_q[RecipLatency-3:0], cur_q.info.tag};
+    recip_scale_q <= job_scale_q[recip_tag_q[RecipLatency-2]];
   end
-
-  assign recip_tag = recip_tag_q[RecipLatency-1];
 
   // node factor, the job scale times M, both normalized so that its top bit is at 54 or 55
   typedef struct packed {
@@ -637,7 +638,7 @@ module abx_norm_pack
       .BWidth(32)
   ) u_node_factor (
       .clk_i    (clk_i),
-      .a_i      (job_scale_q[recip_tag].sig),
+      .a_i      (recip_scale_q.sig),
       .b_i      (recip_norm),
       .product_o(node_product)
   );
@@ -651,7 +652,7 @@ module abx_norm_pack
   end
 
   always_ff @(posedge clk_i) begin
-    node_exp_q[0] <= job_scale_q[recip_tag].exp - ExpW'(recip_shift)
+    node_exp_q[0] <= recip_scale_q.exp - ExpW'(recip_shift)
         - (recip_factor[31] ? ExpW'(0) : ExpW'(1));
     node_exp_q[1] <= node_exp_q[0];
   end
@@ -764,7 +765,7 @@ module abx_norm_pack
 
   `ABX_ASSERT_IMPLIES(FactorReady, use_mean_q, factor_head_valid || node_valid_q[1])
   `ABX_ASSERT_IMPLIES(FactorQueueRoom, factor_push, factor_ready)
-  `ABX_ASSERT_IMPLIES(RecipTagKnown, recip_valid, !$isunknown(recip_tag))
+  `ABX_ASSERT_IMPLIES(RecipScaleKnown, recip_valid, !$isunknown(recip_scale_q))
   `ABX_ASSERT(ScaledLanesAgree, scaled_valid == '0 || scaled_valid == '1)
   `ABX_ASSERT_IMPLIES(ScaledInStep, push_valid && push_meta.kind == ENTRY_CHUNK, scaled_valid[0])
 
