@@ -508,7 +508,11 @@ exactly. One small multiplier forms each node's factor, the job's INT8 scale
 multiply the FP32 or INT32 lanes of an entry by it exactly and round once to
 the output format, with ReLU applied before the rounding. Degree-0 runs are
 expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
-per cycle.
+per cycle, so an entry leaves as one piece in BF16 and as two in FP32 or
+INT32.
+
+The combine takes the following cycles per chunk of a node with u partials in
+use.
 
 .. list-table::
    :header-rows: 1
