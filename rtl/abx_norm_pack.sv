@@ -237,6 +237,7 @@ module abx_norm_pack
   // word stream into the combine tree
   logic word_valid_q;
   logic [2:0] word_index_q;
+  logic [2:0] word_slot_q;
   logic word_last_q;
   logic [2:0] word_kind_q;
   logic entry_valid_q;
@@ -255,6 +256,7 @@ module abx_norm_pack
 
   always_ff @(posedge clk_i) begin
     word_index_q <= cur_partial_q;
+    word_slot_q  <= cur_q.lane_base[5:3];
     word_last_q  <= 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
     word_kind_q  <= lane_kind(cur_ctx.op, cur_ctx.in_fmt);
     entry_meta_q <= new_meta;
@@ -272,7 +274,8 @@ module abx_norm_pack
   assign level_index[0] = word_index_q;
   assign level_last[0]  = word_last_q;
   assign level_kind[0]  = word_kind_q;
-  assign level_data[0]  = pool_rd_data_i;
+  // a node's lanes start at its lane base, a multiple of the smallest row slot
+  assign level_data[0]  = pool_rd_data_i >> {word_slot_q, 8'd0};
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
     logic [Lanes-1:0][LaneW-1:0] held_q;
