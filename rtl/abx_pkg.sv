@@ -323,6 +323,11 @@ package abx_pkg;
     logic node_last;
     err_e err;
     edge_idx_t err_edge;
+    logic [MaxRowsPerGroup-1:0] row_end;
+    slot_info_t [MaxRowsPerGroup-1:0] row_info;
+    err_e [MaxRowsPerGroup-1:0] row_err;
+    edge_idx_t [MaxRowsPerGroup-1:0] row_err_edge;
+    logic marker_tail;
   } lane_group_t;
 
   // reduction to normalization: a finished node, its partials in the pool
@@ -493,6 +498,52 @@ package abx_pkg;
     if (chunks <= 5'd3) return 4'd4;
     if (chunks <= 5'd7) return 4'd2;
     return 4'd1;
+  endfunction
+
+  // lane operation: bit 2 integer lanes, bits 1:0 add, max or min
+  function automatic logic [2:0] lane_kind_of(op_e op, in_fmt_e in_fmt);
+    logic [1:0] kind;
+    unique case (op)
+      OP_MAX:  kind = 2'd1;
+      OP_MIN:  kind = 2'd2;
+      default: kind = 2'd0;
+    endcase
+    return {in_fmt == IN_INT8, kind};
+  endfunction
+
+  // operand that leaves the other unchanged, -0 for FP32 sums
+  function automatic logic [31:0] lane_identity_of(input logic [2:0] kind);
+    unique case (kind)
+      3'd1: return 32'hFF80_0000;
+      3'd2: return 32'h7F80_0000;
+      3'd4: return 32'h0000_0000;
+      3'd5: return 32'h8000_0000;
+      3'd6: return 32'h7FFF_FFFF;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  // max and min of one kind in one step, -0 below +0, a NaN wins as the canonical NaN
+  function automatic logic [31:0] lane_pick_of(input logic [2:0] kind, input logic [31:0] a,
+                                               input logic [31:0] b);
+    logic a_nan;
+    logic b_nan;
+    logic a_above;
+    a_nan = !kind[2] && a[30:23] == 8'hFF && a[22:0] != '0;
+    b_nan = !kind[2] && b[30:23] == 8'hFF && b[22:0] != '0;
+    if (kind[2]) begin
+      a_above = $signed(a) > $signed(b);
+    end else begin
+      a_above = (a[31] ? ~a : {1'b1, a[30:0]}) > (b[31] ? ~b : {1'b1, b[30:0]});
+    end
+    if (a_nan || b_nan) return 32'h7FC0_0000;
+    if (a_above == (kind[1:0] == 2'd1)) return a;
+    return b;
+  endfunction
+
+  // short rows of max and min fill lane groups across nodes
+  function automatic logic fills_groups(input logic [5:0] row_slot, input op_e op);
+    return row_slot != '0 && (op == OP_MAX || op == OP_MIN);
   endfunction
 
   function automatic logic [5:0] row_slot_of(input logic [RowLenW-1:0] row_len);

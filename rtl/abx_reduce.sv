@@ -26,36 +26,24 @@ module abx_reduce
   localparam int unsigned NodeQueueDepth = 32;
   localparam int unsigned NodeQueueCountW = $clog2(NodeQueueDepth + 1);
   localparam int unsigned LandedW = 6;
+  localparam int unsigned Results = MaxRowsPerGroup + 1;
+  localparam int unsigned ResultsW = $clog2(Results + 1);
+  localparam int unsigned FillLatency = 3;
+  localparam int unsigned SlotLanes = 32;
 
   typedef struct packed {
     logic valid;
     logic has_data;
     logic first;
-    logic last;
+    logic fill;
+    logic joins;
+    logic write;
+    logic [MaxRowsPerGroup-1:0] rows;
+    logic [MaxRowsPerGroup-1:0] ends;
+    logic [ResultsW-1:0] results;
     logic [PoolAddrW-1:0] word;
     logic [2:0] kind;
   } acc_meta_t;
-
-  function automatic logic [2:0] lane_kind(input op_e op, input in_fmt_e in_fmt);
-    logic [1:0] kind;
-    unique case (op)
-      OP_MAX:  kind = 2'd1;
-      OP_MIN:  kind = 2'd2;
-      default: kind = 2'd0;
-    endcase
-    return {in_fmt == IN_INT8, kind};
-  endfunction
-
-  function automatic logic [31:0] identity(input logic [2:0] kind);
-    unique case (kind)
-      3'd1: return 32'hFF80_0000;
-      3'd2: return 32'h7F80_0000;
-      3'd4: return 32'h0000_0000;
-      3'd5: return 32'h8000_0000;
-      3'd6: return 32'h7FFF_FFFF;
-      default: return 32'h8000_0000;
-    endcase
-  endfunction
 
   // tree levels of a short-row job, 0 for long rows
   function automatic logic [1:0] tree_levels(input logic [5:0] row_slot);
@@ -92,12 +80,14 @@ module abx_reduce
   logic [6:0] in_words;
   logic [Lanes-1:0] in_expected;
   logic in_reserves;
+  logic in_fill;
 
   assign ctx = job_ctx_i[grp_i.info.tag];
   assign in_data = grp_i.kind != GRP_MARKER;
   assign in_levels = tree_levels(ctx.row_slot);
   assign in_weighted = ctx.op == OP_WSUM;
-  assign in_kind = lane_kind(ctx.op, ctx.in_fmt);
+  assign in_kind = lane_kind_of(ctx.op, ctx.in_fmt);
+  assign in_fill = fills_groups(ctx.row_slot, ctx.op);
   assign in_chunks = (in_levels != 2'd0) ? 5'd1 : ctx.chunks;
   assign in_partials = ctx.partials;
   assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
@@ -115,7 +105,7 @@ module abx_reduce
   end
 
   assign in_words = 7'(in_used) * 7'(in_chunks);
-  assign in_reserves = grp_i.info.kind == ITEM_NODE && grp_i.info.degree != '0
+  assign in_reserves = !in_fill && grp_i.info.kind == ITEM_NODE && grp_i.info.degree != '0
       && !(grp_i.kind == GRP_MARKER && grp_i.node_last);
 
   // open node
@@ -166,23 +156,107 @@ module abx_reduce
   // path of the ops between issue and the accumulator
   logic path_weighted_q;
   logic [1:0] path_levels_q;
+  logic path_fill_q;
   logic [4:0] pending_ops_q;
   logic [3:0] path_latency;
   logic in_path_ok;
   logic pend_path_ok;
 
-  assign path_latency = (path_weighted_q ? 4'd3 : 4'd0) + {path_levels_q, 2'b00};
+  assign path_latency = path_fill_q ? 4'(FillLatency)
+      : (path_weighted_q ? 4'd3 : 4'd0) + {path_levels_q, 2'b00};
   assign in_path_ok = !in_data || pending_ops_q == '0
-      || (in_weighted == path_weighted_q && in_levels == path_levels_q);
+      || (in_weighted == path_weighted_q && in_levels == path_levels_q && in_fill == path_fill_q);
   assign pend_path_ok = pending_ops_q == '0
-      || (in_weighted == path_weighted_q && in_levels == path_levels_q);
+      || (in_weighted == path_weighted_q && in_levels == path_levels_q && !path_fill_q);
 
   // node results wait here until their last write has landed
-  logic queue_push;
   logic queue_ready;
   logic queue_pop_valid;
-  node_result_t queue_push_data;
+  logic [ResultsW-1:0] queue_push_count;
+  node_result_t [Results-1:0] queue_push_data;
+  logic [NodeQueueCountW-1:0] queue_free;
   logic [NodeQueueCountW-1:0] queue_count;
+
+  assign queue_ready = queue_free != '0;
+
+  // max and min groups of several nodes
+  logic fill_open_q;
+  err_e fill_err_q;
+  edge_idx_t fill_err_edge_q;
+  logic [MaxRowsPerGroup-1:0] fill_rows;
+  logic [MaxRowsPerGroup-1:0] fill_ends;
+  logic fill_marker;
+  logic fill_word;
+  logic [ResultsW-1:0] fill_count;
+  node_result_t [Results-1:0] fill_results;
+  logic fill_open_next;
+  err_e fill_err_next;
+  edge_idx_t fill_err_edge_next;
+  logic fill_room;
+
+  always_comb begin
+    logic open;
+    err_e err;
+    edge_idx_t err_edge;
+    logic [ResultsW-1:0] last_end;
+    fill_rows = (grp_i.kind == GRP_SHORT) ? grp_i.row_valid : '0;
+    fill_ends = fill_rows & grp_i.row_end;
+    fill_marker = grp_i.kind == GRP_MARKER || grp_i.marker_tail;
+    fill_word = fill_ends != '0;
+    open = fill_open_q;
+    err = fill_err_q;
+    err_edge = fill_err_edge_q;
+    last_end = '0;
+    fill_count = '0;
+    fill_results = '0;
+
+    // results in row order
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      if (fill_rows[row]) begin
+        if (!open) begin
+          err = ERR_NONE;
+          err_edge = '0;
+        end
+        if (err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
+          err = grp_i.row_err[row];
+          err_edge = grp_i.row_err_edge[row];
+        end
+        open = !fill_ends[row];
+        if (fill_ends[row]) begin
+          fill_results[fill_count].info = grp_i.row_info[row];
+          fill_results[fill_count].pool_base = alloc_q;
+          fill_results[fill_count].lane_base = 6'(row * 32'(ctx.row_slot));
+          fill_results[fill_count].partials_used = 4'd1;
+          fill_results[fill_count].err = err;
+          fill_results[fill_count].err_edge = (err == ERR_NONE) ? '0 : err_edge;
+          last_end = fill_count;
+          fill_count = fill_count + 1'b1;
+        end
+      end
+    end
+    if (fill_word) begin
+      fill_results[last_end].release_words = 7'd1;
+    end
+
+    // a marker closes the open node and reports its first error
+    if (fill_marker) begin
+      fill_results[fill_count].info = grp_i.info;
+      if (open && err != ERR_NONE) begin
+        fill_results[fill_count].err = err;
+        fill_results[fill_count].err_edge = err_edge;
+      end else begin
+        fill_results[fill_count].err = grp_i.err;
+        fill_results[fill_count].err_edge = grp_i.err_edge;
+      end
+      fill_count = fill_count + 1'b1;
+      open = 1'b0;
+    end
+    fill_open_next = open;
+    fill_err_next = open ? err : ERR_NONE;
+    fill_err_edge_next = open ? err_edge : '0;
+  end
+
+  assign fill_room = (!fill_word || free_q != '0) && 32'(fill_count) <= 32'(queue_free);
 
   // decision
   typedef enum logic [1:0] {
@@ -207,6 +281,8 @@ module abx_reduce
       end else if (grp_valid_i) begin
         action = pend_path_ok ? ACT_FLUSH : ACT_NONE;
       end
+    end else if (grp_valid_i && in_fill) begin
+      action = (fill_room && in_path_ok) ? ACT_ISSUE : ACT_NONE;
     end else if (grp_valid_i && room) begin
       if (grp_i.kind == GRP_LONG && !alone_complete && !grp_i.node_last) begin
         action = ACT_HOLD;
@@ -233,6 +309,7 @@ module abx_reduce
   logic op_first;
   logic op_data;
   logic op_last;
+  logic op_fill;
 
   assign op_src_kind = (action == ACT_FLUSH) ? pend_q.kind : grp_i.kind;
   assign op_src_group = (action == ACT_FLUSH) ? pend_q.group : grp_i.group;
@@ -240,8 +317,9 @@ module abx_reduce
   assign op_src_rows = (action == ACT_FLUSH) ? pend_q.row_valid : grp_i.row_valid;
   assign op_src_weight = (action == ACT_FLUSH) ? pend_q.weight : grp_i.weight;
   assign op_base = (action == ACT_FLUSH) ? node_base_q : eff_base;
-  assign op_data = op_src_kind != GRP_MARKER && eff_used != '0;
-  assign op_last = action == ACT_ISSUE && grp_i.node_last;
+  assign op_fill = action == ACT_ISSUE && in_fill;
+  assign op_data = op_fill ? fill_rows != '0 : op_src_kind != GRP_MARKER && eff_used != '0;
+  assign op_last = action == ACT_ISSUE && !in_fill && grp_i.node_last;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge
     always_comb begin
@@ -279,23 +357,33 @@ module abx_reduce
       op_meta_q <= '0;
       path_weighted_q <= 1'b0;
       path_levels_q <= '0;
+      path_fill_q <= 1'b0;
     end else begin
       op_meta_q.valid <= issue;
       op_meta_q.has_data <= issue && op_data;
-      op_meta_q.first <= op_first;
-      op_meta_q.last <= op_last;
-      op_meta_q.word <= op_word;
+      op_meta_q.first <= op_first && !op_fill;
+      op_meta_q.fill <= (issue && op_data) ? op_fill : path_fill_q;
+      op_meta_q.joins <= op_fill && fill_open_q && fill_rows[0];
+      op_meta_q.write <= op_fill && fill_word;
+      op_meta_q.rows <= op_fill ? fill_rows : '0;
+      op_meta_q.ends <= op_fill ? fill_ends : '0;
+      op_meta_q.results <= issue ? queue_push_count : '0;
+      op_meta_q.word <= op_fill ? alloc_q : op_word;
       op_meta_q.kind <= in_kind;
       if (issue && op_data) begin
         path_weighted_q <= in_weighted;
         path_levels_q   <= in_levels;
+        path_fill_q     <= op_fill;
       end
     end
   end
 
+  logic [MaxRowsPerGroup-1:0] op_ends_q;
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       op_lanes_q  <= op_lanes;
+      op_ends_q   <= fill_ends;
       op_rows_q   <= (in_levels != 2'd0) ? op_src_rows : 8'h01;
       op_weight_q <= op_src_weight;
       op_wfrac_q  <= ctx.wfrac;
@@ -310,12 +398,21 @@ module abx_reduce
       node_used_q <= '0;
       node_err_q <= ERR_NONE;
       node_err_edge_q <= '0;
+      fill_open_q <= 1'b0;
+      fill_err_q <= ERR_NONE;
+      fill_err_edge_q <= '0;
       pend_valid_q <= 1'b0;
       pend_mask_q <= '0;
       alloc_q <= '0;
       free_q <= 7'(PoolWords);
     end else begin
-      if (accept) begin
+      if (op_fill) begin
+        fill_open_q <= fill_open_next;
+        fill_err_q <= fill_err_next;
+        fill_err_edge_q <= fill_err_edge_next;
+      end
+
+      if (accept && !in_fill) begin
         node_open_q <= !grp_i.node_last;
         node_base_q <= eff_base;
         node_used_q <= eff_used;
@@ -333,9 +430,11 @@ module abx_reduce
 
       if (accept && starting && in_reserves) begin
         alloc_q <= alloc_q + PoolAddrW'(in_words);
+      end else if (op_fill && fill_word) begin
+        alloc_q <= alloc_q + 1'b1;
       end
       free_q <= free_q - ((accept && starting && in_reserves) ? in_words : 7'd0)
-          + (pool_release_valid_i ? pool_release_words_i : 7'd0);
+          - 7'(op_fill && fill_word) + (pool_release_valid_i ? pool_release_words_i : 7'd0);
     end
   end
 
@@ -370,6 +469,8 @@ module abx_reduce
       .weighted_i (path_weighted_q),
       .wfrac_i    (op_wfrac_q),
       .levels_i   (path_levels_q),
+      .scan_i     (path_fill_q),
+      .row_end_i  (op_ends_q),
       .lanes_o    (path_lanes)
   );
 
@@ -395,11 +496,15 @@ module abx_reduce
 
   assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-4'd1];
 
+  // ops stay pending until they land, so the sum and scan landing points never meet
+  logic sum_lands;
+  logic fill_lands;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_ops_q <= '0;
     end else begin
-      pending_ops_q <= pending_ops_q + 5'(issue) - 5'(acc_in.valid);
+      pending_ops_q <= pending_ops_q + 5'(issue) - 5'(sum_lands) - 5'(fill_lands);
     end
   end
 
@@ -412,8 +517,9 @@ module abx_reduce
   logic [Lanes-1:0] acc_sum_valid;
   logic pool_write;
   logic [PoolAddrW-1:0] pool_wr_addr;
+  logic [Lanes-1:0][LaneW-1:0] pool_wr_data;
 
-  assign acc_read = acc_in.valid && acc_in.has_data && !acc_in.first;
+  assign acc_read = acc_in.valid && acc_in.has_data && !acc_in.first && !acc_in.fill;
 
   abx_ram_1r1w #(
       .Depth(PoolWords),
@@ -422,7 +528,7 @@ module abx_reduce
       .clk_i    (clk_i),
       .wr_en_i  (pool_write),
       .wr_addr_i(pool_wr_addr),
-      .wr_data_i(acc_sum),
+      .wr_data_i(pool_wr_data),
       .rd_en_i  (acc_read),
       .rd_addr_i(acc_in.word),
       .rd_data_o(acc_rd_data)
@@ -435,7 +541,7 @@ module abx_reduce
       .clk_i    (clk_i),
       .wr_en_i  (pool_write),
       .wr_addr_i(pool_wr_addr),
-      .wr_data_i(acc_sum),
+      .wr_data_i(pool_wr_data),
       .rd_en_i  (pool_rd_en_i),
       .rd_addr_i(pool_rd_addr_i),
       .rd_data_o(pool_rd_data_o)
@@ -445,12 +551,12 @@ module abx_reduce
     if (!rst_ni) begin
       acc_meta_q <= '0;
     end else begin
-      acc_meta_q <= {acc_meta_q[AccLatency-2:0], acc_in};
+      acc_meta_q <= {acc_meta_q[AccLatency-2:0], acc_in.fill ? acc_meta_t'('0) : acc_in};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (acc_in.has_data) begin
+    if (acc_in.has_data && !acc_in.fill) begin
       acc_lanes_q <= path_lanes;
     end
   end
@@ -461,39 +567,140 @@ module abx_reduce
         .rst_ni  (rst_ni),
         .valid_i (acc_meta_q[0].has_data),
         .kind_i  (acc_meta_q[0].kind),
-        .a_i     (acc_meta_q[0].first ? identity(acc_meta_q[0].kind) : acc_rd_data[lane]),
+        .a_i     (acc_meta_q[0].first ? lane_identity_of(acc_meta_q[0].kind) : acc_rd_data[lane]),
         .b_i     (acc_lanes_q[lane]),
         .valid_o (acc_sum_valid[lane]),
         .result_o(acc_sum[lane])
     );
   end
 
-  assign pool_write   = acc_meta_q[AccLatency-1].has_data;
-  assign pool_wr_addr = acc_meta_q[AccLatency-1].word;
+  // join and keep the open node's value
+  logic [Lanes-1:0][LaneW-1:0] fill_word_d;
+  logic [Lanes-1:0][LaneW-1:0] fill_word_q;
+  logic [SlotLanes-1:0][LaneW-1:0] open_value_q;
+  logic [SlotLanes-1:0][LaneW-1:0] open_value_d;
+  logic open_value_keep;
+  acc_meta_t fill_meta_q;
+
+  always_comb begin
+    logic [2:0] first_end;
+    logic [2:0] last_row;
+    logic first_found;
+    logic [SlotLanes-1:0][LaneW-1:0] joined;
+    logic [SlotLanes-1:0][LaneW-1:0] last_block;
+    first_end = '0;
+    last_row = '0;
+    first_found = 1'b0;
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      if (acc_in.rows[row]) begin
+        last_row = 3'(row);
+      end
+      if (acc_in.ends[row] && !first_found) begin
+        first_found = 1'b1;
+        first_end   = 3'(row);
+      end
+    end
+    if (!first_found) begin
+      first_end = last_row;
+    end
+
+    // slots of the first node's last row and of the group's last row
+    for (int lane = 0; lane < SlotLanes; lane++) begin
+      logic [31:0] first_value;
+      unique case (path_levels_q)
+        2'd1: begin
+          first_value = path_lanes[(32*first_end+lane)%Lanes];
+          last_block[lane] = path_lanes[(32*last_row+lane)%Lanes];
+        end
+        2'd2: begin
+          first_value = path_lanes[(16*first_end+lane%16)%Lanes];
+          last_block[lane] = path_lanes[(16*last_row+lane%16)%Lanes];
+        end
+        default: begin
+          first_value = path_lanes[(8*first_end+lane%8)%Lanes];
+          last_block[lane] = path_lanes[(8*last_row+lane%8)%Lanes];
+        end
+      endcase
+      joined[lane] = acc_in.joins ? lane_pick_of(acc_in.kind, open_value_q[lane], first_value) :
+          first_value;
+    end
+
+    fill_word_d = path_lanes;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [2:0] row;
+      logic [4:0] offset;
+      unique case (path_levels_q)
+        2'd1: begin
+          row = 3'(lane / 32);
+          offset = 5'(lane % 32);
+        end
+        2'd2: begin
+          row = 3'(lane / 16);
+          offset = 5'(lane % 16);
+        end
+        default: begin
+          row = 3'(lane / 8);
+          offset = 5'(lane % 8);
+        end
+      endcase
+      if (acc_in.joins && row == first_end) begin
+        fill_word_d[lane] = joined[offset];
+      end
+    end
+
+    open_value_keep = acc_in.valid && acc_in.fill && acc_in.has_data && !acc_in.ends[last_row];
+    open_value_d = (first_end == last_row) ? joined : last_block;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_meta_q <= '0;
+    end else begin
+      fill_meta_q <= acc_in.fill ? acc_in : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_in.valid && acc_in.fill && acc_in.write) begin
+      fill_word_q <= fill_word_d;
+    end
+    if (open_value_keep) begin
+      open_value_q <= open_value_d;
+    end
+  end
+
+  assign pool_write = acc_meta_q[AccLatency-1].has_data || (fill_meta_q.valid && fill_meta_q.write);
+  assign pool_wr_addr = fill_meta_q.valid ? fill_meta_q.word : acc_meta_q[AccLatency-1].word;
+  assign pool_wr_data = fill_meta_q.valid ? fill_word_q : acc_sum;
 
   // node results
   always_comb begin
-    queue_push_data = '0;
-    queue_push_data.info = grp_i.info;
-    queue_push_data.pool_base = eff_base;
-    queue_push_data.partials_used = eff_used;
-    queue_push_data.lane_base = '0;
-    queue_push_data.release_words = 7'(eff_used) * 7'(in_chunks);
-    queue_push_data.err = eff_err;
-    queue_push_data.err_edge = eff_err_edge;
+    queue_push_data  = '0;
+    queue_push_count = '0;
+    if (op_fill) begin
+      queue_push_data  = fill_results;
+      queue_push_count = fill_count;
+    end else if (op_last) begin
+      queue_push_data[0].info = grp_i.info;
+      queue_push_data[0].pool_base = eff_base;
+      queue_push_data[0].partials_used = eff_used;
+      queue_push_data[0].lane_base = '0;
+      queue_push_data[0].release_words = 7'(eff_used) * 7'(in_chunks);
+      queue_push_data[0].err = eff_err;
+      queue_push_data[0].err_edge = eff_err_edge;
+      queue_push_count = ResultsW'(1);
+    end
   end
 
-  assign queue_push = op_last;
-
-  abx_fifo #(
-      .Width($bits(node_result_t)),
-      .Depth(NodeQueueDepth)
+  abx_reduce_queue #(
+      .Depth (NodeQueueDepth),
+      .Pushes(Results)
   ) u_node_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(queue_push),
-      .push_ready_o(queue_ready),
+      .push_count_i(queue_push_count),
       .push_data_i (queue_push_data),
+      .free_o      (queue_free),
       .pop_valid_o (queue_pop_valid),
       .pop_ready_i (node_valid_o && node_ready_i),
       .pop_data_o  (node_o),
@@ -501,16 +708,17 @@ module abx_reduce
   );
 
   logic [LandedW-1:0] landed_q;
-  logic landing;
 
-  assign landing = acc_meta_q[AccLatency-1].valid && acc_meta_q[AccLatency-1].last;
+  assign sum_lands = acc_meta_q[AccLatency-1].valid;
+  assign fill_lands = fill_meta_q.valid;
   assign node_valid_o = queue_pop_valid && landed_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       landed_q <= '0;
     end else begin
-      landed_q <= landed_q + LandedW'(landing) - LandedW'(node_valid_o && node_ready_i);
+      landed_q <= landed_q + LandedW'(acc_meta_q[AccLatency-1].results)
+          + LandedW'(fill_meta_q.results) - LandedW'(node_valid_o && node_ready_i);
     end
   end
 
@@ -536,25 +744,34 @@ module abx_reduce
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
   `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o, node_ready_i, node_o)
   `ABX_ASSERT_NEVER(ReadAfterWriteHazard, acc_read && read_hazard)
-  `ABX_ASSERT_NEVER(WriteFirstHazard, acc_in.has_data && acc_in.first && read_hazard)
+  `ABX_ASSERT_NEVER(WriteFirstHazard,
+                    acc_in.has_data && acc_in.first && !acc_in.fill && read_hazard)
+  `ABX_ASSERT_NEVER(LandingsMeet, sum_lands && fill_lands)
+  `ABX_ASSERT_IMPLIES(FillRowsFromZero, op_fill, ((fill_rows + 8'd1) & fill_rows) == '0)
+  `ABX_ASSERT_IMPLIES(FillJoinHasValue, acc_in.valid && acc_in.joins, acc_in.rows[0])
   `ABX_ASSERT_IMPLIES(FlushOnlyOnError, action == ACT_FLUSH,
                       pend_q.err != ERR_NONE || grp_i.err != ERR_NONE || node_err_q != ERR_NONE)
   `ABX_ASSERT_IMPLIES(ChunkInRange, grp_valid_i && grp_i.kind == GRP_LONG,
                       5'(grp_i.chunk) < in_chunks || in_chunks == 5'd16)
   `ABX_ASSERT_IMPLIES(LanesWithinRow, grp_valid_i && grp_i.kind == GRP_LONG,
                       (grp_i.lane_valid & ~in_expected) == '0)
-  `ABX_ASSERT_IMPLIES(GroupWithinPartials, issue && op_data && eff_err == ERR_NONE,
+  `ABX_ASSERT_IMPLIES(GroupWithinPartials, issue && !op_fill && op_data && eff_err == ERR_NONE,
                       (op_src_group < 32'(in_partials)) == op_first)
-  `ABX_ASSERT_IMPLIES(DataHasWords, issue && op_src_kind != GRP_MARKER && eff_err == ERR_NONE,
+  `ABX_ASSERT_IMPLIES(DataHasWords,
+                      issue && !op_fill && op_src_kind != GRP_MARKER && eff_err == ERR_NONE,
                       eff_used != '0)
   `ABX_ASSERT_NEVER(PoolOverflow, free_q > 7'(PoolWords))
   `ABX_ASSERT_IMPLIES(ReleaseFits, pool_release_valid_i,
                       free_q + pool_release_words_i <= 7'(PoolWords))
-  `ABX_ASSERT_IMPLIES(PathDrained, issue && op_data && pending_ops_q != '0,
-                      in_weighted == path_weighted_q && in_levels == path_levels_q)
+  `ABX_ASSERT_IMPLIES(
+      PathDrained, issue && op_data && pending_ops_q != '0,
+      in_weighted == path_weighted_q && in_levels == path_levels_q && op_fill == path_fill_q)
   `ABX_ASSERT_NEVER(LandedOverrun, landed_q > LandedW'(queue_count))
   `ABX_ASSERT(AccLanesAgree, acc_sum_valid == '0 || acc_sum_valid == '1)
-  `ABX_ASSERT_IMPLIES(QueueRoom, queue_push, queue_ready)
+  `ABX_ASSERT_IMPLIES(QueueRoom, issue, 32'(queue_push_count) <= 32'(queue_free))
+  `ABX_ASSERT_IMPLIES(FillWordRoom, op_fill && fill_word, free_q != '0)
   `ABX_COVER(HalfChunkMerged, action == ACT_ISSUE && pend_valid_q)
+  `ABX_COVER(FillSeveralNodes, op_fill && fill_count > ResultsW'(2))
+  `ABX_COVER(FillJoinEnds, acc_in.valid && acc_in.joins && acc_in.ends != '0)
 
 endmodule

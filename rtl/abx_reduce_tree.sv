@@ -13,6 +13,8 @@ module abx_reduce_tree
     input  logic                                  weighted_i,
     input  logic [                3:0]            wfrac_i,
     input  logic [                1:0]            levels_i,
+    input  logic                                  scan_i,
+    input  logic [MaxRowsPerGroup-1:0]            row_end_i,
     output logic [          Lanes-1:0][LaneW-1:0] lanes_o
 );
 
@@ -21,17 +23,7 @@ module abx_reduce_tree
   localparam int unsigned Level1Lanes = Lanes / 2;
   localparam int unsigned Level2Lanes = Lanes / 4;
   localparam int unsigned Level3Lanes = Lanes / 8;
-
-  function automatic logic [31:0] identity(input logic [2:0] kind);
-    unique case (kind)
-      3'd1: return 32'hFF80_0000;
-      3'd2: return 32'h7F80_0000;
-      3'd4: return 32'h0000_0000;
-      3'd5: return 32'h8000_0000;
-      3'd6: return 32'h7FFF_FFFF;
-      default: return 32'h8000_0000;
-    endcase
-  endfunction
+  localparam int unsigned ScanLevels = 3;
 
   function automatic logic [15:0] fixed_weight(input logic [31:0] weight, input logic [3:0] frac);
     logic nan;
@@ -144,12 +136,14 @@ module abx_reduce_tree
   logic [MaxRowsPerGroup-1:0] tree_rows;
   logic [Lanes-1:0][LaneW-1:0] tree_in;
   logic [31:0] tree_identity;
+  logic pair_valid;
 
   assign tree_valid = weighted_i ? mul_valid_q[MulLatency-1] : valid_i;
+  assign pair_valid = tree_valid && !scan_i;
   assign tree_kind = weighted_i ? mul_kind_q[MulLatency-1] : kind_i;
   assign tree_rows = weighted_i ? mul_rows_q[MulLatency-1] : row_valid_i;
   assign tree_in = !weighted_i ? lanes_i : mul_kind_q[MulLatency-1][2] ? int_products_d : products;
-  assign tree_identity = identity(tree_kind);
+  assign tree_identity = lane_identity_of(tree_kind);
 
   // level 1 adds row 2i to row 2i+1, an absent row adding the identity
   logic [Level1Lanes-1:0][31:0] level1_out;
@@ -190,7 +184,7 @@ module abx_reduce_tree
     abx_lane_op u_op (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (tree_valid && levels_i != 2'd0),
+        .valid_i (pair_valid && levels_i != 2'd0),
         .kind_i  (tree_kind),
         .a_i     (left_present ? left : tree_identity),
         .b_i     (right_present ? right : tree_identity),
@@ -216,7 +210,7 @@ module abx_reduce_tree
   logic [OpLatency-1:0][2:0] level2_kind_q;
   logic [31:0] level2_identity;
 
-  assign level2_identity  = identity(level1_kind_q[OpLatency-1]);
+  assign level2_identity  = lane_identity_of(level1_kind_q[OpLatency-1]);
   assign quads_present[0] = level1_pairs_q[OpLatency-1][0] || level1_pairs_q[OpLatency-1][1];
   assign quads_present[1] = level1_pairs_q[OpLatency-1][2] || level1_pairs_q[OpLatency-1][3];
 
@@ -262,7 +256,7 @@ module abx_reduce_tree
   logic [Level3Lanes-1:0] level3_valid;
   logic [31:0] level3_identity;
 
-  assign level3_identity = identity(level2_kind_q[OpLatency-1]);
+  assign level3_identity = lane_identity_of(level2_kind_q[OpLatency-1]);
 
   for (genvar l = 0; l < Level3Lanes; l++) begin : g_level3
     abx_lane_op u_op (
@@ -277,19 +271,100 @@ module abx_reduce_tree
     );
   end
 
+  // segmented max and min scan, one compare per level and cycle
+  // row r takes row r - 2^l when no node starts between them, so every row ends
+  // up holding its node's value up to it. this is only exact for max and min.
+  logic [ScanLevels:0][Lanes-1:0][LaneW-1:0] scan_data;
+  logic [ScanLevels:0][MaxRowsPerGroup-1:0] scan_head;
+  logic [ScanLevels:0] scan_valid;
+  logic [ScanLevels:0][2:0] scan_kind;
+
+  assign scan_valid[0] = valid_i && scan_i;
+  assign scan_kind[0]  = kind_i;
+  assign scan_data[0]  = lanes_i;
+
+  for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_head
+    if (row == 0) begin : g_first
+      assign scan_head[0][row] = 1'b1;
+    end else begin : g_later
+      assign scan_head[0][row] = row_end_i[row-1] || !row_valid_i[row] || !row_valid_i[row-1];
+    end
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : g_scan
+    localparam int unsigned Reach = 1 << level;
+
+    logic [Lanes-1:0][LaneW-1:0] next_data;
+    logic [MaxRowsPerGroup-1:0] next_head;
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      always_comb begin
+        int unsigned row;
+        int unsigned partner;
+        unique case (levels_i)
+          2'd1: row = lane / 32;
+          2'd2: row = lane / 16;
+          default: row = lane / 8;
+        endcase
+        unique case (levels_i)
+          2'd1: partner = 32 * Reach;
+          2'd2: partner = 16 * Reach;
+          default: partner = 8 * Reach;
+        endcase
+        next_data[lane] = scan_data[level][lane];
+        if (row >= Reach && lane >= partner && !scan_head[level][row]) begin
+          next_data[lane] = lane_pick_of(scan_kind[level], scan_data[level][(lane-partner)%Lanes],
+                                         scan_data[level][lane]);
+        end
+      end
+    end
+
+    for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_flag
+      if (row >= Reach) begin : g_reach
+        assign next_head[row] = scan_head[level][row] || scan_head[level][row-Reach];
+      end else begin : g_edge
+        assign next_head[row] = scan_head[level][row];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scan_valid[level+1] <= 1'b0;
+      end else begin
+        scan_valid[level+1] <= scan_valid[level];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (scan_valid[level]) begin
+        scan_data[level+1] <= next_data;
+        scan_head[level+1] <= next_head;
+        scan_kind[level+1] <= scan_kind[level];
+      end
+    end
+  end
+
   // result at the exit of the path in use
   always_comb begin
     lanes_o = '0;
-    unique case (levels_i)
-      2'd0: lanes_o = tree_in;
-      2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
-      2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
-      default: lanes_o[Level3Lanes-1:0] = level3_out;
-    endcase
+    if (scan_i) begin
+      lanes_o = scan_data[ScanLevels];
+    end else begin
+      unique case (levels_i)
+        2'd0: lanes_o = tree_in;
+        2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
+        2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
+        default: lanes_o[Level3Lanes-1:0] = level3_out;
+      endcase
+    end
   end
 
   `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
   `ABX_ASSERT_IMPLIES(GroupNotEmpty, valid_i && levels_i != 2'd0, row_valid_i != '0)
+  `ABX_ASSERT_IMPLIES(ScanOnlyMaxMin, valid_i && scan_i,
+                      kind_i[1:0] != 2'd0 && !weighted_i && levels_i != 2'd0)
+  `ABX_ASSERT_IMPLIES(ScanRowsFromZero, valid_i && scan_i,
+                      ((row_valid_i + 8'd1) & row_valid_i) == '0)
   `ABX_ASSERT_IMPLIES(ProductsInStep, mul_valid_q[MulLatency-1] && !mul_kind_q[MulLatency-1][2],
                       product_valid[0])
   `ABX_ASSERT_IMPLIES(IntWeightsOnlyForSums, int_weighted, kind_i == 3'd4)
@@ -300,5 +375,6 @@ module abx_reduce_tree
   `ABX_ASSERT(Level2LanesAgree, level2_valid == '0 || level2_valid == '1)
   `ABX_ASSERT(Level3LanesAgree, level3_valid == '0 || level3_valid == '1)
   `ABX_COVER(Level3Used, level3_valid[0])
+  `ABX_COVER(ScanSeveralNodes, scan_valid[0] && levels_i == 2'd3 && row_end_i[6:0] != '0)
 
 endmodule

@@ -36,6 +36,7 @@ module abx_unpack
     logic half_reach;
     logic tail_half_reach;
     logic short_row;
+    logic fill;
     in_fmt_e fmt;
     logic [31:0] group;
     logic [3:0] chunk;
@@ -71,6 +72,7 @@ module abx_unpack
     assign incoming[i].edge_num = retire_i[i].meta.edge_num;
     assign incoming[i].weight = retire_i[i].meta.weight;
     assign incoming[i].info = retire_i[i].info;
+    assign incoming[i].fill = fills_groups(incoming[i].row_slot, ctx.op);
 
     abx_unpack_lane u_lane (
         .clk_i            (clk_i),
@@ -151,9 +153,11 @@ module abx_unpack
 
   logic [Width-1:0] beat_valid;
   piece_t [Width-1:0] queued;
+  piece_t [Width-1:0] replayed;
   piece_t [Width-1:0] beat;
   logic replay_q;
   logic [2:0] start_lane_q;
+  logic [2:0] fill_q;
 
   assign beat_valid = (queue_count_q != '0) ? queue_valid_q[queue_rd_q] : '0;
   assign queued = queue_q[queue_rd_q];
@@ -161,17 +165,65 @@ module abx_unpack
   // the last piece of a row can close two chunks, so it closes the first,
   // stays in the queue and comes back holding only its tail
   always_comb begin
-    beat = queued;
+    replayed = queued;
     for (int i = 0; i < Width; i++) begin
       if (replay_q && 3'(i) == start_lane_q) begin
-        beat[i].start = '0;
-        beat[i].head_end = 9'(queued[i].tail_end);
-        beat[i].tail_end = '0;
-        beat[i].straddle = 1'b0;
-        beat[i].completes = 1'b1;
-        beat[i].chunk = queued[i].chunk + 1'b1;
-        beat[i].half_reach = queued[i].tail_half_reach;
-        beat[i].lane_count = queued[i].tail_lanes;
+        replayed[i].start = '0;
+        replayed[i].head_end = 9'(queued[i].tail_end);
+        replayed[i].tail_end = '0;
+        replayed[i].straddle = 1'b0;
+        replayed[i].completes = 1'b1;
+        replayed[i].chunk = queued[i].chunk + 1'b1;
+        replayed[i].half_reach = queued[i].tail_half_reach;
+        replayed[i].lane_count = queued[i].tail_lanes;
+      end
+    end
+  end
+
+  // max and min rows take the next free row, whatever their node
+  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
+    unique case (row_slot)
+      6'd8: return 3'd7;
+      6'd16: return 3'd3;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+  function automatic line_t rotate_up(input line_t data, input logic [5:0] bytes);
+    logic [2*LineW-1:0] doubled;
+    doubled = {data, data};
+    return doubled[(7'd64-7'(bytes))*8+:LineW];
+  endfunction
+
+  logic [2:0] fill_after;
+
+  always_comb begin
+    logic [2:0] filled;
+    filled = fill_q;
+    beat   = replayed;
+    for (int i = 0; i < Width; i++) begin
+      if (beat_valid[i] && 3'(i) >= start_lane_q) begin
+        if (replayed[i].marker) begin
+          filled = '0;
+        end else if (replayed[i].fill) begin
+          logic [8:0] slot_bytes;
+          logic [8:0] moved;
+          unique case (replayed[i].fmt)
+            IN_FP32: slot_bytes = 9'(replayed[i].row_slot) << 2;
+            IN_BF16: slot_bytes = 9'(replayed[i].row_slot) << 1;
+            default: slot_bytes = 9'(replayed[i].row_slot);
+          endcase
+          moved = 9'(filled) * slot_bytes - 9'(replayed[i].row_index) * slot_bytes;
+          beat[i].start = replayed[i].start + moved;
+          beat[i].head_end = replayed[i].head_end + moved;
+          beat[i].data = rotate_up(replayed[i].data, 6'(moved));
+          beat[i].row_index = filled;
+          beat[i].group = '0;
+          beat[i].completes = replayed[i].edge_last && filled == last_row_of(replayed[i].row_slot);
+          if (replayed[i].edge_last) begin
+            filled = (filled + 3'd1) & last_row_of(replayed[i].row_slot);
+          end
+        end
       end
     end
   end
@@ -183,6 +235,10 @@ module abx_unpack
   logic half_full_q;
   logic [MaxRowsPerGroup-1:0] rows_q;
   logic [MaxRowsPerGroup-1:0][31:0] weights_q;
+  logic [MaxRowsPerGroup-1:0] ends_q;
+  slot_info_t [MaxRowsPerGroup-1:0] infos_q;
+  err_e [MaxRowsPerGroup-1:0] row_errs_q;
+  edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_q;
   header_t header_q;
   err_e node_err_q;
   edge_idx_t node_err_edge_q;
@@ -234,9 +290,21 @@ module abx_unpack
 
   assign pop = advance && beat_valid != '0 && !second_found && !double_close;
 
+  always_comb begin
+    fill_after = fill_q;
+    for (int i = 0; i < Width; i++) begin
+      if (consume[i] && beat[i].marker) begin
+        fill_after = '0;
+      end else if (consume[i] && beat[i].fill && beat[i].edge_last) begin
+        fill_after = (beat[i].row_index + 3'd1) & last_row_of(beat[i].row_slot);
+      end
+    end
+  end
+
   piece_t closing;
   logic   closes_group;
   logic   closes_marker;
+  logic   flushes_rows;
 
   logic   unused_closing;
 
@@ -377,6 +445,47 @@ module abx_unpack
     end
   end
 
+  assign flushes_rows = closes_marker && closing.fill && rows_now != '0;
+
+  // node end, slot facts and first error per row
+  logic [MaxRowsPerGroup-1:0] ends_now;
+  slot_info_t [MaxRowsPerGroup-1:0] infos_now;
+  err_e [MaxRowsPerGroup-1:0] row_errs_now;
+  edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_now;
+  logic [MaxRowsPerGroup-1:0] ends_next;
+  slot_info_t [MaxRowsPerGroup-1:0] infos_next;
+  err_e [MaxRowsPerGroup-1:0] row_errs_next;
+  edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_next;
+
+  always_comb begin
+    ends_now = ends_q;
+    infos_now = infos_q;
+    row_errs_now = row_errs_q;
+    row_err_edges_now = row_err_edges_q;
+    ends_next = '0;
+    infos_next = '0;
+    row_errs_next = '{default: ERR_NONE};
+    row_err_edges_next = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (to_current[i] && beat[i].fill) begin
+        ends_now[beat[i].row_index]  = ends_now[beat[i].row_index] || beat[i].node_end;
+        infos_now[beat[i].row_index] = beat[i].info;
+        if (row_errs_now[beat[i].row_index] == ERR_NONE && beat[i].err != ERR_NONE) begin
+          row_errs_now[beat[i].row_index] = beat[i].err;
+          row_err_edges_now[beat[i].row_index] = beat[i].edge_num;
+        end
+      end
+      if (to_next[i] && beat[i].fill) begin
+        ends_next[beat[i].row_index]  = ends_next[beat[i].row_index] || beat[i].node_end;
+        infos_next[beat[i].row_index] = beat[i].info;
+        if (row_errs_next[beat[i].row_index] == ERR_NONE && beat[i].err != ERR_NONE) begin
+          row_errs_next[beat[i].row_index] = beat[i].err;
+          row_err_edges_next[beat[i].row_index] = beat[i].edge_num;
+        end
+      end
+    end
+  end
+
   // half chunk when its first half is complete and nothing closes
   header_t header_now;
   logic half_full_now;
@@ -462,11 +571,11 @@ module abx_unpack
     out_d = '0;
     valid_lanes = '0;
     lanes = '0;
-    if (closes_marker) begin
+    if (closes_marker && !flushes_rows) begin
       out_d.kind = GRP_MARKER;
       out_d.info = closing.info;
       out_d.node_last = 1'b1;
-    end else if (closes_group) begin
+    end else if (closes_group || flushes_rows) begin
       out_d.kind = closing.short_row ? GRP_SHORT : GRP_LONG;
       out_d.info = closing.info;
       out_d.group = closing.group;
@@ -491,7 +600,7 @@ module abx_unpack
       valid_lanes = half_lanes;
       lanes = to_lanes(merged, header_now.fmt);
     end
-    if (!closes_marker) begin
+    if (!closes_marker || flushes_rows) begin
       for (int l = 0; l < Lanes; l++) begin
         out_d.lanes[l] = valid_lanes[l] ? lanes[l] : '0;
       end
@@ -499,6 +608,19 @@ module abx_unpack
     out_d.lane_valid = valid_lanes;
     out_d.err = current_err;
     out_d.err_edge = (current_err == ERR_NONE) ? '0 : current_err_edge;
+
+    // filled groups carry errors per row, so a marker carries only its own
+    if (first_found && closing.fill) begin
+      out_d.group = '0;
+      out_d.node_last = closes_marker || closing.node_end;
+      out_d.row_end = flushes_rows || closes_group ? ends_now : '0;
+      out_d.row_info = flushes_rows || closes_group ? infos_now : '0;
+      out_d.row_err = flushes_rows || closes_group ? row_errs_now : '{default: ERR_NONE};
+      out_d.row_err_edge = flushes_rows || closes_group ? row_err_edges_now : '0;
+      out_d.marker_tail = flushes_rows;
+      out_d.err = closes_marker ? closing.err : ERR_NONE;
+      out_d.err_edge = (closes_marker && closing.err != ERR_NONE) ? closing.edge_num : '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,6 +648,11 @@ module abx_unpack
       half_full_q <= 1'b0;
       rows_q <= '0;
       weights_q <= '0;
+      ends_q <= '0;
+      infos_q <= '0;
+      row_errs_q <= '{default: ERR_NONE};
+      row_err_edges_q <= '0;
+      fill_q <= '0;
       header_q <= '0;
       node_err_q <= ERR_NONE;
       node_err_edge_q <= '0;
@@ -533,6 +660,7 @@ module abx_unpack
       replay_q <= 1'b0;
     end else if (advance) begin
       replay_q <= double_close;
+      fill_q   <= fill_after;
       if (pop) begin
         start_lane_q <= '0;
       end else if (double_close) begin
@@ -551,6 +679,10 @@ module abx_unpack
         end
         rows_q <= rows_next;
         weights_q <= weights_next;
+        ends_q <= ends_next;
+        infos_q <= infos_next;
+        row_errs_q <= row_errs_next;
+        row_err_edges_q <= row_err_edges_next;
         if (any_next) begin
           header_q <= '{
               info: beat[last_next].info,
@@ -576,6 +708,10 @@ module abx_unpack
         half_full_q <= half_full_now;
         rows_q <= rows_now;
         weights_q <= weights_now;
+        ends_q <= ends_now;
+        infos_q <= infos_now;
+        row_errs_q <= row_errs_now;
+        row_err_edges_q <= row_err_edges_now;
         header_q <= header_now;
         node_err_q <= current_err;
         node_err_edge_q <= current_err_edge;
@@ -596,5 +732,10 @@ module abx_unpack
   `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
   `ABX_ASSERT_NEVER(HalfWithoutContent, send_half && !open_q && !any_current)
   `ABX_ASSERT_IMPLIES(HalfOnlyOnce, advance && send_half, !half_sent_q)
+  `ABX_ASSERT_IMPLIES(FilledRowsFromZero, grp_valid_o && grp_o.kind == GRP_SHORT,
+                      ((grp_o.row_valid + 8'd1) & grp_o.row_valid) == '0)
+  `ABX_ASSERT_IMPLIES(EndsOnRows, grp_valid_o, (grp_o.row_end & ~grp_o.row_valid) == '0)
+  `ABX_COVER(FlushBeforeMarker, advance && flushes_rows)
+  `ABX_COVER(SeveralNodesInGroup, grp_valid_o && grp_o.row_end[2:0] == 3'b111)
 
 endmodule

@@ -35,6 +35,11 @@ module abx_reduce_harness
     input  logic                   grp_node_last_i,
     input  logic [            7:0] grp_err_i,
     input  logic [           31:0] grp_err_edge_i,
+    input  logic [            7:0] grp_row_end_i,
+    input  logic [       8*32-1:0] grp_row_node_i,
+    input  logic [        8*8-1:0] grp_row_err_i,
+    input  logic [       8*32-1:0] grp_row_err_edge_i,
+    input  logic                   grp_marker_tail_i,
 
     // output pieces
     output logic                 out_valid_o,
@@ -107,6 +112,17 @@ module abx_reduce_harness
     grp.node_last = grp_node_last_i;
     grp.err = err_e'(grp_err_i);
     grp.err_edge = grp_err_edge_i;
+    grp.row_end = grp_row_end_i;
+    grp.marker_tail = grp_marker_tail_i;
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      grp.row_info[row].kind = ITEM_NODE;
+      grp.row_info[row].tag = grp_tag_i;
+      grp.row_info[row].node = grp_row_node_i[32*row+:32];
+      grp.row_info[row].seg_first = 1'b1;
+      grp.row_info[row].seg_last = 1'b1;
+      grp.row_err[row] = err_e'(grp_row_err_i[8*row+:8]);
+      grp.row_err_edge[row] = grp_row_err_edge_i[32*row+:32];
+    end
   end
 
   abx_reduce u_reduce (

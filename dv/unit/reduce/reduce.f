@@ -10,6 +10,7 @@
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
 ../../../rtl/abx_reduce_tree.sv
+../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_pack.sv

@@ -15,7 +15,8 @@ ERR_NONE, ERR_FEAT_READ, ERR_ABORT = 0, 8, 10
 LANES = 64
 PIECE_PORTS = ["grp_kind_i", "grp_info_kind_i", "grp_tag_i", "grp_node_i", "grp_degree_i", "grp_zero_run_i",
                "grp_info_err_i", "grp_lanes_i", "grp_lane_valid_i", "grp_group_i", "grp_chunk_i",
-               "grp_row_valid_i", "grp_weight_i", "grp_node_last_i", "grp_err_i", "grp_err_edge_i"]
+               "grp_row_valid_i", "grp_weight_i", "grp_node_last_i", "grp_err_i", "grp_err_edge_i",
+               "grp_row_end_i", "grp_row_node_i", "grp_row_err_i", "grp_row_err_edge_i", "grp_marker_tail_i"]
 
 
 class Stimulus:
@@ -96,6 +97,53 @@ def pack_lanes(values):
     return word
 
 
+def filled_pieces(job, rng):
+    """Lane groups of a max or min job on short rows, filled across nodes as unpack sends
+    them: a group closes when its rows are full, and a marker flushes the open rows."""
+    pieces = []
+    tag = job["tag"]
+    row_len = job["row_len"]
+    _, slot, per_group, _ = model.row_shape(row_len)
+    rows_open = []
+
+    def close(marker=None):
+        lanes = [rng.getrandbits(32) for _ in range(LANES)]
+        piece = {"grp_kind_i": GRP_SHORT, "grp_info_kind_i": ITEM_NODE, "grp_tag_i": tag,
+                 "grp_lane_valid_i": (1 << LANES) - 1}
+        fields = {"grp_row_valid_i": 0, "grp_row_end_i": 0, "grp_row_node_i": 0, "grp_row_err_i": 0,
+                  "grp_row_err_edge_i": 0}
+        for index, (node, row, end, err) in enumerate(rows_open):
+            lanes[index * slot:index * slot + row_len] = [int(v) for v in row]
+            fields["grp_row_valid_i"] |= 1 << index
+            fields["grp_row_end_i"] |= end << index
+            fields["grp_row_node_i"] |= node << (32 * index)
+            if err:
+                fields["grp_row_err_i"] |= ERR_FEAT_READ << (8 * index)
+                fields["grp_row_err_edge_i"] |= (5000 + node) << (32 * index)
+        piece.update(fields, grp_lanes_i=pack_lanes(lanes), grp_node_i=rows_open[-1][0] if rows_open else 0)
+        if marker is not None:
+            piece.update(marker, grp_marker_tail_i=1, grp_node_last_i=1)
+            if not rows_open:
+                piece["grp_kind_i"] = GRP_MARKER
+                del piece["grp_marker_tail_i"]
+        pieces.append(piece)
+        rows_open.clear()
+
+    for item in job["items"]:
+        if item[0] == "zeros":
+            _, node, count = item
+            close({"grp_info_kind_i": ITEM_ZERO, "grp_node_i": node, "grp_zero_run_i": count})
+            continue
+        _, node, rows, _, failing = item
+        for index, row in enumerate(rows):
+            last = index == len(rows) - 1
+            rows_open.append((node, row, int(last), int(failing and last)))
+            if len(rows_open) == per_group:
+                close()
+    close({"grp_info_kind_i": ITEM_JOB_END, "grp_node_i": 0})
+    return pieces
+
+
 def pieces_of(job, rng):
     """Lane groups for one job, as unpack would send them, with half chunks in either order."""
     pieces = []
@@ -105,6 +153,9 @@ def pieces_of(job, rng):
 
     def garbage():
         return rng.getrandbits(32)
+
+    if slot and job["op"] in (model.OP_MAX, model.OP_MIN):
+        return filled_pieces(job, rng)
 
     for item in job["items"]:
         if item[0] == "zeros":
@@ -463,3 +514,30 @@ async def int8_special_scales(dut):
             stimulus.job(3, model.OP_MEAN, 33, degrees(rng, 6, 9), in_fmt=int8, out_fmt=model.OUT_FP32,
                          int8_scale=0x7F000000, relu=1)]
     await run_jobs(dut, jobs, seed=222)
+
+
+@cocotb.test()
+async def max_min_filled_groups(dut):
+    """Groups holding rows of up to eight nodes, nodes crossing groups, markers between them."""
+    stimulus = Stimulus(231)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MAX, 8, [1] * 20 + degrees(rng, 30, 5) + [17, 1, 9],
+                         special_rate=0.3, zero_runs={3: 1, 20: 2, 21: 1}),
+            stimulus.job(1, model.OP_MIN, 16, degrees(rng, 30, 7) + [40, 2], special_rate=0.3,
+                         zero_runs={0: 1, 9: 3}),
+            stimulus.job(2, model.OP_MAX, 24, degrees(rng, 20, 4), in_fmt=model.IN_INT8,
+                         out_fmt=model.OUT_INT32, zero_runs={5: 1}),
+            stimulus.job(3, model.OP_MIN, 6, [1, 2, 3] + degrees(rng, 30, 12), in_fmt=model.IN_BF16,
+                         out_fmt=model.OUT_BF16, special_rate=0.3, error_node=25)]
+    await run_jobs(dut, jobs, seed=232)
+
+
+@cocotb.test()
+async def max_filled_groups_at_full_rate(dut):
+    """Filled groups back to back with no output stalls, the node queue taking bursts."""
+    stimulus = Stimulus(241)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MAX, 8, [1] * 60, special_rate=0.1),
+            stimulus.job(1, model.OP_MAX, 16, degrees(rng, 60, 6), special_rate=0.1),
+            stimulus.job(2, model.OP_MIN, 32, degrees(rng, 40, 3), special_rate=0.1)]
+    await run_jobs(dut, jobs, seed=242, bubble_rate=0.0, stall_rate=0.0)

@@ -18,6 +18,7 @@ ENT_DATA, ENT_MARKER = 0, 1
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 GRP_LONG, GRP_SHORT, GRP_MARKER = 0, 1, 2
 ERR_NONE, ERR_INDEX_RANGE, ERR_FEAT_READ, ERR_ABORT = 0, 7, 8, 10
+OP_SUM, OP_MAX, OP_MIN = 0, 3, 4
 CANON = 0x7FC00000
 
 CTX_FIELDS = [
@@ -37,7 +38,8 @@ RETIRE_W = META_W + INFO_W + 512 + 1
 GROUP_FIELDS = [
     ("kind", 2), ("info", INFO_W), ("lanes", 64 * 32), ("lane_valid", 64), ("group", 32),
     ("chunk", 4), ("row_valid", 8), ("weight", 8 * 32), ("node_last", 1), ("err", 8),
-    ("err_edge", 32),
+    ("err_edge", 32), ("row_end", 8), ("row_info", 8 * INFO_W), ("row_err", 8 * 8),
+    ("row_err_edge", 8 * 32), ("marker_tail", 1),
 ]
 
 
@@ -71,6 +73,28 @@ class Model:
         self.slot = 0
         self.node = 0
         self.edge = 0
+        self.open = []
+
+    def fills(self, tag):
+        """Max and min jobs on short rows fill groups across nodes."""
+        ctx = self.ctx[tag]
+        return ctx["op"] in (OP_MAX, OP_MIN) and ctx["row_len"] <= 32
+
+    def close_fill(self, marker=None):
+        """The open filled group, closed by its last row or flushed ahead of a marker."""
+        rows, self.open = self.open, []
+        last = rows[-1]
+        group = {"kind": GRP_SHORT, "fill": True, "group": 0, "slot": last["slot"],
+                 "length": last["length"], "rows": {r: row["lanes"] for r, row in enumerate(rows)},
+                 "weights": {r: row["weight"] for r, row in enumerate(rows)},
+                 "ends": {r: row["end"] for r, row in enumerate(rows)},
+                 "infos": {r: row["info"] for r, row in enumerate(rows)},
+                 "row_errs": {r: row["err"] for r, row in enumerate(rows)},
+                 "marker_tail": 0, "info": last["info"], "node_last": last["end"],
+                 "err": (ERR_NONE, 0)}
+        if marker is not None:
+            group.update(marker_tail=1, info=marker["info"], node_last=1, err=marker["err"])
+        self.groups.append(group)
 
     def info(self, kind, tag, degree, seg_first=1, seg_last=1, err=0):
         return {"kind": kind, "tag": tag, "node": self.node, "degree": degree,
@@ -81,6 +105,13 @@ class Model:
         meta = self.meta(ENT_MARKER, 0, 0, 0, 0, 0, 0, 1, err)
         self.entries.append((meta, info, self.rng.getrandbits(512), 0))
         use = first_err if first_err and first_err[0] != ERR_NONE else (err, meta["edge_num"])
+        if self.fills(tag):
+            # a filled group carries errors per row, so a marker carries only its own
+            use = (err, meta["edge_num"])
+            if self.open:
+                self.close_fill({"info": info, "err": (err, meta["edge_num"] if err else 0)})
+                self.slot = (self.slot + 1) % 64
+                return
         self.groups.append({"kind": GRP_MARKER, "info": info, "node_last": 1,
                             "err": use[0], "err_edge": use[1] if use[0] else 0})
         self.slot = (self.slot + 1) % 64
@@ -139,7 +170,17 @@ class Model:
             errors.append(edge_errs)
             if slot_last:
                 self.slot = (self.slot + 1) % 64
-        self.expect_node(tag, degree, rows, weights, errors, infos, drop_after)
+            if self.fills(tag):
+                slot = 8 if length <= 8 else 16 if length <= 16 else 32
+                first = next((e for _, e in edge_errs if e[0]), (ERR_NONE, 0))
+                self.open.append({"lanes": [lane_value(fmt, v) for v in elements], "weight": weight,
+                                  "end": int(drop_after is None and j == degree - 1),
+                                  "info": infos[j // 64], "err": first, "slot": slot,
+                                  "length": length})
+                if len(self.open) == 64 // slot:
+                    self.close_fill()
+        if not self.fills(tag):
+            self.expect_node(tag, degree, rows, weights, errors, infos, drop_after)
         if drop_after is not None:
             first = next((e for row in errors for _, e in row if e[0]), (ERR_NONE, 0))
             self.marker(tag, infos[edges // 64] if edges < degree else infos[-1],
@@ -313,16 +354,30 @@ class Checker:
                         f"{tag}: row {r} element {e} {got_lane:#x} expected {row[e]:#x}")
             assert got["row_valid"] == rows, f"{tag}: row_valid {got['row_valid']:#x}"
             assert valid == mask, f"{tag}: lane_valid {valid:#x} expected {mask:#x}"
+            if want.get("fill"):
+                infos = [(got["row_info"] >> (INFO_W * r)) & ((1 << INFO_W) - 1) for r in range(8)]
+                errs = [(got["row_err"] >> (8 * r)) & 0xFF for r in range(8)]
+                edges = [(got["row_err_edge"] >> (32 * r)) & 0xFFFFFFFF for r in range(8)]
+                ends = sum(end << r for r, end in want["ends"].items())
+                assert got["row_end"] == ends, f"{tag}: row_end {got['row_end']:#x} expected {ends:#x}"
+                assert got["marker_tail"] == want["marker_tail"], f"{tag}: marker_tail"
+                for r in want["rows"]:
+                    assert unpack(INFO_FIELDS, infos[r]) == want["infos"][r], f"{tag}: row {r} info"
+                    assert (errs[r], edges[r]) == want["row_errs"][r], (
+                        f"{tag}: row {r} err {errs[r]}/{edges[r]} expected {want['row_errs'][r]}")
+            else:
+                assert got["row_end"] == 0 and got["marker_tail"] == 0, f"{tag}: fill fields set"
         assert got["node_last"] == want["node_last"], f"{tag}: node_last {got['node_last']}"
         assert (got["err"], got["err_edge"]) == want["err"], (
             f"{tag}: err {got['err']}/{got['err_edge']} expected {want['err']}")
         self.expected.popleft()
 
 
-def make_ctx(rng, fmt, length):
+def make_ctx(rng, fmt, length, op=OP_SUM):
     ctx = {name: rng.getrandbits(width) for name, width in CTX_FIELDS}
     ctx["in_fmt"] = fmt
     ctx["row_len"] = length
+    ctx["op"] = op
     return ctx
 
 
@@ -339,7 +394,7 @@ async def reset(dut):
 
 
 async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
-    ctx = [make_ctx(rng, fmt, length) for fmt, length in setups]
+    ctx = [make_ctx(rng, *setup) for setup in setups]
     word = 0
     for tag in range(4):
         word |= pack(CTX_FIELDS, ctx[tag]) << (tag * CTX_W)
@@ -372,7 +427,8 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
         await ReadOnly()
         assert not int(dut.grp_valid_o.value), "group beyond the expected stream"
         await RisingEdge(dut.clk_i)
-    return len(model.entries), checker.groups, cycles
+    rows = sum(1 for meta, *_ in model.entries if meta["kind"] == ENT_DATA and meta["edge_last"])
+    return len(model.entries), checker.groups, cycles, rows
 
 
 @cocotb.test()
@@ -383,7 +439,7 @@ async def fp32_rows(dut):
     for setups in [[(FP32, 300), (FP32, 8), (FP32, 33), (FP32, 1024)],
                    [(FP32, 1), (FP32, 16), (FP32, 32), (FP32, 64)],
                    [(FP32, 65), (FP32, 5), (FP32, 129), (FP32, 17)]]:
-        entries, groups, cycles = await run(dut, rng, setups, 8, 0.8, 0.8)
+        entries, groups, cycles, *_ = await run(dut, rng, setups, 8, 0.8, 0.8)
         dut._log.info(f"{setups}: {entries} entries, {groups} groups, {cycles} cycles")
 
 
@@ -395,7 +451,7 @@ async def bf16_int8_rows(dut):
     for setups in [[(BF16, 128), (INT8, 100), (BF16, 16), (INT8, 8)],
                    [(BF16, 33), (INT8, 1024), (BF16, 1024), (INT8, 32)],
                    [(INT8, 33), (BF16, 7), (FP32, 40), (INT8, 64)]]:
-        entries, groups, cycles = await run(dut, rng, setups, 8, 0.9, 0.7)
+        entries, groups, cycles, *_ = await run(dut, rng, setups, 8, 0.9, 0.7)
         dut._log.info(f"{setups}: {entries} entries, {groups} groups, {cycles} cycles")
 
 
@@ -406,7 +462,32 @@ async def full_rate(dut):
     rng = random.Random(9)
     for setups, floor in [([(FP32, 1024)] * 4, 0.9), ([(BF16, 128)] * 4, 0.9),
                           ([(INT8, 256)] * 4, 0.9), ([(BF16, 16)] * 4, 0.0)]:
-        entries, groups, cycles = await run(dut, rng, setups, 4, 1.0, 1.0, greedy=True)
+        entries, groups, cycles, *_ = await run(dut, rng, setups, 4, 1.0, 1.0, greedy=True)
         rate = groups / cycles
         dut._log.info(f"{setups[0]}: {entries} entries, {groups} groups in {cycles} cycles")
         assert rate >= floor, f"{setups[0]}: {rate:.2f} groups per cycle"
+
+
+@cocotb.test()
+async def max_min_fill_groups(dut):
+    """Max and min rows fill groups across nodes; markers flush the open group first."""
+    await reset(dut)
+    rng = random.Random(11)
+    for setups in [[(BF16, 16, OP_MAX), (FP32, 8, OP_MIN), (INT8, 32, OP_MAX), (FP32, 5, OP_MAX)],
+                   [(FP32, 32, OP_MIN), (BF16, 3, OP_MAX), (BF16, 16, OP_SUM), (INT8, 16, OP_MIN)],
+                   [(BF16, 16, OP_MAX), (FP32, 100, OP_MAX), (INT8, 8, OP_MAX), (BF16, 30, OP_MIN)]]:
+        entries, groups, cycles, *_ = await run(dut, rng, setups, 8, 0.8, 0.8)
+        dut._log.info(f"{setups}: {entries} entries, {groups} groups, {cycles} cycles")
+
+
+@cocotb.test()
+async def max_fill_full_rate(dut):
+    """Full beats of 16-element BF16 max rows: groups stay full whatever the degrees."""
+    await reset(dut)
+    rng = random.Random(13)
+    entries, groups, cycles, rows = await run(dut, rng, [(BF16, 16, OP_MAX)] * 4, 4, 1.0, 1.0,
+                                              greedy=True)
+    rate = rows / cycles
+    dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
+                  f"{rate:.2f} rows per cycle")
+    assert rate >= 3.5, f"{rate:.2f} rows per cycle, below the 3.5 edges per cycle of use case 2"

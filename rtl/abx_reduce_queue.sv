@@ -1,0 +1,73 @@
+`include "abx_assert.svh"
+
+module abx_reduce_queue
+  import abx_pkg::*;
+#(
+    parameter  int unsigned Depth  = 32,
+    parameter  int unsigned Pushes = MaxRowsPerGroup + 1,
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned PushW  = $clog2(Pushes + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic         [ PushW-1:0] push_count_i,
+    input  node_result_t [Pushes-1:0] push_data_i,
+    output logic         [CountW-1:0] free_o,
+
+    output logic         pop_valid_o,
+    input  logic         pop_ready_i,
+    output node_result_t pop_data_o,
+
+    output logic [CountW-1:0] count_o
+);
+
+  localparam int unsigned IndexW = $clog2(Depth);
+
+  node_result_t [Depth-1:0] entries_q;
+  logic [IndexW-1:0] head_q;
+  logic [IndexW-1:0] tail_q;
+  logic [CountW-1:0] count_q;
+  logic pop;
+
+  assign pop = pop_valid_o && pop_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_q + IndexW'(pop);
+      tail_q  <= tail_q + IndexW'(push_count_i);
+      count_q <= count_q + CountW'(push_count_i) - CountW'(pop);
+    end
+  end
+
+  // results of one group land in consecutive entries
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+    logic [IndexW-1:0] offset;
+
+    assign offset = IndexW'(entry) - tail_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int push = 0; push < Pushes; push++) begin
+        if (32'(offset) == push && push < 32'(push_count_i)) begin
+          entries_q[entry] <= push_data_i[push];
+        end
+      end
+    end
+  end
+
+  assign pop_valid_o = count_q != '0;
+  assign pop_data_o = entries_q[head_q];
+  assign free_o = CountW'(Depth) - count_q;
+  assign count_o = count_q;
+
+  `ABX_ASSERT_KNOWN(PushCountKnown, push_count_i)
+  `ABX_ASSERT_NEVER(PushOverflow, 32'(push_count_i) > 32'(free_o))
+  `ABX_ASSERT_NEVER(TooManyPushes, 32'(push_count_i) > Pushes)
+  `ABX_ASSERT_NEVER(CountOverflow, count_q > CountW'(Depth))
+  `ABX_COVER(SeveralPushes, push_count_i > PushW'(1))
+
+endmodule
