@@ -457,29 +457,88 @@ Unpack aligns row bytes with a funnel shifter, converts BF16 to FP32 and
 INT8 to INT32, replaces NaN lanes with the canonical NaN and builds lane
 groups. Long rows give one chunk of 64 lanes per group, or half a chunk when
 only one line of it has arrived. Short rows are placed k to a group in row
-slots of S lanes, and every group holds rows of one node. Sharing a group
-between a node's last partial group and the following small nodes, which
-the specification allows, is not built (see Known Issues). The first error
-of a node travels with its last group.
+slots of S lanes.
+
+For sum, weighted sum and mean every group holds rows of one node, edge j
+of the node in row j mod k, and the first error of a node travels with its
+last group. Sharing a group between a node's last partial group and the
+following small nodes in aligned blocks, which the specification allows, is
+not built for these operations (see Known Issues).
+
+For max and min a row takes the next free row of the group, whatever its
+node, so a group leaves only when its k rows are full. Each row carries the
+slot facts of its node, a node-end flag and the first error of its pieces.
+The row of every piece is counted across the retire beat, and the piece's
+bytes are moved from the row that its edge number would give, by a multiple
+of 8 bytes, with the line rotated to match. A marker (a degree-0 run, a
+failed edge or a job end) that meets open rows closes them in the same
+cycle: the group leaves with its rows and the marker's facts
+(``marker_tail``), so the marker costs no cycle of its own. Such a marker
+carries only its own error, because every row carries its own.
 
 Reduction
 ---------
 
 The reduction unit has 64 FP32 lanes, each with a multiplier for edge
-weights (3 stages), a three-level segmented pairing tree of adders (4 stages
-each) and comparators for max and min, and the accumulate adder (4 stages).
-The tree combines only rows of one node, so a node's value does not depend
-on its neighbours in the group. Partials live in a pool of 64 words of
-64 lanes. Group g of a node adds into partial ``g mod P``. The same word is
-revisited no sooner than 8 cycles later (P groups of C chunks each), which
-covers the loop of one-cycle read, 4-stage add and write. A node takes
-``min(P, G) * C`` words, at most 16. Every group holds rows of one node.
-Max and min run through the same partials with comparators in place of the
-adders. For INT8 weighted sums each FP32 weight is converted here to a
+weights (3 stages), a three-level pairing tree of adders (4 stages each)
+and comparators for max and min, and the accumulate adder (4 stages).
+Partials live in a pool of 64 words of 64 lanes. Group g of a node adds
+into partial ``g mod P``. The same word is revisited no sooner than 8 cycles
+later (P groups of C chunks each), which covers the loop of one-cycle read,
+4-stage add and write. A node takes ``min(P, G) * C`` words, at most 16.
+Sums and every long-row job take this path, one node per group. Max and min
+on long rows run through the same partials with comparators in place of
+the adders.
+
+Max and min on short rows take a second path, because their groups hold
+rows of several nodes. A segmented scan of three comparator levels, one
+level per cycle, leaves in every row the maximum (or minimum) of its
+node's rows up to it. Row r at level l takes row ``r - 2^l`` only when no
+node starts between them, so a node never sees its neighbours' rows, and
+the scan is exact only because the order of max and min is free. At the
+end of the scan one more cycle joins a node that continues from the
+previous group with the open value (one register of 32 lanes), and the
+value of a node that continues into the next group becomes the new open
+value. A group in which any node ends takes one pool word, written once.
+Each node that ends in it gets ``pool_base`` of that word, ``lane_base`` of
+its last row (``r * S``) and one partial, and the last of them carries the
+release of the word. A node thus costs one pool write and one read whatever
+its degree, and a node that continues takes no word until it ends.
+
+Node results wait in a queue of 32 that takes up to nine results per cycle
+(one per node ending in the group and one for a marker) and hands one per
+cycle to normalization once the writes of its group have landed. An op
+counts as pending until it lands. A data op whose path (weights, tree depth
+or scan) differs from the ops in flight waits until they have landed, so
+the accumulate stage of the sums and the end of the scan never write the
+pool in the same cycle. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
 INT8 lanes are multiplied by it exactly in INT32 in the multiplier's three
 stages. Results pass to normalization in order, one node per cycle, with
 markers and failed nodes passing as results too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - ``node_result_t`` field
+     - Meaning
+   * - ``info``
+     - slot facts of the node, degree-0 run or job end
+   * - ``pool_base``
+     - first pool word of the node
+   * - ``lane_base``
+     - first lane of the node's value in each of its words, 0 for long rows
+       and for sums
+   * - ``partials_used``
+     - words read per chunk (``min(P, G)`` for sums, 1 for max and min on
+       short rows, 0 for markers and nodes without data)
+   * - ``release_words``
+     - pool words that normalization releases, in allocation order, when it
+       finishes the node. A word shared by several nodes is released by the
+       last of them
+   * - ``err``, ``err_edge``
+     - first error of the node and its edge
 
 Normalization and pack
 ----------------------
@@ -624,7 +683,9 @@ The figures below are recomputed from the sizes above at 400 MHz.
        of 128 B per cycle. With the max and min group filling, 4 rows per
        group and 0.875 groups per cycle. For sum, groups of one node only give
        a ceiling of 3.66 edges per cycle at Poisson degree 16, 3.37 at degree 8
-       and 2.5 at degree 5
+       and 2.5 at degree 5. The index streamer hands out edges of one slot per
+       beat, four at most, which sets the same ceiling of 3.66 for max and min
+       whatever the tree does
    * - use case 2, index side
      - 14 B per cycle of indices and 0.9 B of row pointers out of 32 B per
        cycle. At 150 cycles, 35 reads in flight of 64 and 33 lines of run-ahead

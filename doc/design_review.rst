@@ -108,10 +108,18 @@ Findings
        degree 16), and in-order issue to banks without queues accepted
        2.94 lookups per cycle, below the 3.5 of use case 2.
      - high
-     - Four-entry queues per bank with out-of-order bank completion. Small
-       nodes share lane groups in aligned blocks, leaving every node's bits
-       unchanged.
-     - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9); top_usecase_2 measures 3.25 edges per cycle and fails (shared lane groups not built, see Known Issues)
+     - Four-entry queues per bank with out-of-order bank completion. For max
+       and min, rows fill lane groups across nodes, and a segmented comparator
+       scan combines only rows of one node, leaving every node's bits
+       unchanged. Aligned blocks for sums are not built. The index streamer
+       still hands out edges of one slot per beat, which holds use case 2
+       below 3.5.
+     - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9);
+       unit_unpack ``max_min_fill_groups`` and ``max_fill_full_rate``
+       (3.89 rows per cycle); unit_reduce_norm ``max_min_filled_groups`` and
+       ``max_filled_groups_at_full_rate``; top_usecase_2 is bit-exact and
+       measures 3.25 edges per cycle with groups 99% full, and fails (see
+       Known Issues)
    * - DR-11
      - With hits queued behind misses, 512 reorder entries held
        3.2 lookups per cycle, and 64 slots held until writeback passed
@@ -197,5 +205,6 @@ Findings
      - For max and min, whose order is free, the next node's first edges
        fill free row positions of a group, and each node keeps one
        accumulator instead of eight partials.
-     - not built; top_usecase_2 measures 3.25 edges per cycle and fails (see
-       Known Issues)
+     - unit_reduce_norm ``max_min_filled_groups`` (groups of up to eight
+       nodes, nodes across groups, markers between them); top_usecase_2
+       (bit-exact against NumPy reduceat)
