@@ -101,7 +101,8 @@ Units
      - one 64-lane group per cycle
    * - 9
      - ``abx_reduce``
-     - weight multiply, pairing tree, partial accumulators
+     - weight multiply, pairing tree, segmented comparator scan, partial
+       accumulators, node result queue
      - one 64-lane group per cycle
    * - 10
      - ``abx_norm_pack``
@@ -488,7 +489,10 @@ later (P groups of C chunks each), which covers the loop of one-cycle read,
 4-stage add and write. A node takes ``min(P, G) * C`` words, at most 16.
 Sums and every long-row job take this path, one node per group. Max and min
 on long rows run through the same partials with comparators in place of
-the adders.
+the adders. For INT8 weighted sums each FP32 weight is converted here to a
+saturating 16-bit fixed-point value with the job's fraction bits, and the
+INT8 lanes are multiplied by it exactly in INT32 in the multiplier's three
+stages.
 
 Max and min on short rows take a second path, because their groups hold
 rows of several nodes. A segmented scan of three comparator levels, one
@@ -511,11 +515,8 @@ cycle to normalization once the writes of its group have landed. An op
 counts as pending until it lands. A data op whose path (weights, tree depth
 or scan) differs from the ops in flight waits until they have landed, so
 the accumulate stage of the sums and the end of the scan never write the
-pool in the same cycle. For INT8 weighted sums each FP32 weight is converted here to a
-saturating 16-bit fixed-point value with the job's fraction bits, and the
-INT8 lanes are multiplied by it exactly in INT32 in the multiplier's three
-stages. Results pass to normalization in order, one node per cycle, with
-markers and failed nodes passing as results too.
+pool in the same cycle. Results pass to normalization in order, one node
+per cycle, with markers and failed nodes passing as results too.
 
 .. list-table::
    :header-rows: 1
