@@ -553,14 +553,4 @@ package abx_pkg;
     return 6'd0;
   endfunction
 
-  function automatic logic [2:0] lane_kind_of(op_e op, in_fmt_e in_fmt);
-    logic [1:0] kind;
-    unique case (op)
-      OP_MAX:  kind = 2'd1;
-      OP_MIN:  kind = 2'd2;
-      default: kind = 2'd0;
-    endcase
-    return {in_fmt == IN_INT8, kind};
-  endfunction
-
 endpackage
