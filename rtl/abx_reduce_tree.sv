@@ -23,7 +23,6 @@ module abx_reduce_tree
   localparam int unsigned Level1Lanes = Lanes / 2;
   localparam int unsigned Level2Lanes = Lanes / 4;
   localparam int unsigned Level3Lanes = Lanes / 8;
-  localparam int unsigned ScanLevels = 3;
 
   function automatic logic [15:0] fixed_weight(input logic [31:0] weight, input logic [3:0] frac);
     logic nan;
@@ -271,84 +270,26 @@ module abx_reduce_tree
     );
   end
 
-  // segmented max and min scan, one compare per level and cycle
-  // row r takes row r - 2^l when no node starts between them, so every row ends
-  // up holding its node's value up to it. this is only exact for max and min.
-  logic [ScanLevels:0][Lanes-1:0][LaneW-1:0] scan_data;
-  logic [ScanLevels:0][MaxRowsPerGroup-1:0] scan_head;
-  logic [ScanLevels:0] scan_valid;
-  logic [ScanLevels:0][2:0] scan_kind;
+  // segmented max and min scan
+  logic [Lanes-1:0][LaneW-1:0] scan_out;
 
-  assign scan_valid[0] = valid_i && scan_i;
-  assign scan_kind[0]  = kind_i;
-  assign scan_data[0]  = lanes_i;
-
-  for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_head
-    if (row == 0) begin : g_first
-      assign scan_head[0][row] = 1'b1;
-    end else begin : g_later
-      assign scan_head[0][row] = row_end_i[row-1] || !row_valid_i[row] || !row_valid_i[row-1];
-    end
-  end
-
-  for (genvar level = 0; level < ScanLevels; level++) begin : g_scan
-    localparam int unsigned Reach = 1 << level;
-
-    logic [Lanes-1:0][LaneW-1:0] next_data;
-    logic [MaxRowsPerGroup-1:0] next_head;
-
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      always_comb begin
-        int unsigned row;
-        int unsigned partner;
-        unique case (levels_i)
-          2'd1: row = lane / 32;
-          2'd2: row = lane / 16;
-          default: row = lane / 8;
-        endcase
-        unique case (levels_i)
-          2'd1: partner = 32 * Reach;
-          2'd2: partner = 16 * Reach;
-          default: partner = 8 * Reach;
-        endcase
-        next_data[lane] = scan_data[level][lane];
-        if (row >= Reach && lane >= partner && !scan_head[level][row]) begin
-          next_data[lane] = lane_pick_of(scan_kind[level], scan_data[level][(lane-partner)%Lanes],
-                                         scan_data[level][lane]);
-        end
-      end
-    end
-
-    for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_flag
-      if (row >= Reach) begin : g_reach
-        assign next_head[row] = scan_head[level][row] || scan_head[level][row-Reach];
-      end else begin : g_edge
-        assign next_head[row] = scan_head[level][row];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        scan_valid[level+1] <= 1'b0;
-      end else begin
-        scan_valid[level+1] <= scan_valid[level];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (scan_valid[level]) begin
-        scan_data[level+1] <= next_data;
-        scan_head[level+1] <= next_head;
-        scan_kind[level+1] <= scan_kind[level];
-      end
-    end
-  end
+  abx_reduce_scan u_scan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_i && scan_i),
+      .kind_i     (kind_i),
+      .lanes_i    (lanes_i),
+      .row_valid_i(row_valid_i),
+      .row_end_i  (row_end_i),
+      .levels_i   (levels_i),
+      .lanes_o    (scan_out)
+  );
 
   // result at the exit of the path in use
   always_comb begin
     lanes_o = '0;
     if (scan_i) begin
-      lanes_o = scan_data[ScanLevels];
+      lanes_o = scan_out;
     end else begin
       unique case (levels_i)
         2'd0: lanes_o = tree_in;
@@ -375,6 +316,6 @@ module abx_reduce_tree
   `ABX_ASSERT(Level2LanesAgree, level2_valid == '0 || level2_valid == '1)
   `ABX_ASSERT(Level3LanesAgree, level3_valid == '0 || level3_valid == '1)
   `ABX_COVER(Level3Used, level3_valid[0])
-  `ABX_COVER(ScanSeveralNodes, scan_valid[0] && levels_i == 2'd3 && row_end_i[6:0] != '0)
+  `ABX_COVER(ScanSeveralNodes, valid_i && scan_i && levels_i == 2'd3 && row_end_i[6:0] != '0)
 
 endmodule

@@ -32,6 +32,7 @@ abx_neighbor_reorder.sv
 abx_unpack_lane.sv
 abx_unpack_merge.sv
 abx_unpack.sv
+abx_reduce_scan.sv
 abx_reduce_tree.sv
 abx_reduce_queue.sv
 abx_reduce.sv

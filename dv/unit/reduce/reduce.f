@@ -9,6 +9,7 @@
 ../../../rtl/arith/abx_mul_split.sv
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
+../../../rtl/abx_reduce_scan.sv
 ../../../rtl/abx_reduce_tree.sv
 ../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
