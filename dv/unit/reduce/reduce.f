@@ -9,7 +9,9 @@
 ../../../rtl/arith/abx_mul_split.sv
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
+../../../rtl/abx_reduce_scan.sv
 ../../../rtl/abx_reduce_tree.sv
+../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_pack.sv
