@@ -333,7 +333,8 @@ module abx_csr_walker
     C_FIRST,
     C_WALK,
     C_END,
-    C_DRAIN
+    C_DRAIN,
+    C_HOLD
   } cons_state_e;
 
   cons_state_e c_state_q, c_state_d;
@@ -376,7 +377,8 @@ module abx_csr_walker
   err_e fail;
 
   assign c_ctx = job_ctx_i[c_tag_q];
-  assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN) && (c_err_q != ERR_NONE);
+  assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN || c_state_q == C_HOLD)
+      && (c_err_q != ERR_NONE);
   assign c_abort = job_abort_i[c_tag_q];
   // once the buffered stream lines are used up, the current line is the saved final one
   assign line_ready = c_fin_q || (&buf_valid_q[cons_slot]);
@@ -530,13 +532,26 @@ module abx_csr_walker
         end
       end
 
+      // a failed job's end waits for every pointer line it requested, so that its record
+      // cannot pass a read still in flight
+      C_HOLD: begin
+        if (rc_pop_valid) begin
+          if (c_lines_q == rc_count) begin
+            c_state_d = C_END;
+          end else if (line_ready) begin
+            cons_pop  = 1'b1;
+            c_lines_d = c_lines_q + 32'd1;
+          end
+        end
+      end
+
       default: c_state_d = C_IDLE;
     endcase
 
     if (fail != ERR_NONE) begin
       c_err_d = fail;
       c_err_node_d = c_node_q;
-      c_state_d = C_END;
+      c_state_d = C_HOLD;
     end
 
     // item building, one slot each

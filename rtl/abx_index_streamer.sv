@@ -334,6 +334,8 @@ module abx_index_streamer
   logic [Streams-1:0] unit_arrived;
   logic [Streams-1:0] unit_err_first;
   logic [Streams-1:0] unit_err_second;
+  logic [Streams-1:0] unit_settled;
+  logic end_wait;
   logic classify;
   logic [Streams-1:0] stream_ok;
   logic all_ok;
@@ -389,7 +391,10 @@ module abx_index_streamer
   end
 
   assign split = fail_lane != '0 && fail_lane < c_beat_q.count;
-  assign c_fire = c_valid_q && all_ok && out_room;
+  // a job end leaves only once every line its streams requested has returned
+  assign end_wait = c_valid_q && c_beat_q.stream && c_beat_q.kind == ITEM_JOB_END
+      && !(&unit_settled);
+  assign c_fire = c_valid_q && all_ok && out_room && !end_wait;
   assign c_ready = !c_valid_q || (c_fire && !split);
   assign c_close = c_fire && c_beat_q.stream && c_beat_q.kind == ITEM_JOB_END;
   assign data_wait = c_valid_q && out_room && !all_ok;
@@ -501,6 +506,7 @@ module abx_index_streamer
         .dm_read_i        (c_fire),
         .dm_half_i        (c_lines_q[s].word[3]),
         .dm_close_i       (c_close),
+        .dm_settled_o     (unit_settled[s]),
         .rd_data_o        (rd_data[s]),
         .req_valid_o      (req_valid[s]),
         .req_ready_i      (req_ready[s]),

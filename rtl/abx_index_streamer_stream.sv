@@ -42,6 +42,7 @@ module abx_index_streamer_stream
     input  logic                dm_read_i,
     input  logic                dm_half_i,
     input  logic                dm_close_i,
+    output logic                dm_settled_o,
     output logic [   LineW-1:0] rd_data_o,
 
     // descriptor port
@@ -378,6 +379,39 @@ module abx_index_streamer_stream
       end
     end
   end
+
+  // lines in flight per record, so that a job end can wait for its own lines
+  logic [IndexLines-1:0][RecW-1:0] line_rec_q;
+  logic [Recs-1:0] rec_flight_q;
+  logic [Recs-1:0] rec_flight_d;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      line_rec_q[tail_q] <= alloc_ptr_q;
+    end
+  end
+
+  always_comb begin
+    rec_flight_d = '0;
+    for (int i = 0; i < IndexLines; i++) begin
+      if (busy_q[i] && arrived_q[i] != 2'b11) begin
+        rec_flight_d[line_rec_q[i]] = 1'b1;
+      end
+    end
+    if (alloc) begin
+      rec_flight_d[alloc_ptr_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_flight_q <= '0;
+    end else begin
+      rec_flight_q <= rec_flight_d;
+    end
+  end
+
+  assign dm_settled_o = !rec_flight_q[dm_rec_i] && !(alloc && alloc_ptr_q == dm_rec_i);
 
   // requests
   desc_req_t req_push;

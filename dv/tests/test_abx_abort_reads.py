@@ -9,8 +9,9 @@ from abx_tb.jobs import make_job
 from abx_tb.review import hold_lines
 
 HELD = 400
-# lines a stream may have taken before an abort and still request after it
-STREAM_LINES_AFTER_ABORT = 4
+# index and weight reads of an aborted job that can still be issued after the abort
+STREAM_READS_AFTER_ABORT = 6
+JOB_READS_AFTER_ABORT = 10
 
 
 class DescReturns:
@@ -120,29 +121,36 @@ async def wait_for(env, condition, limit, what):
         await ClockCycles(env.dut.clk, 1)
 
 
-async def run_abort_case(dut, hold):
+async def run_abort_case(dut, hold, a_nodes=24):
     """Job A (ring 0) is short, job B (ring 1, weighted sum) follows it, and the lines of B
     named by hold come back HELD cycles after their AR. Ring 1 is aborted while the first of
     them is in flight, and job C (ring 2) is posted behind the abort."""
     env = await bring_up(dut, rings=(0, 1, 2), budget=600_000)
     reads = DescReturns(dut, env.cycles)
     writes = WriteTime(dut, env.cycles)
-    a = post_job(env, 0, nodes=24, avg=3)
+    a = post_job(env, 0, nodes=a_nodes, avg=3 if hold != "none" else 8)
     b = post_job(env, 1, nodes=100, avg=6, op=OP_WSUM)
     c = post_job(env, 2, nodes=47, avg=5)
     pointers, index, weight = job_lines(b)
     # arrays of one job can share a line, which then counts as a pointer line
-    held = {"pointers": pointers, "index": (index | weight) - pointers}[hold]
+    held = {"pointers": pointers, "index": (index | weight) - pointers, "none": set()}[hold]
     hold_lines([env.desc_mem], {addr: HELD for addr in held})
 
     await env.doorbell(0)
     await wait_for(env, lambda: reads.ars({final_line(a)}), 5000, "job A's final pointer line")
     await env.doorbell(1)
-    await wait_for(env, lambda: reads.ars(held), 20000, f"a held {hold} line of job B")
+    if hold == "none":
+        # B's range is out once its pointer lines are in, while A's stream still runs
+        await wait_for(env, lambda: len(reads.returns(pointers)) == len(pointers), 20000,
+                       "the pointer lines of job B")
+        await ClockCycles(dut.clk, 20)
+        held = pointers
+    else:
+        await wait_for(env, lambda: reads.ars(held), 20000, f"a held {hold} line of job B")
     first_held = min(reads.ars(held))
     await env.write(REG_ABORT, 2)
     effect = writes.last + 1
-    if min(reads.returns(held) or [effect]) < effect:
+    if hold != "none" and min(reads.returns(held) or [effect]) < effect:
         raise TestFailure("stimulus: a held line of job B returned before the abort")
     await env.doorbell(2)
 
@@ -176,16 +184,20 @@ async def run_abort_case(dut, hold):
         raise TestFailure(f"job B's record was written at cycle {written}, before its last read "
                           f"returned at cycle {max(back)}")
 
-    # no index or weight line of B is taken after the abort beyond the lines already taken
-    for name, lines in (("index", index), ("weight", weight)):
+    # index and weight reads of B after the abort stay within the bound
+    total = 0
+    for name, lines in (("index", index - pointers), ("weight", weight - pointers - index)):
         late = [cycle for cycle in reads.ars(lines) if cycle > effect]
+        total += len(late)
         dut._log.info("job B: %d %s reads issued after the abort", len(late), name)
-        if len(late) > STREAM_LINES_AFTER_ABORT:
+        if len(late) > STREAM_READS_AFTER_ABORT:
             raise TestFailure(f"job B: {len(late)} {name} reads issued after the abort took effect")
+    if total > JOB_READS_AFTER_ABORT:
+        raise TestFailure(f"job B: {total} index and weight reads issued after the abort took effect")
 
     # C's final pointer line went out while lines of B were still in flight
     c_final = min(reads.ars({final_line(c)}))
-    if c_final >= max(back):
+    if hold != "none" and c_final >= max(back):
         raise TestFailure(f"stimulus: job C's final pointer line was read at cycle {c_final}, "
                           f"after every line of B had returned ({max(back)})")
     for job in (a, c):
@@ -203,3 +215,10 @@ async def test_abort_with_pointer_lines_held(dut):
 @cocotb.test()
 async def test_abort_with_prefetched_index_lines_held(dut):
     await run_abort_case(dut, "index")
+
+
+@cocotb.test()
+async def test_abort_with_stream_opened_early(dut):
+    """Ring 1 is aborted after B's range has been sent behind a long job A, with no line
+    held."""
+    await run_abort_case(dut, "none", a_nodes=300)
