@@ -289,6 +289,9 @@ returns to the pool when its last reorder entry retires (``slot_free``), and
 node state after that point travels with the in-order stream, so a hub of any
 length needs only one free slot to continue. On abort the walker stops
 reading pointers and issues one closing job end that also ends an open node.
+The closing job end of a failed or aborted job waits until every pointer line
+the job requested has returned, and a window slot is freed only after its line
+has returned.
 
 Index streamer
 --------------
@@ -313,6 +316,10 @@ buffer space. From then on it prefetches up to the distance, less one line,
 so that with the range sent early the job boundary costs no round trip. The streamer reads a half line per cycle into a staging
 register and hands out up to four edges of one slot per beat, with their
 FP32 weights as read.
+
+A stream of an aborted job, current or opened early, takes no further lines.
+A job end leaves the streamer only once every line of its streams has returned,
+so a record never passes an index or weight read of its job.
 
 Gather issue
 ------------

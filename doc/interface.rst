@@ -1838,6 +1838,14 @@ outcome listed.
        feature reads of the job can still be issued after the abort takes
        effect. A request of another job that joined a fetch of the aborted
        job receives the fetch's data, or its error, as usual
+   * - abort meets a job whose index and weight streams were opened before
+       the abort, or are being read
+     - the streams take no further lines once the abort takes effect. Lines
+       taken before it can still be requested, at most 6 of one stream and
+       10 of the job. Every line requested returns before the record
+   * - abort meets row-pointer reads of the job in flight
+     - every row-pointer line requested returns before the record, and a
+       later job never takes the data of such a line
    * - abort meets a descriptor fetch of the ring, or a descriptor held for
        a fence
      - the descriptor is not dispatched and RING_HEAD does not move
