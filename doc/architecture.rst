@@ -277,9 +277,13 @@ until then the slot can still hold an older line.
 The walk takes a job only after its range has been sent, so it never frees a
 line that the opener still needs. It checks every pointer against its
 predecessor and the final pointer and stops the job at the first violation
-with a job end carrying ERR_ROWPTR_BAD. The opener applies the same checks
-to the first two pointers, so it opens an empty range exactly when the walk
-fails the job there.
+with a job end carrying ERR_ROWPTR_BAD. The opener checks only that
+``rowptr[node_first]`` was read without error and is not above the final
+pointer. An empty range therefore means that the walk fails the job at
+``node_first``, but a job can also open a non-empty range and then fail there,
+for example when ``rowptr[node_first + 1]``, on the next line, is below
+``rowptr[node_first]``. Index and weight reads of such a job can then be
+issued.
 
 Slots are taken in order from a pool of ``DEST_SLOTS``. A node of degree
 above the split threshold takes one slot per segment, marked first and last.

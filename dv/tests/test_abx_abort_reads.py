@@ -1,4 +1,5 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from abx_model import Record
@@ -222,3 +223,26 @@ async def test_abort_with_stream_opened_early(dut):
     """Ring 1 is aborted after B's range has been sent behind a long job A, with no line
     held."""
     await run_abort_case(dut, "none", a_nodes=300)
+
+
+@cocotb.test()
+async def test_first_pointer_at_line_end(dut):
+    """rowptr[node_first] ends a line and the next pointer, on the following line, is below
+    it, so the range opened from the first and final pointers is not empty while the job
+    fails at node_first. A job of another ring runs behind it."""
+    env = await bring_up(dut, rings=(0, 1))
+    indptr = np.concatenate([[0], np.cumsum(np.full(131, 6))]).astype(np.int64)
+    indptr[32] = indptr[31] - 5
+    bad = env.post(0, make_job(env, indptr, 16, rows=64, node_first=31, node_count=100))
+    if (bad.desc.rowptr_base + 4 * 31) % LINE != LINE - 4:
+        raise TestFailure("stimulus: rowptr[node_first] does not end a line")
+    other = post_job(env, 1, nodes=40, avg=4)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    for rec in await env.wait_records(2):
+        env.match(rec)
+    for job in (bad, other):
+        env.check_record(job)
+        env.check_rows(job)
+    dut._log.info("job at node_first 31: %s", bad.record)
+    await env.drain()
