@@ -141,7 +141,7 @@ async def run_abort_case(dut, hold, a_nodes=24):
     await wait_for(env, lambda: reads.ars({final_line(a)}), 5000, "job A's final pointer line")
     await env.doorbell(1)
     if hold == "none":
-        # B's range is out once its pointer lines are in, while A's stream still runs
+        # B's range is out once its pointer lines are in
         await wait_for(env, lambda: len(reads.returns(pointers)) == len(pointers), 20000,
                        "the pointer lines of job B")
         await ClockCycles(dut.clk, 20)
