@@ -278,9 +278,13 @@ until then the slot can still hold an older line.
 The walk takes a job only after its range has been sent, so it never frees a
 line that the opener still needs. It checks every pointer against its
 predecessor and the final pointer and stops the job at the first violation
-with a job end carrying ERR_ROWPTR_BAD. The opener applies the same checks
-to the first two pointers, so it opens an empty range exactly when the walk
-fails the job there.
+with a job end carrying ERR_ROWPTR_BAD. The opener checks only that
+``rowptr[node_first]`` was read without error and is not above the final
+pointer. An empty range therefore means that the walk fails the job at
+``node_first``, but a job can also open a non-empty range and then fail there,
+for example when ``rowptr[node_first + 1]``, on the next line, is below
+``rowptr[node_first]``. Index and weight reads of such a job can then be
+issued.
 
 Slots are taken in order from a pool of ``DEST_SLOTS``. A node of degree
 above the split threshold takes one slot per segment, marked first and last.
@@ -290,6 +294,9 @@ returns to the pool when its last reorder entry retires (``slot_free``), and
 node state after that point travels with the in-order stream, so a hub of any
 length needs only one free slot to continue. On abort the walker stops
 reading pointers and issues one closing job end that also ends an open node.
+The closing job end of a failed or aborted job waits until every pointer line
+the job requested has returned, and a window slot is freed only after its line
+has returned.
 
 Index streamer
 --------------
@@ -314,6 +321,10 @@ buffer space. From then on it prefetches up to the distance, less one line,
 so that with the range sent early the job boundary costs no round trip. The streamer reads a half line per cycle into a staging
 register and hands out up to four edges of one slot per beat, with their
 FP32 weights as read.
+
+A stream of an aborted job, current or opened early, takes no further lines.
+A job end leaves the streamer only once every line of its streams has returned,
+so a record never passes an index or weight read of its job.
 
 Gather issue
 ------------
