@@ -8,7 +8,11 @@ full queues, and errors and resets in mid-operation, and by recomputing its
 budgets. Every case
 below failed on the plan as first written and was fixed in the plan before
 the RTL. A second review of the revised plan added the cases R2-1 to R2-6.
-The last column names the test or run that covers each case.
+A third review, of later changes to the architecture (the walker's early
+edge ranges, the port-1 hold of the cache, filled max and min groups,
+normalization sized to the write port and edge beats spanning two slots),
+added R3-1 to R3-11. The last column names the test or run that covers each
+case, or says that none does yet.
 
 Findings
 ========
@@ -209,3 +213,96 @@ Findings
      - unit_reduce_norm ``max_min_filled_groups`` (groups of up to eight
        nodes, nodes across groups, markers between them); top_usecase_2
        (bit-exact against NumPy reduceat)
+   * - R3-1
+     - Job B's row-pointer lines (or the index lines that its early-opened
+       stream prefetched) are delayed 400 cycles and its ring is aborted
+       before they return. B's completion record was written 119 to 236
+       cycles before those reads returned.
+     - medium
+     - The walker holds a failed or aborted job's end until every pointer
+       line it requested has returned, and the index streamer holds a job
+       end until no line of the job's streams is in flight. A window slot is
+       freed only once its line has arrived, so a later job cannot take
+       B's late line.
+     - top_abort_reads ``test_abort_with_pointer_lines_held`` and
+       ``test_abort_with_prefetched_index_lines_held``
+   * - R3-2
+     - An abort meets a job whose index stream was opened early. The
+       specification gave no outcome for that job's index and weight reads.
+     - medium
+     - Specified: after the abort takes effect the job's streams take no new
+       lines, at most 6 reads per stream and 10 per job are still issued for
+       lines taken before it, and every line returns before the record.
+     - top_abort_reads (all abort cases check the bound)
+   * - R3-3
+     - node_first mod 16 = 15 with the next pointer, on the next line, below
+       it. The range opener sees only the first and final lines and opens a
+       non-empty range for a job that then fails at node_first.
+     - low
+     - The architecture now says that the opener checks only the first
+       pointer against the final one, so index and weight reads of such a
+       job can be issued.
+     - top_abort_reads ``test_first_pointer_at_line_end``
+   * - R3-4
+     - The job-boundary budget counted 96 nodes left when the next job's
+       first line is requested. The count is 80 to 95, so the degrees below
+       which a boundary still stalls are 7.5 and 13.1, not 6.25 and 11.
+     - low
+     - None yet. The budget and the known-issues line keep the old count.
+     - none
+   * - R3-5
+     - The bound of 14 port-1 transfers after a disabling write assumes that
+       the hold reaches gather issue and stage 3 of the cache within one
+       cycle of the write, which no document states. Each cycle of delay can
+       add one transfer.
+     - low
+     - None yet in the documents. The measured count stays within the
+       bound.
+     - top_port1_held ``test_port1_change_with_reads_held`` (at most 12
+       seen)
+   * - R3-6
+     - During a pending port-1 change, a bank whose stage 3 holds a read
+       stops, and its fill write can wait a full round trip for the switch,
+       not the two cycles that the cache section states. Where further
+       returned fills of the bank wait is not documented.
+     - low
+     - None yet. No deadlock follows, because the giving port drains on
+       returns alone.
+     - none
+   * - R3-7
+     - The reduction's node-result queue of 32 takes up to 9 results a
+       cycle. The documents give no rule that keeps a burst of degree-1
+       short-row max nodes from filling it while groups are in the scan.
+     - low
+     - None yet in the documents. The reduction checks the queue's room
+       before it accepts a group, which has not been shown against this
+       burst.
+     - none
+   * - R3-8
+     - The segmented scan must take row r - 2^l only when no node starts in
+       (r - 2^l, r], r included, and a row split across retire beats must
+       keep its row. The documents were loose on both.
+     - low
+     - None yet in the documents.
+     - unit_reduce_norm ``max_min_filled_groups``; top_short_rows
+   * - R3-9
+     - BF16 output rows that are not line-aligned (out_stride 130) make a
+       64-byte entry span two lines, which the normalization's one piece
+       per entry does not describe.
+     - low
+     - None yet. No use case has unaligned output rows.
+     - none
+   * - R3-10
+     - The normalization relied on node-result fields that only the
+       reduction change defined, and the two queues in series (32 and 8)
+       were sized apart.
+     - low
+     - Both changes were merged together.
+     - unit_norm; unit_reduce_norm
+   * - R3-11
+     - A weighted sum whose index and weight arrays sit at different offsets
+       within a line gives beats whose weights come from two lines, and the
+       4.0 edges per beat figure does not hold.
+     - low
+     - None yet in the documents.
+     - none
