@@ -53,6 +53,9 @@ module abx_gather_issue
     job_tag_t tag;
     slot_t slot;
     logic [31:0] pos;
+    slot_t next_slot;
+    logic [31:0] next_pos;
+    logic [2:0] split;
     edge_idx_t edge_num;
     logic [2:0] count;
     logic last;
@@ -92,6 +95,9 @@ module abx_gather_issue
     in_head.tag = edge_i.tag;
     in_head.slot = edge_i.slot;
     in_head.pos = edge_i.pos;
+    in_head.next_slot = edge_i.next_slot;
+    in_head.next_pos = edge_i.next_pos;
+    in_head.split = edge_i.split;
     in_head.edge_num = edge_i.edge_num;
     in_head.count = edge_i.count;
     in_head.last = edge_i.last;
@@ -177,92 +183,122 @@ module abx_gather_issue
   // decision: entries per lane, markers for dropped items
   logic [RowBytesW-1:0] head_row_bytes;
   logic head_abort;
+  logic [Lanes4-1:0] lane_last;
+  logic [Lanes4-1:0][EntriesW-1:0] lane_entries;
+  logic [Lanes4-1:0] lane_marker;
+  logic [Lanes4-1:0] lane_closes;
   logic [Lanes4-1:0][EntriesW-1:0] decide_entries;
   logic [Lanes4-1:0] decide_marker;
-  logic decide_closes;
+  logic [Lanes4-1:0] decide_closes;
+  logic [Lanes4-1:0][1:0] decide_lane;
+  logic [Lanes4-1:0][AddrW-1:0] decide_addr;
   err_e decide_err;
   edge_idx_t decide_err_edge;
   logic decide_fail;
+  logic decide_abort;
   logic decide_dropping;
-  logic [2:0] range_fail;
 
   assign head_row_bytes = job_ctx_i[queue_head.head.tag].row_bytes;
   assign head_abort = job_abort_i[queue_head.head.tag];
 
-  always_comb begin
-    range_fail = queue_head.head.count;
-    for (int i = Lanes4 - 1; i >= 0; i--) begin
-      if (3'(i) < queue_head.head.count && !queue_head.in_range[i]) begin
-        range_fail = 3'(i);
-      end
-    end
+  // a lane ends its slot at the split point or at the end of a last beat
+  for (genvar i = 0; i < Lanes4; i++) begin : g_lane_last
+    assign lane_last[i] = (3'(i + 1) == queue_head.head.split
+                           && queue_head.head.split != queue_head.head.count)
+        || (3'(i + 1) == queue_head.head.count && queue_head.head.last);
   end
 
+  // lanes in CSR order, since a failure in one slot fails the slots after it
   always_comb begin
-    decide_entries = '0;
-    decide_marker = '0;
-    decide_closes = 1'b1;
+    logic dropping;
+    logic failed;
+    lane_entries = '0;
+    lane_marker = '0;
+    lane_closes = '0;
     decide_err = ERR_NONE;
     decide_err_edge = '0;
     decide_fail = 1'b0;
+    decide_abort = 1'b0;
     decide_dropping = dropping_q;
+    dropping = dropping_q;
+    failed = failed_q[queue_head.head.tag];
     case (queue_head.head.kind)
       ITEM_NODE: begin
-        if (dropping_q) begin
-          decide_closes   = 1'b0;
-          decide_dropping = !queue_head.head.last;
-        end else if (failed_q[queue_head.head.tag] || head_abort) begin
-          decide_entries[0] = EntriesW'(1);
-          decide_marker[0] = 1'b1;
-          decide_err = head_abort ? ERR_ABORT : fail_err_q[queue_head.head.tag];
-          decide_err_edge = head_abort ? queue_head.head.edge_num
-              : fail_edge_q[queue_head.head.tag];
-          decide_dropping = !queue_head.head.last;
-        end else if (queue_head.head.err != ERR_NONE) begin
-          decide_entries[0] = EntriesW'(1);
-          decide_marker[0] = 1'b1;
-          decide_err = queue_head.head.err;
-          decide_err_edge = queue_head.head.edge_num;
-          decide_fail = 1'b1;
-          decide_dropping = !queue_head.head.last;
-        end else begin
-          for (int i = 0; i < Lanes4; i++) begin
-            logic [RowBytesW:0] span;
-            span = (RowBytesW + 1)'(queue_head.row_addr[i][5:0]) + (RowBytesW + 1)'(head_row_bytes)
-                + (RowBytesW + 1)'(LineBytes - 1);
-            if (3'(i) < range_fail) begin
-              decide_entries[i] = EntriesW'(span >> 6);
-            end else if (3'(i) == range_fail && range_fail < queue_head.head.count) begin
-              decide_entries[i] = EntriesW'(1);
-              decide_marker[i]  = 1'b1;
-            end
-          end
-          if (range_fail < queue_head.head.count) begin
-            decide_err = ERR_INDEX_RANGE;
-            decide_err_edge = queue_head.head.edge_num + 32'(range_fail);
-            decide_fail = 1'b1;
-            decide_dropping = !queue_head.head.last;
-          end else begin
-            decide_closes = queue_head.head.last;
-          end
-        end
-      end
-      ITEM_ZERO: begin
-        decide_entries[0] = EntriesW'(1);
-        decide_marker[0]  = 1'b1;
+        decide_abort = head_abort;
         if (head_abort) begin
           decide_err = ERR_ABORT;
-        end else if (failed_q[queue_head.head.tag]) begin
+        end else if (failed) begin
+          decide_err = fail_err_q[queue_head.head.tag];
+          decide_err_edge = fail_edge_q[queue_head.head.tag];
+        end
+        for (int i = 0; i < Lanes4; i++) begin
+          logic [RowBytesW:0] span;
+          logic bad;
+          span = (RowBytesW + 1)'(queue_head.row_addr[i][5:0]) + (RowBytesW + 1)'(head_row_bytes)
+              + (RowBytesW + 1)'(LineBytes - 1);
+          bad = (i == 0 && queue_head.head.err != ERR_NONE) || !queue_head.in_range[i];
+          if (3'(i) >= queue_head.head.count) begin
+            lane_entries[i] = '0;
+          end else if (dropping) begin
+            dropping = !lane_last[i];
+          end else if (head_abort || failed || bad) begin
+            lane_entries[i] = EntriesW'(1);
+            lane_marker[i] = 1'b1;
+            lane_closes[i] = 1'b1;
+            dropping = !lane_last[i];
+            if (!head_abort && !failed) begin
+              failed = 1'b1;
+              decide_fail = 1'b1;
+              decide_err = (i == 0 && queue_head.head.err != ERR_NONE) ? queue_head.head.err
+                  : ERR_INDEX_RANGE;
+              decide_err_edge = queue_head.head.edge_num + 32'(i);
+            end
+          end else begin
+            lane_entries[i] = EntriesW'(span >> 6);
+            lane_closes[i]  = lane_last[i];
+          end
+        end
+        decide_dropping = dropping;
+      end
+      ITEM_ZERO: begin
+        lane_entries[0] = EntriesW'(1);
+        lane_marker[0]  = 1'b1;
+        lane_closes[0]  = 1'b1;
+        if (head_abort) begin
+          decide_err = ERR_ABORT;
+        end else if (failed) begin
           decide_err = fail_err_q[queue_head.head.tag];
           decide_err_edge = fail_edge_q[queue_head.head.tag];
         end
       end
       default: begin
-        decide_entries[0] = EntriesW'(1);
-        decide_marker[0] = 1'b1;
+        lane_entries[0] = EntriesW'(1);
+        lane_marker[0] = 1'b1;
+        lane_closes[0] = 1'b1;
         decide_err = queue_head.head.err;
       end
     endcase
+  end
+
+  // lanes with entries packed to the front for the walk
+  always_comb begin
+    logic [2:0] packed_count;
+    decide_entries = '0;
+    decide_marker = '0;
+    decide_closes = '0;
+    decide_lane = '0;
+    decide_addr = '0;
+    packed_count = '0;
+    for (int i = 0; i < Lanes4; i++) begin
+      if (lane_entries[i] != '0) begin
+        decide_entries[packed_count[1:0]] = lane_entries[i];
+        decide_marker[packed_count[1:0]] = lane_marker[i];
+        decide_closes[packed_count[1:0]] = lane_closes[i];
+        decide_lane[packed_count[1:0]] = 2'(i);
+        decide_addr[packed_count[1:0]] = queue_head.row_addr[i];
+        packed_count = packed_count + 3'd1;
+      end
+    end
   end
 
   // sequencer: the lines of one beat, up to four entries a cycle
@@ -272,7 +308,9 @@ module abx_gather_issue
   logic [Lanes4-1:0] s_marker_q;
   logic [Lanes4-1:0][LineNumW-1:0] s_line_q;
   logic [Lanes4-1:0][5:0] s_offset_q;
-  logic s_closes_q;
+  logic [Lanes4-1:0] s_closes_q;
+  logic [Lanes4-1:0][1:0] s_lane_q;
+  logic s_abort_q;
   err_e s_err_q;
   edge_idx_t s_err_edge_q;
   logic [2:0] cursor_lane_q;
@@ -425,28 +463,35 @@ module abx_gather_issue
   always_comb begin
     for (int j = 0; j < Lanes4; j++) begin
       logic [1:0] lane;
+      logic [1:0] edge_lane;
       logic [EntriesW-1:0] line;
       logic [RowBytesW-1:0] row_off;
       logic [RowBytesW-1:0] left;
       logic [6:0] room;
       lane = walk_lane[j];
+      edge_lane = s_lane_q[lane];
       line = walk_line[j];
       row_off = '0;
       left = '0;
       room = '0;
       emit_meta[j] = '0;
-      emit_meta[j].slot = s_head_q.slot;
-      emit_meta[j].pos = s_head_q.pos + 32'(lane);
-      emit_meta[j].slot_last = s_closes_q && walk_final[j];
+      if (3'(edge_lane) < s_head_q.split || s_head_q.kind != ITEM_NODE) begin
+        emit_meta[j].slot = s_head_q.slot;
+        emit_meta[j].pos  = s_head_q.pos + 32'(edge_lane);
+      end else begin
+        emit_meta[j].slot = s_head_q.next_slot;
+        emit_meta[j].pos  = s_head_q.next_pos + 32'(3'(edge_lane) - s_head_q.split);
+      end
+      emit_meta[j].slot_last = s_closes_q[lane] && line + EntriesW'(1) == s_entries_q[lane];
       if (s_marker_q[lane]) begin
         emit_meta[j].kind = ENT_MARKER;
-        emit_meta[j].edge_num = s_err_edge_q;
+        emit_meta[j].edge_num = s_abort_q ? s_head_q.edge_num + 32'(edge_lane) : s_err_edge_q;
         emit_meta[j].err = s_err_q;
       end else begin
         emit_meta[j].kind = ENT_DATA;
-        emit_meta[j].edge_num = s_head_q.edge_num + 32'(lane);
+        emit_meta[j].edge_num = s_head_q.edge_num + 32'(edge_lane);
         emit_meta[j].err = ERR_NONE;
-        emit_meta[j].weight = s_head_q.weight[lane];
+        emit_meta[j].weight = s_head_q.weight[edge_lane];
         emit_meta[j].edge_first = line == '0;
         emit_meta[j].edge_last = line + EntriesW'(1) == s_entries_q[lane];
         emit_meta[j].byte_lo = (line == '0) ? s_offset_q[lane] : 6'd0;
@@ -467,7 +512,9 @@ module abx_gather_issue
       s_marker_q <= '0;
       s_line_q <= '0;
       s_offset_q <= '0;
-      s_closes_q <= 1'b0;
+      s_closes_q <= '0;
+      s_lane_q <= '0;
+      s_abort_q <= 1'b0;
       s_err_q <= ERR_NONE;
       s_err_edge_q <= '0;
       cursor_lane_q <= '0;
@@ -479,10 +526,12 @@ module abx_gather_issue
         s_entries_q <= decide_entries;
         s_marker_q <= decide_marker;
         for (int i = 0; i < Lanes4; i++) begin
-          s_line_q[i]   <= queue_head.row_addr[i][AddrW-1:6];
-          s_offset_q[i] <= queue_head.row_addr[i][5:0];
+          s_line_q[i]   <= decide_addr[i][AddrW-1:6];
+          s_offset_q[i] <= decide_addr[i][5:0];
         end
         s_closes_q <= decide_closes;
+        s_lane_q <= decide_lane;
+        s_abort_q <= decide_abort;
         s_err_q <= decide_err;
         s_err_edge_q <= decide_err_edge;
         cursor_lane_q <= '0;
@@ -682,7 +731,7 @@ module abx_gather_issue
   for (genvar i = 0; i < Lanes4; i++) begin : g_lane_check
     `ABX_ASSERT_NEVER(
         DataLaneOutOfRange,
-        s_load && decide_entries[i] != '0 && !decide_marker[i] && !queue_head.in_range[i])
+        s_load && lane_entries[i] != '0 && !lane_marker[i] && !queue_head.in_range[i])
   end
 
 `ifndef SYNTHESIS

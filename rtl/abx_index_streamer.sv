@@ -50,6 +50,9 @@ module abx_index_streamer
     job_tag_t tag;
     slot_t slot;
     logic [31:0] pos;
+    slot_t next_slot;
+    logic [31:0] next_pos;
+    logic [2:0] split;
     edge_idx_t edge_num;
     logic [2:0] count;
     logic first;
@@ -132,6 +135,7 @@ module abx_index_streamer
   slot_t bg_slot_q;
   err_e bg_err_q;
   edge_idx_t bg_edge_q;
+  edge_idx_t bg_end_q;
   logic [31:0] bg_pos_q;
   logic [31:0] bg_left_q;
   logic bg_first_q;
@@ -143,11 +147,26 @@ module abx_index_streamer
   logic item_match;
   logic item_ok;
   logic item_load;
+  logic src_valid;
+  item_kind_e src_kind;
+  job_tag_t src_tag;
+  slot_t src_slot;
+  err_e src_err;
+  edge_idx_t src_edge;
+  logic [31:0] src_pos;
+  logic [31:0] src_left;
+  logic src_first;
+  logic [RecW-1:0] src_rec;
+  logic src_stream;
   logic bg_emit;
   logic bg_done;
   logic [4:0] bg_cut;
   logic [4:0] bg_limit;
   logic [2:0] bg_count;
+  logic bg_join;
+  logic [2:0] bg_take;
+  logic bg_join_done;
+  logic [2:0] load_skip;
   beat_t bg_beat;
   logic a_ready;
 
@@ -156,45 +175,86 @@ module abx_index_streamer
   assign item_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == item_i.tag;
   assign item_ok = !item_valid_i || item_i.kind != ITEM_NODE || item_match;
 
+  // an item that finds the generator empty is beaten out in the cycle it arrives
+  assign src_valid = bg_valid_q || (item_valid_i && item_ok);
+  assign src_kind = bg_valid_q ? bg_kind_q : item_i.kind;
+  assign src_tag = bg_valid_q ? bg_tag_q : item_i.tag;
+  assign src_slot = bg_valid_q ? bg_slot_q : item_i.slot;
+  assign src_err = bg_valid_q ? bg_err_q : item_i.err;
+  assign src_edge = bg_valid_q ? bg_edge_q : item_i.edge_base;
+  assign src_pos = bg_valid_q ? bg_pos_q : item_i.seg_pos;
+  assign src_left = bg_valid_q ? bg_left_q : item_i.seg_edges;
+  assign src_first = bg_valid_q ? bg_first_q : 1'b1;
+  assign src_rec = bg_valid_q ? bg_rec_q : bg_ptr_q;
+  assign src_stream = bg_valid_q ? bg_stream_q : item_match;
+
   // the first beat of a stream ends at its first line end, so that a beat
   // never enters two new lines of one stream
   always_comb begin
-    bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[bg_rec_q][StreamIndex]);
-    if (rec_weighted_q[bg_rec_q]
-        && 5'(WordsPerLine) - 5'(rec_word_q[bg_rec_q][StreamWeight]) < bg_cut) begin
-      bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[bg_rec_q][StreamWeight]);
+    bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamIndex]);
+    if (rec_weighted_q[src_rec]
+        && 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamWeight]) < bg_cut) begin
+      bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamWeight]);
     end
-    bg_limit = (bg_fresh_q && bg_stream_q) ? bg_cut : 5'(EdgesPerBeat);
+    bg_limit = (bg_fresh_q && src_stream) ? bg_cut : 5'(EdgesPerBeat);
     if (bg_limit > 5'(EdgesPerBeat)) begin
       bg_limit = 5'(EdgesPerBeat);
     end
-    if (bg_kind_q != ITEM_NODE) begin
+    if (src_kind != ITEM_NODE) begin
       bg_count = '0;
-    end else if (bg_left_q < 32'(bg_limit)) begin
-      bg_count = 3'(bg_left_q);
+    end else if (src_left < 32'(bg_limit)) begin
+      bg_count = 3'(src_left);
     end else begin
       bg_count = 3'(bg_limit);
     end
   end
 
-  assign bg_done = bg_kind_q != ITEM_NODE || bg_left_q <= 32'(bg_count);
-  assign bg_emit = bg_valid_q && a_ready;
+  assign bg_done = src_kind != ITEM_NODE || src_left <= 32'(bg_count);
+  assign bg_emit = src_valid && a_ready;
+
+  // the next node of the same job fills the lanes the current one leaves free
+  assign bg_join = bg_valid_q && bg_kind_q == ITEM_NODE && bg_stream_q && bg_err_q == ERR_NONE
+      && bg_count < 3'(bg_limit) && item_valid_i && item_i.kind == ITEM_NODE && item_match
+      && item_i.err == ERR_NONE && item_i.edge_base == bg_end_q;
+
+  always_comb begin
+    bg_take = 3'(bg_limit) - bg_count;
+    if (item_i.seg_edges < 32'(bg_take)) begin
+      bg_take = 3'(item_i.seg_edges);
+    end
+    if (!bg_join) begin
+      bg_take = '0;
+    end
+  end
+
+  assign bg_join_done = bg_join && item_i.seg_edges == 32'(bg_take);
   assign item_ready_o = item_ok && (!bg_valid_q || (bg_emit && bg_done));
   assign item_load = item_valid_i && item_ready_o;
 
+  // edges of the loaded item already sent, by a join or by the empty-generator path
   always_comb begin
-    bg_beat.kind = bg_kind_q;
-    bg_beat.tag = bg_tag_q;
-    bg_beat.slot = bg_slot_q;
-    bg_beat.pos = bg_pos_q;
-    bg_beat.edge_num = bg_edge_q;
-    bg_beat.count = bg_count;
-    bg_beat.first = bg_first_q;
-    bg_beat.last = bg_done;
-    bg_beat.err = bg_err_q;
-    bg_beat.rec = bg_rec_q;
-    bg_beat.stream = bg_stream_q;
-    bg_beat.weighted = bg_stream_q && rec_weighted_q[bg_rec_q];
+    load_skip = bg_take;
+    if (!bg_valid_q && bg_emit) begin
+      load_skip = bg_count;
+    end
+  end
+
+  always_comb begin
+    bg_beat.kind = src_kind;
+    bg_beat.tag = src_tag;
+    bg_beat.slot = src_slot;
+    bg_beat.pos = src_pos;
+    bg_beat.next_slot = bg_join ? item_i.slot : '0;
+    bg_beat.next_pos = bg_join ? item_i.seg_pos : '0;
+    bg_beat.split = bg_count;
+    bg_beat.edge_num = src_edge;
+    bg_beat.count = bg_count + bg_take;
+    bg_beat.first = src_first;
+    bg_beat.last = bg_join ? bg_join_done : bg_done;
+    bg_beat.err = src_err;
+    bg_beat.rec = src_rec;
+    bg_beat.stream = src_stream;
+    bg_beat.weighted = src_stream && rec_weighted_q[src_rec];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,6 +265,7 @@ module abx_index_streamer
       bg_slot_q <= '0;
       bg_err_q <= ERR_NONE;
       bg_edge_q <= '0;
+      bg_end_q <= '0;
       bg_pos_q <= '0;
       bg_left_q <= '0;
       bg_first_q <= 1'b0;
@@ -218,7 +279,7 @@ module abx_index_streamer
         bg_pos_q   <= bg_pos_q + 32'(bg_count);
         bg_left_q  <= bg_left_q - 32'(bg_count);
         bg_first_q <= 1'b0;
-        if (bg_kind_q == ITEM_NODE && bg_stream_q) begin
+        if (src_kind == ITEM_NODE && src_stream) begin
           bg_fresh_q <= 1'b0;
         end
         if (bg_done) begin
@@ -226,15 +287,16 @@ module abx_index_streamer
         end
       end
       if (item_load) begin
-        bg_valid_q <= 1'b1;
+        bg_valid_q <= !(bg_join ? bg_join_done : !bg_valid_q && bg_emit && bg_done);
         bg_kind_q <= item_i.kind;
         bg_tag_q <= item_i.tag;
         bg_slot_q <= item_i.slot;
         bg_err_q <= item_i.err;
-        bg_edge_q <= item_i.edge_base;
-        bg_pos_q <= item_i.seg_pos;
-        bg_left_q <= item_i.seg_edges;
-        bg_first_q <= 1'b1;
+        bg_edge_q <= item_i.edge_base + 32'(load_skip);
+        bg_end_q <= item_i.edge_base + item_i.seg_edges;
+        bg_pos_q <= item_i.seg_pos + 32'(load_skip);
+        bg_left_q <= item_i.seg_edges - 32'(load_skip);
+        bg_first_q <= load_skip == '0;
         bg_rec_q <= bg_ptr_q;
         bg_stream_q <= item_match;
         if (item_i.kind == ITEM_JOB_END && item_match) begin
@@ -395,11 +457,15 @@ module abx_index_streamer
   assign data_wait = c_valid_q && out_room && !all_ok;
   assign index_stall = data_wait && edge_ready_i && !edge_valid_o;
 
+  // a beat cut at the split point ends its first slot
   always_comb begin
     fire_beat = c_beat_q;
     if (split) begin
       fire_beat.count = fail_lane;
-      fire_beat.last  = 1'b0;
+      fire_beat.last  = fail_lane == c_beat_q.split;
+      if (fail_lane < c_beat_q.split) begin
+        fire_beat.split = fail_lane;
+      end
     end else if (lane_err[0]) begin
       fire_beat.err = lane_stream_err[0][StreamIndex] ? ERR_INDEX_READ : ERR_WEIGHT_READ;
     end
@@ -424,9 +490,19 @@ module abx_index_streamer
       end
       if (c_fire && split) begin
         c_beat_q.edge_num <= c_beat_q.edge_num + 32'(fail_lane);
-        c_beat_q.pos <= c_beat_q.pos + 32'(fail_lane);
         c_beat_q.count <= c_beat_q.count - fail_lane;
-        c_beat_q.first <= 1'b0;
+        if (fail_lane < c_beat_q.split) begin
+          c_beat_q.pos <= c_beat_q.pos + 32'(fail_lane);
+          c_beat_q.split <= c_beat_q.split - fail_lane;
+          c_beat_q.first <= 1'b0;
+        end else begin
+          c_beat_q.slot <= c_beat_q.next_slot;
+          c_beat_q.pos <= c_beat_q.next_pos + 32'(fail_lane - c_beat_q.split);
+          c_beat_q.next_slot <= '0;
+          c_beat_q.next_pos <= '0;
+          c_beat_q.split <= c_beat_q.count - fail_lane;
+          c_beat_q.first <= fail_lane == c_beat_q.split;
+        end
         for (int s = 0; s < Streams; s++) begin
           if (5'(c_lines_q[s].word) + 5'(fail_lane) >= 5'(WordsPerLine)) begin
             c_lines_q[s].first_line <= c_lines_q[s].last_line;
@@ -583,6 +659,9 @@ module abx_index_streamer
     out_push.tag = d_beat_q.tag;
     out_push.slot = d_beat_q.slot;
     out_push.pos = d_beat_q.pos;
+    out_push.next_slot = d_beat_q.next_slot;
+    out_push.next_pos = d_beat_q.next_pos;
+    out_push.split = d_beat_q.split;
     out_push.edge_num = d_beat_q.edge_num;
     out_push.count = d_beat_q.count;
     out_push.index = lanes[StreamIndex];
@@ -637,8 +716,8 @@ module abx_index_streamer
   `ABX_ASSERT_IMPLIES(NodeHasEdges, item_valid_i && item_i.kind == ITEM_NODE,
                       item_i.seg_edges != '0)
   `ABX_ASSERT_IMPLIES(StreamStartsAtFirstEdge,
-                      bg_emit && bg_fresh_q && bg_stream_q && bg_kind_q == ITEM_NODE,
-                      bg_edge_q == rec_edge_first_q[bg_rec_q])
+                      bg_emit && bg_fresh_q && src_stream && src_kind == ITEM_NODE,
+                      src_edge == rec_edge_first_q[src_rec])
   `ABX_ASSERT_NEVER(
       TwoLinesEntered,
       b_valid_q && b_beat_q.stream && b_beat_q.count != '0 && !prev_valid_q[0] && b_lines[0].straddle)
@@ -646,7 +725,11 @@ module abx_index_streamer
       EdgesInOrder,
       b_valid_q && c_ready && b_beat_q.stream && b_beat_q.count != '0 && prev_valid_q[0],
       b_lines[0].last_line == prev_line_q[0] || b_lines[0].last_line == prev_line_q[0] + LineNumW'(1))
-  `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_count > 3'(EdgesPerBeat))
+  `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_beat.count > 3'(EdgesPerBeat))
+  `ABX_ASSERT_IMPLIES(JoinEndsFirstSlot, bg_emit && bg_join, bg_done && bg_count != '0)
+  `ABX_ASSERT_IMPLIES(SplitWithinCount, edge_valid_o, edge_o.split <= edge_o.count)
+  `ABX_ASSERT_IMPLIES(SplitOnlyOnNodes, edge_valid_o && edge_o.split != edge_o.count,
+                      edge_o.kind == ITEM_NODE && edge_o.split != '0)
   `ABX_ASSERT_KNOWN(EdgeValidKnown, edge_valid_o)
   `ABX_ASSERT_KNOWN(ItemReadyKnown, item_ready_o)
   `ABX_ASSERT_KNOWN(SoReadyKnown, so_ready_o)

@@ -222,7 +222,8 @@ package abx_pkg;
     err_e err;
   } slot_info_t;
 
-  // index streamer to gather issue: up to four edges of one slot
+  // index streamer to gather issue: up to four consecutive edges of one job,
+  // lanes below split in slot and from split on in next_slot
   localparam int unsigned EdgesPerBeat = 4;
 
   typedef struct packed {
@@ -230,6 +231,9 @@ package abx_pkg;
     job_tag_t tag;
     slot_t slot;
     logic [31:0] pos;
+    slot_t next_slot;
+    logic [31:0] next_pos;
+    logic [2:0] split;
     edge_idx_t edge_num;
     logic [2:0] count;
     logic [EdgesPerBeat-1:0][31:0] index;
