@@ -20,6 +20,9 @@ module tb_abx_gather_issue
     input  logic [  1:0] edge_tag_i,
     input  logic [  6:0] edge_slot_i,
     input  logic [ 31:0] edge_pos_i,
+    input  logic [  6:0] edge_next_slot_i,
+    input  logic [ 31:0] edge_next_pos_i,
+    input  logic [  2:0] edge_split_i,
     input  logic [ 31:0] edge_num_i,
     input  logic [  2:0] edge_count_i,
     input  logic [127:0] edge_index_i,
@@ -75,6 +78,9 @@ module tb_abx_gather_issue
   assign edge_beat.tag = edge_tag_i;
   assign edge_beat.slot = edge_slot_i;
   assign edge_beat.pos = edge_pos_i;
+  assign edge_beat.next_slot = edge_next_slot_i;
+  assign edge_beat.next_pos = edge_next_pos_i;
+  assign edge_beat.split = edge_split_i;
   assign edge_beat.edge_num = edge_num_i;
   assign edge_beat.count = edge_count_i;
   assign edge_beat.index = edge_index_i;

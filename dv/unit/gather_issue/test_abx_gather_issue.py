@@ -13,8 +13,17 @@ FIELDS = ["kind", "slot", "pos", "byte_lo", "byte_len", "row_off", "weight", "ed
           "edge_last", "slot_last", "edge_num", "err"]
 
 
+def marker_beat(kind, slot):
+    return dict(kind=kind, slot=slot, pos=0, next_slot=0, next_pos=0, split=0, edge_num=0,
+                count=0, index=[0] * 4, weight=[0] * 4, first=1, last=1, err=ERR_NONE)
+
+
 class Job:
-    def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0):
+    """Beats of one job; with join set, a beat may carry the end of one node and
+    the start of the next."""
+
+    def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, join=0.0,
+                 max_degree=13):
         self.tag = tag
         self.aborted = aborted
         elem = rng.choice([1, 2, 4])
@@ -26,17 +35,32 @@ class Job:
         self.beats = []
         edge = rng.randrange(0, 1 << 20)
         slot = rng.randrange(64)
+        # runs of nodes between degree-0 runs, as (slot, degree) lists
+        runs = [[]]
         for _ in range(rng.randrange(40, 120)):
             if rng.random() < 0.15:
-                self.beats.append(dict(kind=ITEM_ZERO, slot=slot, pos=0, edge_num=0, count=0,
-                                       index=[0] * 4, weight=[0] * 4, first=1, last=1,
-                                       err=ERR_NONE))
-                slot = (slot + 1) % 128
+                runs.append(("zero", slot))
+                runs.append([])
+            else:
+                runs[-1].append((slot, rng.randrange(1, max_degree + 1)))
+            slot = (slot + 1) % 128
+        for run in runs:
+            if run and run[0] == "zero":
+                self.beats.append(marker_beat(ITEM_ZERO, run[1]))
                 continue
-            degree = rng.randrange(1, 14)
+            edges = [(s, p, d) for s, d in run for p in range(d)]
             done = 0
-            while done < degree:
-                count = min(degree - done, rng.choice([1, 2, 3, 4, 4, 4]))
+            while done < len(edges):
+                want = rng.choice([1, 2, 3, 4, 4, 4])
+                lanes = [edges[done]]
+                while len(lanes) < want and done + len(lanes) < len(edges):
+                    nxt = edges[done + len(lanes)]
+                    if nxt[0] != lanes[-1][0]:
+                        if lanes[-1][0] != lanes[0][0] or rng.random() >= join:
+                            break
+                    lanes.append(nxt)
+                count = len(lanes)
+                split = next((i for i in range(count) if lanes[i][0] != lanes[0][0]), count)
                 index = []
                 for _ in range(count):
                     if rng.random() < bad_rate:
@@ -44,63 +68,75 @@ class Job:
                     else:
                         index.append(rng.randrange(self.rows))
                 err = ERR_INDEX_READ if rng.random() < err_rate else ERR_NONE
+                final = lanes[-1]
                 self.beats.append(dict(
-                    kind=ITEM_NODE, slot=slot, pos=done, edge_num=edge + done, count=count,
-                    index=index + [0] * (4 - count),
+                    kind=ITEM_NODE, slot=lanes[0][0], pos=lanes[0][1],
+                    next_slot=lanes[split][0] if split < count else 0,
+                    next_pos=lanes[split][1] if split < count else 0, split=split,
+                    edge_num=edge + done, count=count, index=index + [0] * (4 - count),
                     weight=[rng.getrandbits(32) for _ in range(count)] + [0] * (4 - count),
-                    first=int(done == 0), last=int(done + count == degree), err=err))
+                    first=int(lanes[0][1] == 0), last=int(final[1] == final[2] - 1), err=err))
                 done += count
-            edge += degree
-            slot = (slot + 1) % 128
-        self.beats.append(dict(kind=ITEM_JOB_END, slot=slot, pos=0, edge_num=0, count=0,
-                               index=[0] * 4, weight=[0] * 4, first=1, last=1, err=ERR_NONE))
+            edge += len(edges)
+        self.beats.append(marker_beat(ITEM_JOB_END, slot))
 
 
 def expected_entries(jobs_in_order):
-    """Reorder entries in allocation order, with the line address of data entries."""
+    """Reorder entries in allocation order, with the line address of data entries.
+
+    Lanes are taken in CSR order: an edge after a failed edge of its own slot
+    is dropped, and the first edge of a later slot of the job becomes a marker.
+    """
     out = []
     failed = {}
     dropping = False
 
-    def marker(beat, err, edge, lane=0):
-        return dict(kind=ENT_MARKER, slot=beat["slot"], pos=beat["pos"] + lane, byte_lo=0,
-                    byte_len=0, row_off=0, weight=0, edge_first=0, edge_last=0, slot_last=1,
-                    edge_num=edge, err=err, addr=None)
+    def marker(slot, pos, err, edge):
+        return dict(kind=ENT_MARKER, slot=slot, pos=pos, byte_lo=0, byte_len=0, row_off=0,
+                    weight=0, edge_first=0, edge_last=0, slot_last=1, edge_num=edge, err=err,
+                    addr=None)
 
     for job, beat in jobs_in_order:
         tag = job.tag
         if beat["kind"] == ITEM_ZERO:
             if job.aborted:
-                out.append(marker(beat, ERR_ABORT, 0))
+                out.append(marker(beat["slot"], 0, ERR_ABORT, 0))
             elif tag in failed:
-                out.append(marker(beat, *failed[tag]))
+                out.append(marker(beat["slot"], 0, *failed[tag]))
             else:
-                out.append(marker(beat, ERR_NONE, 0))
+                out.append(marker(beat["slot"], 0, ERR_NONE, 0))
             continue
         if beat["kind"] == ITEM_JOB_END:
-            out.append(marker(beat, beat["err"], 0))
+            out.append(marker(beat["slot"], 0, beat["err"], 0))
             failed.pop(tag, None)
             continue
-        if dropping:
-            dropping = not beat["last"]
-            continue
-        if job.aborted or tag in failed:
-            err, edge = (ERR_ABORT, beat["edge_num"]) if job.aborted else failed[tag]
-            out.append(marker(beat, err, edge))
-            dropping = not beat["last"]
-            continue
-        if beat["err"] != ERR_NONE:
-            out.append(marker(beat, beat["err"], beat["edge_num"]))
-            failed[tag] = (beat["err"], beat["edge_num"])
-            dropping = not beat["last"]
-            continue
-        for i in range(beat["count"]):
+        count, split = beat["count"], beat["split"]
+        for i in range(count):
+            if i < split:
+                slot, pos = beat["slot"], beat["pos"] + i
+            else:
+                slot, pos = beat["next_slot"], beat["next_pos"] + i - split
+            ends = (i == split - 1 and split < count) or (i == count - 1 and beat["last"])
+            edge = beat["edge_num"] + i
+            if dropping:
+                dropping = not ends
+                continue
+            if job.aborted or tag in failed:
+                err, err_edge = (ERR_ABORT, edge) if job.aborted else failed[tag]
+                out.append(marker(slot, pos, err, err_edge))
+                dropping = not ends
+                continue
+            if i == 0 and beat["err"] != ERR_NONE:
+                out.append(marker(slot, pos, beat["err"], edge))
+                failed[tag] = (beat["err"], edge)
+                dropping = not ends
+                continue
             index = beat["index"][i]
             if index >= job.rows:
-                out.append(marker(beat, ERR_INDEX_RANGE, beat["edge_num"] + i, lane=i))
-                failed[tag] = (ERR_INDEX_RANGE, beat["edge_num"] + i)
-                dropping = not beat["last"]
-                break
+                out.append(marker(slot, pos, ERR_INDEX_RANGE, edge))
+                failed[tag] = (ERR_INDEX_RANGE, edge)
+                dropping = not ends
+                continue
             row = job.base + index * job.stride
             a0 = row % 64
             lines = (a0 + job.row_bytes + 63) // 64
@@ -108,13 +144,11 @@ def expected_entries(jobs_in_order):
                 byte_lo = a0 if line == 0 else 0
                 row_off = 0 if line == 0 else 64 * line - a0
                 out.append(dict(
-                    kind=ENT_DATA, slot=beat["slot"], pos=beat["pos"] + i, byte_lo=byte_lo,
+                    kind=ENT_DATA, slot=slot, pos=pos, byte_lo=byte_lo,
                     byte_len=min(64 - byte_lo, job.row_bytes - row_off), row_off=row_off,
                     weight=beat["weight"][i], edge_first=int(line == 0),
-                    edge_last=int(line == lines - 1),
-                    slot_last=int(beat["last"] and i == beat["count"] - 1 and line == lines - 1),
-                    edge_num=beat["edge_num"] + i, err=ERR_NONE,
-                    addr=(row // 64 + line) * 64))
+                    edge_last=int(line == lines - 1), slot_last=int(ends and line == lines - 1),
+                    edge_num=edge, err=ERR_NONE, addr=(row // 64 + line) * 64))
     return out
 
 
@@ -142,6 +176,9 @@ def drive_beat(dut, pending):
         dut.edge_tag_i.value = job.tag
         dut.edge_slot_i.value = beat["slot"]
         dut.edge_pos_i.value = beat["pos"]
+        dut.edge_next_slot_i.value = beat["next_slot"]
+        dut.edge_next_pos_i.value = beat["next_pos"]
+        dut.edge_split_i.value = beat["split"]
         dut.edge_num_i.value = beat["edge_num"]
         dut.edge_count_i.value = beat["count"]
         dut.edge_index_i.value = pack(beat["index"], 32)
@@ -167,7 +204,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     dut.edge_valid_i.value = 0
-    for name in ("edge_kind_i", "edge_tag_i", "edge_slot_i", "edge_pos_i", "edge_num_i",
+    for name in ("edge_kind_i", "edge_tag_i", "edge_slot_i", "edge_pos_i", "edge_next_slot_i",
+                 "edge_next_pos_i", "edge_split_i", "edge_num_i",
                  "edge_count_i", "edge_index_i", "edge_weight_i", "edge_first_i", "edge_last_i",
                  "edge_err_i"):
         getattr(dut, name).value = 0
@@ -316,6 +354,25 @@ async def range_errors_and_abort(dut):
     jobs = [Job(rng, 0, bad_rate=0.02), Job(rng, 1, err_rate=0.05), Job(rng, 2, bad_rate=0.01),
             Job(rng, 3, aborted=True)]
     await run(dut, 22, jobs, int(dut.RobEntries.value))
+
+
+@cocotb.test()
+async def joined_beats(dut):
+    """Beats that end one node and start the next, with short rows and short nodes."""
+    rng = random.Random(26)
+    jobs = [Job(rng, t, join=0.8, max_degree=6) for t in range(4)]
+    await run(dut, 26, jobs, int(dut.RobEntries.value))
+
+
+@cocotb.test()
+async def joined_beats_errors(dut):
+    """A failure in the first slot of a joined beat turns the second slot into a marker."""
+    rng = random.Random(27)
+    jobs = [Job(rng, 0, bad_rate=0.04, join=0.8, max_degree=5),
+            Job(rng, 1, err_rate=0.08, join=0.8, max_degree=5),
+            Job(rng, 2, bad_rate=0.02, err_rate=0.03, join=0.8, max_degree=5),
+            Job(rng, 3, aborted=True, join=0.8, max_degree=5)]
+    await run(dut, 27, jobs, int(dut.RobEntries.value))
 
 
 @cocotb.test()

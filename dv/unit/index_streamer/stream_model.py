@@ -131,3 +131,54 @@ def make_jobs(rng, count, sequential, weighted_mix, mean_degree, tag_start=0,
     for job in jobs:
         slot = build_items(job, slot)
     return jobs
+
+
+def expected_beats(jobs, edges_per_beat=4):
+    """Beats of a job sequence when the next item is always waiting.
+
+    A beat carries up to four consecutive edges and may join the end of one
+    node to the start of the next node of the same job. An item that finds
+    the generator empty (at the start, or after a join or a beat that took a
+    whole node) leaves in a beat of its own. The first beat of each job stops
+    at the first line end of its streams.
+    """
+    beats = 0
+    empty = True
+    left = 0
+    for job in jobs:
+        word = (job.col_base + 4 * job.edge_first) % LINE // 4
+        cut = WORDS - word
+        if job.weighted:
+            cut = min(cut, WORDS - (job.weight_base + 4 * job.edge_first) % LINE // 4)
+        fresh = True
+
+        def limit():
+            return min(cut, edges_per_beat) if fresh else edges_per_beat
+
+        for item in job.items:
+            if item["kind"] != ITEM_NODE:
+                while left:
+                    left -= min(left, limit())
+                    fresh = False
+                    beats += 1
+                beats += 1
+                continue
+            if empty:
+                left = item["seg_edges"] - min(item["seg_edges"], limit())
+                fresh = False
+                beats += 1
+                empty = not left
+                continue
+            if not left:
+                left = item["seg_edges"]
+                continue
+            while left > limit():
+                left -= limit()
+                fresh = False
+                beats += 1
+            take = min(item["seg_edges"], limit() - left)
+            fresh = False
+            beats += 1
+            left = item["seg_edges"] - take
+            empty = not left
+    return beats

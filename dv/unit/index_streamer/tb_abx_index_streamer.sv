@@ -48,6 +48,9 @@ module tb_abx_index_streamer
     output logic [  1:0] edge_tag_o,
     output logic [  6:0] edge_slot_o,
     output logic [ 31:0] edge_pos_o,
+    output logic [  6:0] edge_next_slot_o,
+    output logic [ 31:0] edge_next_pos_o,
+    output logic [  2:0] edge_split_o,
     output logic [ 31:0] edge_num_o,
     output logic [  2:0] edge_count_o,
     output logic [127:0] edge_index_o,
@@ -146,6 +149,9 @@ module tb_abx_index_streamer
   assign edge_tag_o = edge_beat.tag;
   assign edge_slot_o = edge_beat.slot;
   assign edge_pos_o = edge_beat.pos;
+  assign edge_next_slot_o = edge_beat.next_slot;
+  assign edge_next_pos_o = edge_beat.next_pos;
+  assign edge_split_o = edge_beat.split;
   assign edge_num_o = edge_beat.edge_num;
   assign edge_count_o = edge_beat.count;
   assign edge_index_o = edge_beat.index;

@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from stream_model import (ERR_INDEX_READ, ERR_NONE, ERR_WEIGHT_READ, ITEM_JOB_END, ITEM_NODE,
-                          LINE, expected_edges, line_data, make_jobs)
+                          LINE, expected_beats, expected_edges, line_data, make_jobs)
 
 EVENTS = ["n", "p", "a", "alpha", "b", "beta", "d", "delta", "md", "mf", "mp", "m"]
 BUFFER_LINES = 64
@@ -74,6 +74,8 @@ class Bench:
         self.expected = deque()
         self.current = None
         self.delivered = 0
+        self.edges = 0
+        self.beats = 0
         self.jobs_done = 0
         self.aborted_tags = set()
         self.aborted_jobs = set()
@@ -131,7 +133,9 @@ class Bench:
         assert beat["tag"] == item["tag"], f"{where}: tag {beat['tag']}"
         assert beat["slot"] == item["slot"], f"{where}: slot {beat['slot']}"
         if item["kind"] != ITEM_NODE:
-            assert beat["count"] == 0 and beat["first"] and beat["last"], f"{where}: marker {beat}"
+            assert beat["count"] == 0 and beat["split"] == 0 and beat["first"] and beat["last"], (
+                f"{where}: marker {beat}")
+            self.beats += 1
             self.expected.popleft()
             if item["kind"] == ITEM_JOB_END:
                 self.jobs_done += 1
@@ -141,13 +145,12 @@ class Bench:
                     self.aborted_tags.discard(item["tag"])
             return
         count = beat["count"]
+        split = beat["split"]
         assert 1 <= count <= 4, f"{where}: count {count}"
+        assert 1 <= split <= count, f"{where}: split {split} of {count}"
         assert beat["first"] == (self.delivered == 0), f"{where}: first flag"
-        assert self.delivered + count <= len(edges), f"{where}: too many edges"
-        assert beat["last"] == (self.delivered + count == len(edges)), f"{where}: last flag"
-        e0, p0, _, _ = edges[self.delivered]
+        e0 = edges[self.delivered][0]
         assert beat["edge_num"] == e0, f"{where}: edge {beat['edge_num']} want {e0}"
-        assert beat["pos"] == p0, f"{where}: pos {beat['pos']} want {p0}"
         fails = [self.failing(job, e0 + i) for i in range(count)]
         skip_data = index in self.aborted_jobs
         if beat["err"] != ERR_NONE:
@@ -159,19 +162,40 @@ class Bench:
         else:
             bad = [i for i, f in enumerate(fails) if f[0] or f[1]]
             assert not bad or skip_data, f"{where}: edge {e0 + bad[0] if bad else 0} of a failed line without error"
+        # lanes below the split belong to the first slot, the rest to the next node
         for i in range(count):
-            e, p, want_index, want_weight = edges[self.delivered + i]
+            if i == split:
+                assert self.delivered == 0, f"{where}: split at lane {i} inside a node"
+                assert self.expected, f"{where}: second slot beyond the items"
+                next_index, item, edges = self.expected[0]
+                where = f"job {next_index} slot {item['slot']} kind {item['kind']}"
+                assert next_index == index and item["kind"] == ITEM_NODE, (
+                    f"{where}: beat joins a node of job {index} to another item")
+                assert beat["next_slot"] == item["slot"], (
+                    f"{where}: next slot {beat['next_slot']}")
+            e, p, want_index, want_weight = edges[self.delivered]
+            assert e == e0 + i, f"{where}: lane {i} carries edge {e0 + i}, want {e}"
+            pos = beat["pos"] + i if i < split else beat["next_pos"] + i - split
+            assert pos == p, f"{where}: edge {e} pos {pos} want {p}"
             if not skip_data:
                 assert beat["index"][i] == want_index, (
                     f"{where}: edge {e} index {beat['index'][i]:#x} want {want_index:#x}")
                 assert beat["weight"][i] == want_weight, (
                     f"{where}: edge {e} weight {beat['weight'][i]:#x} want {want_weight:#x}")
+            self.delivered += 1
+            if self.delivered == len(edges):
+                self.delivered = 0
+                self.expected.popleft()
+                assert i == count - 1 or i == split - 1, (
+                    f"{where}: node ends at lane {i} of a beat split at {split}")
+            else:
+                assert i != split - 1 or split == count, (
+                    f"{where}: split at {split} before the node ends")
+        assert beat["last"] == (self.delivered == 0), f"{where}: last flag"
+        self.edges += count
+        self.beats += 1
         for i in range(count, 4):
             assert beat["index"][i] == 0 and beat["weight"][i] == 0, f"{where}: idle lane {i}"
-        self.delivered += count
-        if self.delivered == len(edges):
-            self.delivered = 0
-            self.expected.popleft()
 
     async def run(self, max_cycles):
         dut = self.dut
@@ -263,6 +287,8 @@ class Bench:
                 self.check_beat(dict(
                     kind=int(dut.edge_kind_o.value), tag=int(dut.edge_tag_o.value),
                     slot=int(dut.edge_slot_o.value), pos=int(dut.edge_pos_o.value),
+                    next_slot=int(dut.edge_next_slot_o.value),
+                    next_pos=int(dut.edge_next_pos_o.value), split=int(dut.edge_split_o.value),
                     edge_num=int(dut.edge_num_o.value), count=int(dut.edge_count_o.value),
                     first=int(dut.edge_first_o.value), last=int(dut.edge_last_o.value),
                     err=int(dut.edge_err_o.value),
@@ -293,6 +319,20 @@ class Bench:
             await ReadOnly()
             for e in EVENTS:
                 self.events[e] += int(getattr(dut, f"ev_{e}_o").value)
+
+    def check_beats(self, exact=True):
+        """Beat count against the packing model, for runs whose items are never late.
+
+        A stall that holds an arriving item in the generator lets it join the
+        next node, so a run with stalls may use fewer beats than the model.
+        """
+        want = expected_beats(self.jobs)
+        self.dut._log.info("%d edges in %d beats (%.3f a beat), model %d beats", self.edges,
+                           self.beats, self.edges / max(1, self.beats), want)
+        if exact:
+            assert self.beats == want, f"{self.beats} beats, packing model {want}"
+        else:
+            assert self.beats <= want, f"{self.beats} beats, above the packing model's {want}"
 
     def check_accounting(self):
         ev = self.events
@@ -361,6 +401,7 @@ async def short_latency_full_rate(dut):
     await release_reset(dut, bench)
     await bench.run(100_000)
     bench.check_accounting()
+    bench.check_beats()
 
 
 @cocotb.test()
@@ -374,6 +415,7 @@ async def sequential_stall(dut):
     await release_reset(dut, bench)
     await bench.run(200_000)
     bench.check_accounting()
+    bench.check_beats()
     cycles = bench.last_edge_cycle - bench.first_item_cycle + 1
     first_end = bench.job_end_cycles[0]
     later = sum(1 for cycle, _ in bench.trace if cycle > first_end)
@@ -387,6 +429,52 @@ async def sequential_stall(dut):
     assert bench.stall < 0.01 * cycles, f"index stall {bench.stall} of {cycles} cycles"
     assert bench.starved < 0.01 * cycles, f"consumer starved {bench.starved} of {cycles} cycles"
     assert later < 0.01 * later_cycles, f"index stall {later} of {later_cycles} cycles after the first job"
+
+
+@cocotb.test()
+async def short_nodes_joined(dut):
+    """Short nodes and hub segments share beats across slots at full rate."""
+    rng = await start(dut, 17)
+    jobs = make_jobs(rng, 8, sequential=True, weighted_mix=0.5, mean_degree=3, zero_fraction=0.1,
+                     threshold=5)
+    bench = Bench(dut, jobs, rng, latency=3, jitter=2, interleave=True)
+    await release_reset(dut, bench)
+    await bench.run(100_000)
+    bench.check_accounting()
+    bench.check_beats(exact=False)
+
+
+@cocotb.test()
+async def short_nodes_backpressure(dut):
+    """Short nodes across slots with late items and backpressure from gather issue."""
+    rng = await start(dut, 19)
+    jobs = make_jobs(rng, 8, sequential=True, weighted_mix=0.5, mean_degree=3, zero_fraction=0.1,
+                     threshold=5)
+    bench = Bench(dut, jobs, rng, latency=20, jitter=20, interleave=True, edge_ready=0.6,
+                  item_rate=0.9)
+    await release_reset(dut, bench)
+    await bench.run(100_000)
+    bench.check_accounting()
+    dut._log.info("%d edges in %d beats", bench.edges, bench.beats)
+
+
+@cocotb.test()
+async def read_errors_short_nodes(dut):
+    """A read error inside a beat of two slots leads its own beat."""
+    rng = await start(dut, 18)
+    jobs = make_jobs(rng, 6, sequential=False, weighted_mix=1.0, mean_degree=3, zero_fraction=0.05)
+    err = {"ix": set(), "wt": set()}
+    for job in jobs:
+        for stream, base in (("ix", job.col_base), ("wt", job.weight_base)):
+            first, last = job.lines(base)
+            for addr in range(first, last + 1, LINE):
+                if rng.random() < 0.1:
+                    err[stream].add(addr)
+    bench = Bench(dut, jobs, rng, latency=40, jitter=60, interleave=True, edge_ready=0.9,
+                  err_lines=err)
+    await release_reset(dut, bench)
+    await bench.run(100_000)
+    bench.check_accounting()
 
 
 @cocotb.test()
