@@ -163,7 +163,7 @@ Channels
      - valid only
    * - ``edge``
      - streamer, gather issue
-     - ``edge_beat_t``, up to 4 edges of one slot
+     - ``edge_beat_t``, up to 4 consecutive edges of one job in at most 2 slots
      - valid/ready
    * - ``alloc`` (4)
      - gather issue, reorder
@@ -307,8 +307,21 @@ it allocates buffer lines only once the current job's last line of the same
 stream has been requested, so the current job can never be starved of
 buffer space. From then on it prefetches up to the distance, less one line,
 so that with the range sent early the job boundary costs no round trip. The streamer reads a half line per cycle into a staging
-register and hands out up to four edges of one slot per beat, with their
-FP32 weights as read.
+register and hands out up to four consecutive edges of one job per beat,
+with their FP32 weights as read.
+
+When a node or segment ends inside a beat, the first edges of the next node
+of the same job fill the free lanes, so that node boundaries cost no beat
+positions. The lanes below ``split`` belong to ``slot`` from position
+``pos``, and the lanes from ``split`` on belong to ``next_slot`` from
+``next_pos``. A beat that holds one slot has ``split`` equal to its edge
+count. A degree-0 run, a job end and an item that carries an error travel in
+beats of their own. Only the walker's current item is visible to the beat
+generator, so a beat holds at most two slots, and an item that finds the
+generator empty leaves in the cycle it arrives without being joined to the
+next one. The first beat of a job still ends at the first line end of its
+streams. A stream read error cuts the beat in front of the failing edge,
+which then leads a beat of its own that carries the error.
 
 Gather issue
 ------------
@@ -320,6 +333,14 @@ CSR order, up to four per cycle. An item with no read (degree-0 run, job end,
 an edge that failed its check or stream read, or any edge after the job
 failed or was aborted) takes one marker entry so that the slot end still
 reaches the execute side.
+
+The lanes of a beat are decided in CSR order. Each lane yields the entries
+of its row, one marker, or nothing (an edge behind a failed edge of its own
+slot). A failure in the first slot of a beat therefore turns the first lane
+of the second slot into a marker with the same error. The lanes with entries
+are packed to the front before the line walk, so the reorder buffer can
+receive the entries of two slots in one cycle, each slot ending with its
+own ``slot_last``.
 
 Bypassed lines are sent by entry parity (even to port 0, odd to port 1) and
 cached lines to the cache bank queues. When ``port1_enable`` changes, gather
@@ -639,7 +660,8 @@ The figures below are recomputed from the sizes above at 400 MHz.
        of 128 B per cycle. With the max and min group filling, 4 rows per
        group and 0.875 groups per cycle. For sum, groups of one node only give
        a ceiling of 3.66 edges per cycle at Poisson degree 16, 3.37 at degree 8
-       and 2.5 at degree 5
+       and 2.5 at degree 5. Edge beats that join nodes carry 4.0 edges on
+       average at Poisson degree 16, where beats of one slot would carry 3.66
    * - use case 2, index side
      - 14 B per cycle of indices and 0.9 B of row pointers out of 32 B per
        cycle. At 150 cycles, 35 reads in flight of 64 and 33 lines of run-ahead
