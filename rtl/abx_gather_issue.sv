@@ -184,6 +184,7 @@ module abx_gather_issue
   logic [RowBytesW-1:0] head_row_bytes;
   logic head_abort;
   logic [Lanes4-1:0] lane_last;
+  logic [Lanes4-1:0] lane_active;
   logic [Lanes4-1:0][EntriesW-1:0] lane_entries;
   logic [Lanes4-1:0] lane_marker;
   logic [Lanes4-1:0] lane_closes;
@@ -212,6 +213,7 @@ module abx_gather_issue
   always_comb begin
     logic dropping;
     logic failed;
+    lane_active = '0;
     lane_entries = '0;
     lane_marker = '0;
     lane_closes = '0;
@@ -242,6 +244,7 @@ module abx_gather_issue
           end else if (dropping) begin
             dropping = !lane_last[i];
           end else if (head_abort || failed || bad) begin
+            lane_active[i] = 1'b1;
             lane_entries[i] = EntriesW'(1);
             lane_marker[i] = 1'b1;
             lane_closes[i] = 1'b1;
@@ -254,6 +257,7 @@ module abx_gather_issue
               decide_err_edge = queue_head.head.edge_num + 32'(i);
             end
           end else begin
+            lane_active[i]  = 1'b1;
             lane_entries[i] = EntriesW'(span >> 6);
             lane_closes[i]  = lane_last[i];
           end
@@ -261,6 +265,7 @@ module abx_gather_issue
         decide_dropping = dropping;
       end
       ITEM_ZERO: begin
+        lane_active[0]  = 1'b1;
         lane_entries[0] = EntriesW'(1);
         lane_marker[0]  = 1'b1;
         lane_closes[0]  = 1'b1;
@@ -272,6 +277,7 @@ module abx_gather_issue
         end
       end
       default: begin
+        lane_active[0] = 1'b1;
         lane_entries[0] = EntriesW'(1);
         lane_marker[0] = 1'b1;
         lane_closes[0] = 1'b1;
@@ -290,7 +296,7 @@ module abx_gather_issue
     decide_addr = '0;
     packed_count = '0;
     for (int i = 0; i < Lanes4; i++) begin
-      if (lane_entries[i] != '0) begin
+      if (lane_active[i]) begin
         decide_entries[packed_count[1:0]] = lane_entries[i];
         decide_marker[packed_count[1:0]] = lane_marker[i];
         decide_closes[packed_count[1:0]] = lane_closes[i];
@@ -732,6 +738,7 @@ module abx_gather_issue
     `ABX_ASSERT_NEVER(
         DataLaneOutOfRange,
         s_load && lane_entries[i] != '0 && !lane_marker[i] && !queue_head.in_range[i])
+    `ABX_ASSERT_NEVER(ActiveLaneWithoutEntries, s_load && lane_active[i] && lane_entries[i] == '0)
   end
 
 `ifndef SYNTHESIS

@@ -167,6 +167,7 @@ module abx_index_streamer
   logic [2:0] bg_take;
   logic bg_join_done;
   logic [2:0] load_skip;
+  logic load_whole;
   beat_t bg_beat;
   logic a_ready;
 
@@ -231,13 +232,10 @@ module abx_index_streamer
   assign item_ready_o = item_ok && (!bg_valid_q || (bg_emit && bg_done));
   assign item_load = item_valid_i && item_ready_o;
 
-  // edges of the loaded item already sent, by a join or by the empty-generator path
-  always_comb begin
-    load_skip = bg_take;
-    if (!bg_valid_q && bg_emit) begin
-      load_skip = bg_count;
-    end
-  end
+  // edges of the loaded item already sent, by a join or by the empty-generator
+  // path; the pipeline ready only picks the whole item, to keep it off the adders
+  assign load_skip  = bg_valid_q ? bg_take : bg_count;
+  assign load_whole = !bg_valid_q && !a_ready;
 
   always_comb begin
     bg_beat.kind = src_kind;
@@ -292,11 +290,11 @@ module abx_index_streamer
         bg_tag_q <= item_i.tag;
         bg_slot_q <= item_i.slot;
         bg_err_q <= item_i.err;
-        bg_edge_q <= item_i.edge_base + 32'(load_skip);
+        bg_edge_q <= load_whole ? item_i.edge_base : item_i.edge_base + 32'(load_skip);
         bg_end_q <= item_i.edge_base + item_i.seg_edges;
-        bg_pos_q <= item_i.seg_pos + 32'(load_skip);
-        bg_left_q <= item_i.seg_edges - 32'(load_skip);
-        bg_first_q <= load_skip == '0;
+        bg_pos_q <= load_whole ? item_i.seg_pos : item_i.seg_pos + 32'(load_skip);
+        bg_left_q <= load_whole ? item_i.seg_edges : item_i.seg_edges - 32'(load_skip);
+        bg_first_q <= load_whole || load_skip == '0;
         bg_rec_q <= bg_ptr_q;
         bg_stream_q <= item_match;
         if (item_i.kind == ITEM_JOB_END && item_match) begin
