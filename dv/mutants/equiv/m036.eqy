@@ -1,0 +1,5 @@
+# decide_lane differs only in packed lanes past the last active one, which the
+# walk never reaches, so it is compared through the entries it selects
+[match *]
+gold-nomatch decide_lane
+gate-nomatch decide_lane
