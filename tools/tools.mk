@@ -26,3 +26,10 @@ EQUIV_TOOL_VERSION := eqcheck --version
 PNR := laypnr
 # $(call equiv,job file)
 equiv = eqcheck --config $(1)
+
+# $(call syn_run,output folder,parameters) with the settings of syn/syn.mk in
+# the environment; the log goes to the output folder
+SYN_SCRIPT := tools/synth.tcl
+syn_run = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_PARAMETERS='$(patsubst -G%,%,$(2))' \
+  gatesyn $(SYN_SCRIPT) $(1) > $(1)/log.txt 2>&1 \
+  || { tail -n 20 $(1)/log.txt; exit 1; }
