@@ -13,11 +13,12 @@ BUILDS ?= default nocache
 BUILD_default ?=
 BUILD_nocache ?= -GCACHE_KB=0
 
+include syn/syn.mk
 include dv/cocotb.mk
 include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test elab model synth clean
 all: ci
 
 # every step runs, so one failure does not hide another
@@ -51,6 +52,16 @@ elab-%:
 	@mkdir -p build/elab/$*
 	cd build/elab/$* && $(call syn_lint,$(TOP),$(BUILD_$*),$(DESIGN_LISTS))
 
+# one synthesis at a time, each on SYN_THREADS threads
+.NOTPARALLEL: synth
+synth: $(addprefix synth-,$(BUILDS))
+synth-%:
+	$(call check_build,$*)
+	@rm -rf build/syn/$* && mkdir -p build/syn/$*
+	$(call syn_run,build/syn/$*,$(BUILD_$*))
+	@python3 syn/report.py build/syn/$* > build/syn/$*/summary.txt; \
+	  status=$$?; cat build/syn/$*/summary.txt; exit $$status
+
 test: $(TEST_RUNS)
 	@$(PYTHON) dv/check_results.py $^
 
@@ -58,7 +69,7 @@ model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/pycache
+	rm -rf build/test build/verilator build/elab build/syn build/pycache
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/
