@@ -190,16 +190,33 @@ module abx_neighbor_reorder
     logic [BytesW-1:0] bytes_q[BankDepth];
     logic [BytesW-1:0] alloc_bytes;
     logic alloc_marker;
-    logic [BankW-1:0] cand_lane;
-    row_t next_row;
+    row_t cand_row_q;
+    row_t next_row_q;
     logic [BytesW-1:0] bytes_here;
     logic [BytesW-1:0] bytes_next;
 
     assign alloc_marker = alloc_bank_meta[b].kind == ENT_MARKER;
-    assign alloc_bytes = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
-    assign cand_lane = BankW'(b) - head_q[BankW-1:0];
-    assign cand_row[b] = row_t'((head_q + idx_t'(cand_lane)) >> BankW);
-    assign next_row = cand_row[b] + 1'b1;
+    assign alloc_bytes  = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
+
+    // the bank's first entry at or after the head, held in flops so that no
+    // add of the head sits before the array reads
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_row_q <= '0;
+        next_row_q <= row_t'(1);
+      end else if (bank_take[b]) begin
+        cand_row_q <= next_row_q;
+        next_row_q <= next_row_q + 1'b1;
+      end
+    end
+
+    assign cand_row[b] = cand_row_q;
+
+    logic [BankW-1:0] head_lane;
+    assign head_lane = BankW'(b) - head_q[BankW-1:0];
+
+    `ABX_ASSERT(CandidateFollowsHead, cand_row_q == row_t'((head_q + idx_t'(head_lane)) >> BankW))
+    `ABX_ASSERT(NextFollowsCandidate, next_row_q == cand_row_q + 1'b1)
 
     abx_ram_1r1w #(
         .Depth(BankDepth),
@@ -274,15 +291,15 @@ module abx_neighbor_reorder
     // next candidate of this bank, one row on if it retires now
     assign bytes_here = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
         : bytes_q[cand_row[b]];
-    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row) ? alloc_bytes
-        : bytes_q[next_row];
+    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row_q) ? alloc_bytes
+        : bytes_q[next_row_q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         front_valid_q[b] <= 1'b0;
         front_bytes_q[b] <= '0;
       end else begin
-        front_valid_q[b] <= bank_take[b] ? valid_set[next_row] : valid_set[cand_row[b]];
+        front_valid_q[b] <= bank_take[b] ? valid_set[next_row_q] : valid_set[cand_row[b]];
         front_bytes_q[b] <= bank_take[b] ? bytes_next : bytes_here;
       end
     end
