@@ -72,6 +72,7 @@ report_wns > $out_dir/wns.rpt
 report_tns > $out_dir/tns.rpt
 report_checks -path_count 10 -format end > $out_dir/worst_ends.rpt
 report_checks -path_count 10 > $out_dir/worst_paths.rpt
+report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/violations.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
