@@ -28,8 +28,11 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # modules kept whole, so that area and flops are reported per unit
 SYN_UNITS := abx_cmd abx_csr_walker abx_index_streamer abx_gather_issue \
-  abx_feature_cache abx_axi_rd_mgr abx_neighbor_reorder abx_unpack abx_reduce \
-  abx_norm_pack abx_writeback
+  abx_axi_rd_mgr abx_neighbor_reorder abx_unpack abx_reduce abx_norm_pack \
+  abx_writeback
+
+# only builds with a cache have the cache unit
+synth-default: SYN_UNITS += abx_feature_cache
 
 SYN_TOP := $(TOP)
 SYN_FILE_LISTS := $(DESIGN_LISTS)
