@@ -27,61 +27,76 @@ module abx_fp32_add (
     return count;
   endfunction
 
-  // stage 1: classify, order by magnitude, exponent difference
+  // stage 1: classify, order by magnitude, align
   logic a_nan;
   logic b_nan;
   logic a_inf;
   logic b_inf;
   logic swap;
-  logic [31:0] larger;
-  logic [30:0] smaller;
-  logic [7:0] larger_exp;
-  logic [7:0] smaller_exp;
+  logic [7:0] a_exp;
+  logic [7:0] b_exp;
+  logic [SigW-1:0] a_sig;
+  logic [SigW-1:0] b_sig;
+  logic a_exp_first;
   logic [7:0] exp_diff;
+  logic [ShiftW-1:0] shift;
+  logic [SigW-1:0] near_sig;
+  logic [ExtW-1:0] far_ext;
+  logic far_sticky;
+  logic [ExtW-1:0] aligned;
 
   assign a_nan = (a_i[30:23] == 8'hFF) && (a_i[22:0] != '0);
   assign b_nan = (b_i[30:23] == 8'hFF) && (b_i[22:0] != '0);
   assign a_inf = (a_i[30:23] == 8'hFF) && (a_i[22:0] == '0);
   assign b_inf = (b_i[30:23] == 8'hFF) && (b_i[22:0] == '0);
   assign swap = b_i[30:0] > a_i[30:0];
-  assign larger = swap ? b_i : a_i;
-  assign smaller = swap ? a_i[30:0] : b_i[30:0];
-  assign larger_exp = (larger[30:23] == '0) ? 8'd1 : larger[30:23];
-  assign smaller_exp = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
-  assign exp_diff = larger_exp - smaller_exp;
+  assign a_exp = (a_i[30:23] == '0) ? 8'd1 : a_i[30:23];
+  assign b_exp = (b_i[30:23] == '0) ? 8'd1 : b_i[30:23];
+  assign a_sig = {a_i[30:23] != '0, a_i[22:0]};
+  assign b_sig = {b_i[30:23] != '0, b_i[22:0]};
+
+  // the shift comes from the exponents alone, so the alignment runs beside
+  // the magnitude compare rather than after it
+  assign a_exp_first = a_exp >= b_exp;
+  assign exp_diff = a_exp_first ? a_exp - b_exp : b_exp - a_exp;
+  assign shift = (exp_diff > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(exp_diff);
+  assign near_sig = a_exp_first ? a_sig : b_sig;
+  assign far_ext = {a_exp_first ? b_sig : a_sig, 3'b000};
+  assign far_sticky = (far_ext & ~({ExtW{1'b1}} << shift)) != '0;
+  assign aligned = (far_ext >> shift) | ExtW'(far_sticky);
 
   logic s1_valid_q;
   logic s1_sign_q;
   logic s1_sub_q;
   logic s1_nan_q;
   logic s1_inf_q;
+  logic s1_flip_q;
   logic [7:0] s1_exp_q;
-  logic [SigW-1:0] s1_larger_q;
-  logic [SigW-1:0] s1_smaller_q;
-  logic [ShiftW-1:0] s1_shift_q;
+  logic [SigW-1:0] s1_near_q;
+  logic [ExtW-1:0] s1_aligned_q;
 
+  // under equal exponents nothing is shifted, and the operands trade places
+  // in stage 2 when b is the larger
   always_ff @(posedge clk_i) begin
-    s1_sign_q <= larger[31];
+    s1_sign_q <= swap ? b_i[31] : a_i[31];
     s1_sub_q <= a_i[31] ^ b_i[31];
     s1_nan_q <= a_nan || b_nan || (a_inf && b_inf && (a_i[31] != b_i[31]));
     s1_inf_q <= a_inf || b_inf;
-    s1_exp_q <= larger_exp;
-    s1_larger_q <= {larger[30:23] != '0, larger[22:0]};
-    s1_smaller_q <= {smaller[30:23] != '0, smaller[22:0]};
-    s1_shift_q <= (exp_diff > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(exp_diff);
+    s1_flip_q <= swap && a_exp_first;
+    s1_exp_q <= a_exp_first ? a_exp : b_exp;
+    s1_near_q <= near_sig;
+    s1_aligned_q <= aligned;
   end
 
-  // stage 2: align with sticky, add or subtract
-  logic [2*ExtW-1:0] aligned_wide;
-  logic [ExtW-1:0] aligned;
-  logic [ExtW:0] raw_sum;
+  // stage 2: add or subtract
+  logic [ExtW-1:0] larger_ext;
+  logic [ExtW-1:0] smaller_ext;
+  logic [  ExtW:0] raw_sum;
 
-  assign aligned_wide = {s1_smaller_q, 3'b000, ExtW'(0)} >> s1_shift_q;
-  assign aligned = {
-    aligned_wide[2*ExtW-1:ExtW+1], aligned_wide[ExtW] | (aligned_wide[ExtW-1:0] != '0)
-  };
-  assign raw_sum = s1_sub_q ? {1'b0, s1_larger_q, 3'b000} - {1'b0, aligned}
-                            : {1'b0, s1_larger_q, 3'b000} + {1'b0, aligned};
+  assign larger_ext = s1_flip_q ? s1_aligned_q : {s1_near_q, 3'b000};
+  assign smaller_ext = s1_flip_q ? {s1_near_q, 3'b000} : s1_aligned_q;
+  assign raw_sum = s1_sub_q ? {1'b0, larger_ext} - {1'b0, smaller_ext}
+                            : {1'b0, larger_ext} + {1'b0, smaller_ext};
 
   logic s2_valid_q;
   logic s2_sign_q;
