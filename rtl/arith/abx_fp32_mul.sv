@@ -130,30 +130,28 @@ module abx_fp32_mul (
   end
 
   // stage 3: round to nearest even, pack
-  logic [SigW-1:0] kept;
-  logic guard;
-  logic rest;
+  logic rest_high;
+  logic rest_low;
+  logic round_high;
+  logic round_low;
+  logic [SigW:0] rounded_high;
+  logic [SigW:0] rounded_low;
   logic [ExpW-2:0] kept_exp;
   logic [SigW:0] rounded;
   logic [SigW-1:0] mant;
   logic [ExpW-2:0] round_exp;
   logic [31:0] result;
 
-  always_comb begin
-    if (s2_prod_q[ProdW-1]) begin
-      kept = s2_prod_q[ProdW-1:SigW];
-      guard = s2_prod_q[SigW-1];
-      rest = (s2_prod_q[SigW-2:0] != '0) || s2_sticky_q;
-      kept_exp = s2_exp_q + (ExpW - 1)'(1);
-    end else begin
-      kept = s2_prod_q[ProdW-2:SigW-1];
-      guard = s2_prod_q[SigW-2];
-      rest = (s2_prod_q[SigW-3:0] != '0) || s2_sticky_q;
-      kept_exp = s2_exp_q;
-    end
-  end
-
-  assign rounded = {1'b0, kept} + (SigW + 1)'(guard && (rest || kept[0]));
+  // both cuts are rounded at once, and the top product bit picks one, to keep
+  // that bit's fan-out off the front of the increment
+  assign rest_high = (s2_prod_q[SigW-2:0] != '0) || s2_sticky_q;
+  assign rest_low = (s2_prod_q[SigW-3:0] != '0) || s2_sticky_q;
+  assign round_high = s2_prod_q[SigW-1] && (rest_high || s2_prod_q[SigW]);
+  assign round_low = s2_prod_q[SigW-2] && (rest_low || s2_prod_q[SigW-1]);
+  assign rounded_high = {1'b0, s2_prod_q[ProdW-1:SigW]} + (SigW + 1)'(round_high);
+  assign rounded_low = {1'b0, s2_prod_q[ProdW-2:SigW-1]} + (SigW + 1)'(round_low);
+  assign rounded = s2_prod_q[ProdW-1] ? rounded_high : rounded_low;
+  assign kept_exp = s2_prod_q[ProdW-1] ? s2_exp_q + (ExpW - 1)'(1) : s2_exp_q;
   assign mant = rounded[SigW] ? rounded[SigW:1] : rounded[SigW-1:0];
   assign round_exp = rounded[SigW] ? kept_exp + (ExpW - 1)'(1) : kept_exp;
 
