@@ -305,29 +305,38 @@ module abx_neighbor_reorder
     end
   end
 
-  // retire select
+  // retire select, formed for every head position at once so that no
+  // rotation by the head sits in front of the byte sums
+  logic [Banks-1:0][RetireWidth-1:0] lane_ok_at;
+  logic [Banks-1:0][Banks-1:0] bank_ok_at;
   logic [RetireWidth-1:0] lane_ok;
   logic [RetireWidth-1:0] take;
 
   always_comb begin
-    logic all_ok;
-    logic [SumW-1:0] sum;
-    all_ok = 1'b1;
-    sum = '0;
-    for (int i = 0; i < RetireWidth; i++) begin
-      logic [BankW-1:0] b;
-      b = head_q[BankW-1:0] + BankW'(i);
-      sum = sum + SumW'(front_bytes_q[b]);
-      all_ok = all_ok && front_valid_q[b];
-      lane_ok[i] = all_ok && sum <= SumW'(RetireBytes);
+    for (int h = 0; h < Banks; h++) begin
+      logic all_ok;
+      logic [SumW-1:0] sum;
+      all_ok = 1'b1;
+      sum = '0;
+      bank_ok_at[h] = '0;
+      for (int i = 0; i < RetireWidth; i++) begin
+        logic [BankW-1:0] b;
+        b = BankW'(h + i);
+        sum = sum + SumW'(front_bytes_q[b]);
+        all_ok = all_ok && front_valid_q[b];
+        lane_ok_at[h][i] = all_ok && sum <= SumW'(RetireBytes);
+        bank_ok_at[h][b] = lane_ok_at[h][i];
+      end
     end
+  end
+
+  always_comb begin
+    lane_ok = lane_ok_at[head_q[BankW-1:0]];
     take = go ? lane_ok : '0;
+    bank_take = go ? bank_ok_at[head_q[BankW-1:0]] : '0;
     take_count = '0;
     for (int i = 0; i < RetireWidth; i++) begin
       take_count = take_count + (LaneW3 + 1)'(take[i]);
-    end
-    for (int b = 0; b < Banks; b++) begin
-      bank_take[b] = take[BankW'(b)-head_q[BankW-1:0]];
     end
   end
 
@@ -478,6 +487,7 @@ module abx_neighbor_reorder
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    `ABX_ASSERT(BankTakeIsRotatedTake, bank_take[b] == take[BankW'(b)-head_q[BankW-1:0]])
     `ABX_ASSERT_NEVER(CacheGrantsTwo, !$onehot0(cache_grant[b]))
     `ABX_ASSERT_NEVER(CacheBeatsPort, cache_grant[b] != '0 && (port_active[0] && bank_of(
                       port_wr_i[0].entry) == BankW'(b) || port_active[1] && bank_of(
