@@ -31,7 +31,8 @@ module abx_writeback_combine
     output edge_idx_t                 end_edge_o
 );
 
-  localparam int unsigned PartW = 40;
+  localparam int unsigned PartW = 36;
+  localparam int unsigned Nibbles = 4;
 
   // fields common to every stage
   typedef struct packed {
@@ -63,8 +64,7 @@ module abx_writeback_combine
   logic s2_valid_q;
   info_t s2_info_q;
   line_t s2_data_q;
-  logic [PartW-1:0] s2_part_lo_q;
-  logic [PartW-1:0] s2_part_hi_q;
+  logic [Nibbles-1:0][PartW-1:0] s2_part_q;
   addr_t s2_base_q;
 
   // stage 3: byte address
@@ -181,14 +181,16 @@ module abx_writeback_combine
       // stage 2
       s2_info_q <= s1_info_q;
       s2_data_q <= s1_data_q;
-      s2_part_lo_q <= PartW'(s1_info_q.node) * PartW'(s1_stride_q[7:0]);
-      s2_part_hi_q <= PartW'(s1_info_q.node) * PartW'(s1_stride_q[15:8]);
+      for (int k = 0; k < Nibbles; k++) begin
+        s2_part_q[k] <= PartW'(s1_info_q.node) * PartW'(s1_stride_q[4*k+:4]);
+      end
       s2_base_q <= s1_base_q + AddrW'(s1_row_off_q);
 
       // stage 3
       s3_info_q <= s2_info_q;
       s3_data_q <= s2_data_q;
-      s3_addr_q <= s2_base_q + AddrW'(s2_part_lo_q) + (AddrW'(s2_part_hi_q) << 8);
+      s3_addr_q <= s2_base_q + AddrW'(s2_part_q[0]) + (AddrW'(s2_part_q[1]) << 4)
+          + (AddrW'(s2_part_q[2]) << 8) + (AddrW'(s2_part_q[3]) << 12);
 
       // stage 4
       s4_info_q <= s3_info_q;
