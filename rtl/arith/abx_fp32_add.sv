@@ -27,6 +27,17 @@ module abx_fp32_add (
     return count;
   endfunction
 
+  function automatic logic [ShiftW-1:0] trailing_zeros(input logic [SigW-1:0] value);
+    logic [ShiftW-1:0] count;
+    count = ShiftW'(ExtW);
+    for (int position = SigW - 1; position >= 0; position--) begin
+      if (value[position]) begin
+        count = ShiftW'(position + 3);
+      end
+    end
+    return count;
+  endfunction
+
   // stage 1: classify, order by magnitude, align
   logic a_nan;
   logic b_nan;
@@ -42,7 +53,7 @@ module abx_fp32_add (
   logic [ShiftW-1:0] shift;
   logic [SigW-1:0] near_sig;
   logic [ExtW-1:0] far_ext;
-  logic far_sticky;
+  logic [ShiftW-1:0] far_zeros;
   logic [ExtW-1:0] aligned;
 
   assign a_nan = (a_i[30:23] == 8'hFF) && (a_i[22:0] != '0);
@@ -62,8 +73,11 @@ module abx_fp32_add (
   assign shift = (exp_diff > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(exp_diff);
   assign near_sig = a_exp_first ? a_sig : b_sig;
   assign far_ext = {a_exp_first ? b_sig : a_sig, 3'b000};
-  assign far_sticky = (far_ext & ~({ExtW{1'b1}} << shift)) != '0;
-  assign aligned = (far_ext >> shift) | ExtW'(far_sticky);
+  assign aligned = far_ext >> shift;
+
+  // the sticky bit is left to stage 2, as the trailing zeros of the shifted
+  // operand against the shift
+  assign far_zeros = a_exp_first ? trailing_zeros(b_sig) : trailing_zeros(a_sig);
 
   logic s1_valid_q;
   logic s1_sign_q;
@@ -74,6 +88,8 @@ module abx_fp32_add (
   logic [7:0] s1_exp_q;
   logic [SigW-1:0] s1_near_q;
   logic [ExtW-1:0] s1_aligned_q;
+  logic [ShiftW-1:0] s1_shift_q;
+  logic [ShiftW-1:0] s1_zeros_q;
 
   // under equal exponents nothing is shifted, and the operands trade places
   // in stage 2 when b is the larger
@@ -86,15 +102,21 @@ module abx_fp32_add (
     s1_exp_q <= a_exp_first ? a_exp : b_exp;
     s1_near_q <= near_sig;
     s1_aligned_q <= aligned;
+    s1_shift_q <= shift;
+    s1_zeros_q <= far_zeros;
   end
 
-  // stage 2: add or subtract
+  // stage 2: sticky, add or subtract
+  logic sticky;
+  logic [ExtW-1:0] aligned_sticky;
   logic [ExtW-1:0] larger_ext;
   logic [ExtW-1:0] smaller_ext;
-  logic [  ExtW:0] raw_sum;
+  logic [ExtW:0] raw_sum;
 
-  assign larger_ext = s1_flip_q ? s1_aligned_q : {s1_near_q, 3'b000};
-  assign smaller_ext = s1_flip_q ? {s1_near_q, 3'b000} : s1_aligned_q;
+  assign sticky = s1_zeros_q < s1_shift_q;
+  assign aligned_sticky = {s1_aligned_q[ExtW-1:1], s1_aligned_q[0] | sticky};
+  assign larger_ext = s1_flip_q ? aligned_sticky : {s1_near_q, 3'b000};
+  assign smaller_ext = s1_flip_q ? {s1_near_q, 3'b000} : aligned_sticky;
   assign raw_sum = s1_sub_q ? {1'b0, larger_ext} - {1'b0, smaller_ext}
                             : {1'b0, larger_ext} + {1'b0, smaller_ext};
 
