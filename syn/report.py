@@ -132,6 +132,30 @@ def parse_paths(folder):
     return paths
 
 
+def parse_violations(folder, wns):
+    path = folder / "violations.rpt"
+    if not path.is_file():
+        raise ReportError("violations.rpt: missing")
+    units = {}
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith("# generated-by:"):
+            continue
+        match = re.fullmatch(rf"Endpoint (\S+), slack ({NUMBER}), from (\S+)", text)
+        if not match:
+            raise ReportError(f"violations.rpt: unparsed line: {text}")
+        end = match.group(1)
+        unit = end.split("/")[0] if "/" in end else "abx_top"
+        entry = units.setdefault(unit, [0, 0.0, 0.0])
+        slack = float(match.group(2))
+        entry[0] += 1
+        entry[1] = min(entry[1], slack)
+        entry[2] += slack
+    if wns < 0 and not units:
+        raise ReportError("violations.rpt: no failing endpoint, but the worst slack is negative")
+    return units
+
+
 def parse_cells(folder):
     modules = {}
     instances = {}
@@ -198,6 +222,7 @@ def main():
         results = parse_results(folder)
         estimate = parse_estimate(folder)
         paths = parse_paths(folder)
+        violations = parse_violations(folder, results["wns"])
         modules, instances = parse_cells(folder)
     except ReportError as error:
         print(f"synthesis report: {error}", file=sys.stderr)
@@ -212,7 +237,7 @@ def main():
     out.append(f"Synthesis of {folder.name}, slow corner, clock {clock} at {period:.0f} ps")
     out.append("")
     out.append(f"{'worst slack, layout estimate':34}{estimate:12.1f} ps")
-    out.append(f"{'worst slack, before buffering':34}{results['wns']:12.1f} ps")
+    out.append(f"{'worst slack, ideal clocks':34}{results['wns']:12.1f} ps")
     out.append(f"{'total negative slack':34}{results['tns']:12.1f} ps")
     reached = period - min(estimate, 0.0)
     out.append(f"{'period reached, layout estimate':34}{reached:12.1f} ps "
@@ -228,6 +253,15 @@ def main():
     out.append(f"{'slack ps':>10} {'levels':>6}  start -> end")
     for path in paths:
         out.append(f"{path['slack']:10.1f} {path['levels']:6d}  {path['start']} -> {path['end']}")
+    out.append("")
+
+    out.append("Failing endpoints per instance")
+    if not violations:
+        out.append("none")
+    else:
+        out.append(f"{'instance':40}{'endpoints':>10}{'worst ps':>10}{'total ps':>12}")
+        for unit, (count, worst, total) in sorted(violations.items(), key=lambda item: item[1][1]):
+            out.append(f"{unit:40}{count:10d}{worst:10.1f}{total:12.1f}")
     out.append("")
 
     units = {}
