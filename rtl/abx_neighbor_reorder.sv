@@ -312,19 +312,26 @@ module abx_neighbor_reorder
   logic [RetireWidth-1:0] lane_ok;
   logic [RetireWidth-1:0] take;
 
+  // each byte total is its own sum, so that no total waits for the one before
   always_comb begin
     for (int h = 0; h < Banks; h++) begin
       logic all_ok;
-      logic [SumW-1:0] sum;
       all_ok = 1'b1;
-      sum = '0;
       bank_ok_at[h] = '0;
       for (int i = 0; i < RetireWidth; i++) begin
         logic [BankW-1:0] b;
+        logic [ SumW-1:0] total;
         b = BankW'(h + i);
-        sum = sum + SumW'(front_bytes_q[b]);
+        total = '0;
+        for (int k = 0; k < RetireWidth; k++) begin
+          logic [BankW-1:0] term;
+          term = BankW'(h + k);
+          if (k <= i) begin
+            total = total + SumW'(front_bytes_q[term]);
+          end
+        end
         all_ok = all_ok && front_valid_q[b];
-        lane_ok_at[h][i] = all_ok && sum <= SumW'(RetireBytes);
+        lane_ok_at[h][i] = all_ok && total <= SumW'(RetireBytes);
         bank_ok_at[h][b] = lane_ok_at[h][i];
       end
     end
