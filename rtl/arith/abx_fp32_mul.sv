@@ -12,7 +12,6 @@ module abx_fp32_mul (
 
   localparam int unsigned SigW = 24;
   localparam int unsigned ProdW = 2 * SigW;
-  localparam int unsigned HalfW = 16;
   localparam int unsigned ZerosW = 5;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ExpW = 11;
@@ -30,7 +29,7 @@ module abx_fp32_mul (
     return count;
   endfunction
 
-  // stage 1: classify, partial products, exponent and shift
+  // stage 1: classify, product, exponent and shift
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -72,10 +71,7 @@ module abx_fp32_mul (
   logic [ExpW-2:0] s1_exp_q;
   logic s1_right_q;
   logic [ShiftW-1:0] s1_shift_q;
-  logic [2*HalfW-1:0] s1_low_low_q;
-  logic [HalfW+7:0] s1_low_high_q;
-  logic [HalfW+7:0] s1_high_low_q;
-  logic [HalfW-1:0] s1_high_high_q;
+  logic [ProdW-1:0] s1_product_q;
 
   always_ff @(posedge clk_i) begin
     s1_sign_q  <= a_i[31] ^ b_i[31];
@@ -90,22 +86,16 @@ module abx_fp32_mul (
     end else begin
       s1_shift_q <= ShiftW'(net_shift);
     end
-    s1_low_low_q   <= a_sig[HalfW-1:0] * b_sig[HalfW-1:0];
-    s1_low_high_q  <= a_sig[HalfW-1:0] * b_sig[SigW-1:HalfW];
-    s1_high_low_q  <= a_sig[SigW-1:HalfW] * b_sig[HalfW-1:0];
-    s1_high_high_q <= a_sig[SigW-1:HalfW] * b_sig[SigW-1:HalfW];
+    s1_product_q <= a_sig * b_sig;
   end
 
-  // stage 2: sum partial products, normalize or denormalize
+  // stage 2: normalize or denormalize
   logic [ProdW-1:0] product;
   logic [ProdW+63:0] right_wide;
   logic [ProdW-1:0] shifted;
   logic sticky;
 
-  assign product = ProdW'(s1_low_low_q)
-                 + (ProdW'(s1_low_high_q) << HalfW)
-                 + (ProdW'(s1_high_low_q) << HalfW)
-                 + (ProdW'(s1_high_high_q) << (2 * HalfW));
+  assign product = s1_product_q;
   assign right_wide = {product, 64'd0} >> s1_shift_q;
   assign shifted = s1_right_q ? right_wide[ProdW+63:64] : product << s1_shift_q;
   assign sticky = s1_right_q && (right_wide[63:0] != '0);
