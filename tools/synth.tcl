@@ -37,8 +37,10 @@ set_dont_use $env(SYN_DONT_USE)
 read_lef -tech $env(SYN_TECH_LEF)
 read_lef -library [concat $env(SYN_CELL_LEF) $env(SYN_MACRO_LEFS)]
 
-# build every buffer tree here, so that the path reports hold them
-set_layout_estimate -figures {hand_over 0 pin_trees 16}
+# build every buffer tree here, so that the path reports hold them, and
+# lengthen register paths by 5% so that the adders are not built to the
+# estimate's last picosecond
+set_layout_estimate -figures {hand_over 0 pin_trees 16 derate 0.05}
 
 # design
 set sources {}
