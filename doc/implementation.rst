@@ -109,8 +109,10 @@ are given because the two timings differ.
      - Meaning
    * - worst slack, layout estimate
      - The synthesis tool's own estimate of the placed design, with wire
-       lengths from a rough placement and a clock tree. The netlist is
-       optimized against this figure.
+       lengths from a rough placement, a clock tree and register-to-register
+       paths lengthened by 5%. The netlist is optimized against this figure.
+       The derate keeps adders and incrementers from being built as slow
+       chains wherever the estimate shows a little time to spare.
    * - worst slack, ideal clocks
      - The netlist timed with ideal clocks and wire loads by fan-out. The
        total negative slack, the ten worst paths and the failing endpoints
