@@ -20,13 +20,12 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# reset exceptions
 # rst_ni is asserted asynchronously and released through the two-flop
 # synchronizer, so no path from the port is timed.
 set_false_path -from [get_ports rst_ni]
 
 # the synchronized reset reaches every flop's asynchronous clear over one net
 # that has no buffer tree before placement, so recovery and removal are not
-# timed here and only data pins are. Layout times these pins once the reset
-# net is buffered.
+# timed here and only data pins are. Layout must drop this exception once the
+# reset net is buffered.
 set_false_path -to [all_registers -async_pins]

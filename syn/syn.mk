@@ -1,5 +1,3 @@
-# synthesis settings for the ASAP7 platform of OpenROAD-flow-scripts
-
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
 SYN_LEF_DIR := $(PLATFORM_DIR)/lef
