@@ -13,6 +13,7 @@ BUILDS ?= default nocache
 BUILD_default ?=
 BUILD_nocache ?= -GCACHE_KB=0
 
+include syn/syn.mk
 include dv/cocotb.mk
 include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
@@ -23,7 +24,7 @@ TOP_VERILATOR_RUNS := $(filter build/test/top_%/verilator,$(TEST_RUNS))
 TEST_ORDER := $(TOP_VERILATOR_RUNS) $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS)
 VERILATOR_RUNS := $(filter %/verilator,$(TEST_RUNS))
 
-.PHONY: all ci lint test elab coverage coverage-target model clean
+.PHONY: all ci lint test elab coverage coverage-target model synth clean
 all: ci
 
 # every step runs and records its outcome in build/ci/STEP, so one failure
@@ -104,11 +105,21 @@ coverage: $(VERILATOR_RUNS)
 coverage-target:
 	@$(PYTHON) dv/coverage/report.py --check
 
+# one synthesis at a time, each on SYN_THREADS threads
+.NOTPARALLEL: synth
+synth: $(addprefix synth-,$(BUILDS))
+synth-%:
+	$(call check_build,$*)
+	@rm -rf build/syn/$* && mkdir -p build/syn/$*
+	$(call syn_run,build/syn/$*,$(BUILD_$*))
+	@python3 syn/report.py build/syn/$* > build/syn/$*/summary.txt; \
+	  status=$$?; cat build/syn/$*/summary.txt; exit $$status
+
 model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/pycache build/coverage build/ci
+	rm -rf build/test build/verilator build/elab build/syn build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/

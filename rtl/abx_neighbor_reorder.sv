@@ -190,16 +190,33 @@ module abx_neighbor_reorder
     logic [BytesW-1:0] bytes_q[BankDepth];
     logic [BytesW-1:0] alloc_bytes;
     logic alloc_marker;
-    logic [BankW-1:0] cand_lane;
-    row_t next_row;
+    row_t cand_row_q;
+    row_t next_row_q;
     logic [BytesW-1:0] bytes_here;
     logic [BytesW-1:0] bytes_next;
 
     assign alloc_marker = alloc_bank_meta[b].kind == ENT_MARKER;
-    assign alloc_bytes = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
-    assign cand_lane = BankW'(b) - head_q[BankW-1:0];
-    assign cand_row[b] = row_t'((head_q + idx_t'(cand_lane)) >> BankW);
-    assign next_row = cand_row[b] + 1'b1;
+    assign alloc_bytes  = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
+
+    // the bank's first entry at or after the head, held in flops so that no
+    // add of the head sits before the array reads
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_row_q <= '0;
+        next_row_q <= row_t'(1);
+      end else if (bank_take[b]) begin
+        cand_row_q <= next_row_q;
+        next_row_q <= next_row_q + 1'b1;
+      end
+    end
+
+    assign cand_row[b] = cand_row_q;
+
+    logic [BankW-1:0] head_lane;
+    assign head_lane = BankW'(b) - head_q[BankW-1:0];
+
+    `ABX_ASSERT(CandidateFollowsHead, cand_row_q == row_t'((head_q + idx_t'(head_lane)) >> BankW))
+    `ABX_ASSERT(NextFollowsCandidate, next_row_q == cand_row_q + 1'b1)
 
     abx_ram_1r1w #(
         .Depth(BankDepth),
@@ -274,43 +291,59 @@ module abx_neighbor_reorder
     // next candidate of this bank, one row on if it retires now
     assign bytes_here = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
         : bytes_q[cand_row[b]];
-    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row) ? alloc_bytes
-        : bytes_q[next_row];
+    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row_q) ? alloc_bytes
+        : bytes_q[next_row_q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         front_valid_q[b] <= 1'b0;
         front_bytes_q[b] <= '0;
       end else begin
-        front_valid_q[b] <= bank_take[b] ? valid_set[next_row] : valid_set[cand_row[b]];
+        front_valid_q[b] <= bank_take[b] ? valid_set[next_row_q] : valid_set[cand_row[b]];
         front_bytes_q[b] <= bank_take[b] ? bytes_next : bytes_here;
       end
     end
   end
 
-  // retire select
+  // retire select, formed for every head position at once so that no
+  // rotation by the head sits in front of the byte sums
+  logic [Banks-1:0][RetireWidth-1:0] lane_ok_at;
+  logic [Banks-1:0][Banks-1:0] bank_ok_at;
   logic [RetireWidth-1:0] lane_ok;
   logic [RetireWidth-1:0] take;
 
+  // each byte total is its own sum, so that no total waits for the one before
   always_comb begin
-    logic all_ok;
-    logic [SumW-1:0] sum;
-    all_ok = 1'b1;
-    sum = '0;
-    for (int i = 0; i < RetireWidth; i++) begin
-      logic [BankW-1:0] b;
-      b = head_q[BankW-1:0] + BankW'(i);
-      sum = sum + SumW'(front_bytes_q[b]);
-      all_ok = all_ok && front_valid_q[b];
-      lane_ok[i] = all_ok && sum <= SumW'(RetireBytes);
+    for (int h = 0; h < Banks; h++) begin
+      logic all_ok;
+      all_ok = 1'b1;
+      bank_ok_at[h] = '0;
+      for (int i = 0; i < RetireWidth; i++) begin
+        logic [BankW-1:0] b;
+        logic [ SumW-1:0] total;
+        b = BankW'(h + i);
+        total = '0;
+        for (int k = 0; k < RetireWidth; k++) begin
+          logic [BankW-1:0] term;
+          term = BankW'(h + k);
+          if (k <= i) begin
+            total = total + SumW'(front_bytes_q[term]);
+          end
+        end
+        all_ok = all_ok && front_valid_q[b];
+        lane_ok_at[h][i] = all_ok && total <= SumW'(RetireBytes);
+        bank_ok_at[h][b] = lane_ok_at[h][i];
+      end
     end
+  end
+
+  always_comb begin
+    lane_ok = lane_ok_at[head_q[BankW-1:0]];
     take = go ? lane_ok : '0;
+    bank_take = go ? bank_ok_at[head_q[BankW-1:0]] : '0;
     take_count = '0;
     for (int i = 0; i < RetireWidth; i++) begin
       take_count = take_count + (LaneW3 + 1)'(take[i]);
-    end
-    for (int b = 0; b < Banks; b++) begin
-      bank_take[b] = take[BankW'(b)-head_q[BankW-1:0]];
     end
   end
 
@@ -461,6 +494,7 @@ module abx_neighbor_reorder
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    `ABX_ASSERT(BankTakeIsRotatedTake, bank_take[b] == take[BankW'(b)-head_q[BankW-1:0]])
     `ABX_ASSERT_NEVER(CacheGrantsTwo, !$onehot0(cache_grant[b]))
     `ABX_ASSERT_NEVER(CacheBeatsPort, cache_grant[b] != '0 && (port_active[0] && bank_of(
                       port_wr_i[0].entry) == BankW'(b) || port_active[1] && bank_of(
