@@ -9,12 +9,13 @@ mode prove
 abc pdr
 
 [script]
-feature: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=1 -G NumIds=3
-descriptor: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=3
+feature: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=1 -G NumIds=3
+descriptor: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=3
 prep -top abx_axi_rd_mgr_formal
 
 [files]
 rtl/abx_pkg.sv
+rtl/prim/abx_ram_pkg.sv
 prim/abx_assert.svh rtl/prim/abx_assert.svh
 rtl/prim/abx_fifo.sv
 rtl/prim/abx_ram_1r1w.sv

@@ -9,7 +9,7 @@ abc bmc3
 # the line data is left unobserved, so the model is cut down to single bits
 # before the proof to drop it
 [script]
-read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
+read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
 prep -top abx_feature_cache_bank_formal
 flatten
 memory_map
@@ -20,6 +20,7 @@ opt_clean
 
 [files]
 rtl/abx_pkg.sv
+rtl/prim/abx_ram_pkg.sv
 prim/abx_assert.svh rtl/prim/abx_assert.svh
 rtl/prim/abx_fifo.sv
 rtl/prim/abx_ram_1p.sv

@@ -10,6 +10,7 @@ module abx_feature_cache_bank_formal
 
     input logic rd_ready_i,
     input logic use_port1_i,
+    input logic drain_i,
 
     input logic [1:0]      ret_valid_i,
     input logic [1:0][2:0] ret_mshr_i,
@@ -100,6 +101,7 @@ module abx_feature_cache_bank_formal
       .rd_req_o       (rd_req),
       .rd_ready_i     (rd_ready_i),
       .use_port1_i    (use_port1_i),
+      .drain_i        (drain_i),
       .ret_valid_i    (ret_valid_i),
       .ret_mshr_i     (ret_mshr_i),
       .ret_data_i     ('0),
