@@ -15,49 +15,39 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - shared lane groups for short rows
-     - Small nodes and a node's last group do not share a lane group with the
-       following nodes, and normalization takes one node result per cycle.
-       Results are unaffected, but short-row jobs lose up to three quarters
-       of the tree's row positions, so use case 2 (3.5 edges per cycle) is
-       at risk. The lane-group and node-result types carry one node each and
-       must change first.
-   * - next node's edges filling free row positions for max and min
-     - Part of the same change. The second review's case on max pooling of
-       16-element rows at modest degrees stays open until it is built.
-   * - SymbiYosys proofs of the reorder buffer and MSHR merging
-     - Not written. The properties exist as concurrent assertions in the RTL
-       and run in every simulation; the protocol models check the same rules
-       at small sizes.
-   * - line and branch coverage, formal and mutation targets in CI
-     - Coverage (Verilator) and formal runs are not set up. The mutation
-       table covers part of the units and runs outside CI.
-   * - synthesis of the full design, timing, place and route, equivalence
-     - No synthesis run has timed the whole design at 400 MHz, and no layout
-       exists. Unit designers estimated single units against 2.5 ns only.
+   * - aligned blocks for sum, weighted sum and mean on short rows
+     - Nodes of these operations do not share lane groups, so short-row sums
+       lose row positions at small degrees (3.66 edges per cycle at Poisson
+       degree 16, 3.37 at degree 8). Results are unaffected. Max and min fill
+       groups across nodes.
+   * - several short rows per output piece
+     - Normalization emits one row per output piece, so rows shorter than a
+       line (an 8-element FP32 row is 32 bytes) leave at one row per cycle
+       and use only part of the write port.
+   * - place and route, equivalence, netlist simulation
+     - ``make synth`` synthesizes and times both builds at full size. No
+       layout, equivalence check or gate-level run exists, and no netlist has
+       been started from X.
 
 Targets missed
 ==============
 
-The test below stays in the suite and fails on its figure only. It is listed
-in ``dv/known_failures.txt``, so it is reported on every run and not counted
-as a failure.
-
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 30 20 14 36
 
    * - Target
      - Figure
      - Requirement
      - Reason
-   * - use case 2, max pooling on 16-element BF16 rows, edges per cycle
-       (``make test-top_usecase_2``)
-     - 3.25
-     - at least 3.5
-     - Short-row groups hold rows of one node only, so nodes of degree not a
-       multiple of four leave row positions empty (see shared lane groups
-       above).
+   * - 400 MHz at the slow corner (``make synth``)
+     - SYNTH_FIGURE
+     - 2,500 ps
+     - SYNTH_REASON
+   * - CI run time
+     - CI_FIGURE
+     - half an hour
+     - CI_REASON
 
 Weaknesses
 ==========
@@ -69,25 +59,98 @@ Weaknesses
    * - Item
      - Description
    * - area
-     - Normalization combines partials with three 64-lane adder levels
-       instead of one shared bank, and the reorder and unpack units keep
-       large output and input buffers in flops.
-   * - CI time
-     - ``.ci/run`` took 50 minutes on 8 cores from a clean clone, far past
-       the ten-minute aim, mostly in the Verilator build of the top, the
-       top-level runs and the mutation runs.
+     - The reorder and unpack units keep large output and input buffers in
+       flops, the filled max and min groups add about 14,000 flops in unpack
+       and the reduction, and the cache tags are flop arrays.
+   * - storage table
+     - The storage table of the architecture does not match the RTL (cache
+       tags and the slot table in flops, index buffers, writeback and
+       normalization in macros).
+   * - synthesis timing models
+     - The synthesis tool's layout estimate and its ideal-clock timing of one
+       netlist differed by up to 250 ps until a 5% derate was added, and
+       results move by about 100 ps between runs.
+   * - reset timing exception
+     - The constraints do not time asynchronous clear pins, because the reset
+       net is unbuffered before placement. Layout must drop this exception
+       once the reset net is buffered.
+   * - access-side timing fixes
+     - The gather issue multiply, index streamer limit, walker line count and
+       split decision, and cache switch pick were restructured without added
+       latency and synthesized unit by unit. Gather issue's stride register
+       still drives every product of its lane, and the walker's start path
+       (two 48-bit adds behind the start-tag select) missed by 51 ps when the
+       walker was synthesized alone.
+   * - normalization file size
+     - ``abx_norm_pack.sv`` holds about 720 lines of logic, past the 600-line
+       guide.
+   * - odd partial counts on long rows
+     - A chunk of more than 32 lanes with an odd number of partials in use
+       takes one cycle more than its reads in normalization.
    * - cache banks held during a port-1 change
      - While a change of the port-1 setting waits for its drain point, a
        cache bank whose stage 3 holds a read that would change port takes no
-       further lookup, hits included, until the switch. Results are
-       unaffected.
+       further lookup, hits included, and its fill writes wait, until the
+       switch. Results are unaffected (design review R3-6).
+   * - port-1 bound and hold delay
+     - The bound of 14 port-1 transfers after a disabling write assumes that
+       the hold reaches gather issue and the cache within one cycle, which no
+       document states (design review R3-5). ``top_port1_held`` saw at most
+       12.
+   * - aborted job's index reads
+     - After an abort takes effect, an aborted job can still issue up to 6
+       index or weight reads per stream (10 per job) for lines its streams
+       took before the abort. The bound is specified and tested, but the
+       queues are not flushed.
+   * - index streams at job boundaries of low-degree jobs
+     - The walker's eight-line row-pointer window lets the next job's edge
+       range out only once 80 to 95 nodes of the current job are left
+       (design review R3-4), so low-degree jobs still lose part of a round
+       trip at each boundary. ``make test-top_max_pooling_low_degrees``
+       prints the stall share on 300-node max-pooling jobs at average degree
+       8 and at degree 5.
+   * - edge beats of short nodes
+     - A beat holds at most two slots, and an item that finds the beat
+       generator empty is not joined to the next one, so nodes of one to
+       three edges still leave lanes empty (2.2 to 2.7 edges per beat at mean
+       degree 3). At Poisson degree 16 beats carry 4.0 edges.
+   * - edge beats with unequal line phases
+     - A weighted sum whose index and weight arrays sit at different offsets
+       within a line is not described by the beat rules (design review
+       R3-11), and no test covers it.
+   * - node-result queue admission
+     - The rule that keeps a burst of degree-1 short-row max nodes from
+       overfilling the reduction's node-result queue is not documented
+       (design review R3-7), and no test drives that burst.
+   * - unaligned BF16 output rows
+     - An output stride that is not a multiple of 64 bytes makes an entry
+       span two lines, which the normalization's description does not cover
+       (design review R3-9). No test covers it.
+   * - known failures mask other failures
+     - A failure of a test listed in ``dv/known_failures.txt`` is counted as
+       its known failure whatever its message.
+   * - formal proofs of the reorder buffer and the cache bank
+     - Bounded at 8 and 14 cycles from reset, because the property-directed
+       engine did not converge. A fault that needs a longer trace is not
+       found by them. Only the oldest entry's progress is proved, not the
+       bound from an entry's write to its retirement.
+   * - formal harness coverage
+     - The reorder harness checks no line data and writes no slot facts. The
+       bank harness has no invalidate and sees 4 lines in 2 sets, so nothing
+       is evicted. The read manager is proved at 3 IDs with 1-bit addresses
+       and destinations.
+   * - coverage of the reduction
+     - About 85% of the reduction's branches are hit, because Verilator
+       counts no hits in its identity-value functions. Abort in mid-hub and
+       hub split are hit only a few times. Code that only the parameter-end
+       builds elaborate runs on the simulator alone and is not counted.
    * - expected-assertion run on one simulator
      - ``unit_rd_mgr_stray_return``, which must fire the read manager's
        ReturnWasOutstanding assertion, runs on the simulator only.
-   * - index streams at job boundaries of low-degree jobs
-     - The walker's eight-line row-pointer window lets the next job's edge
-       range out only once at most 96 nodes of the current job are left, so
-       low-degree jobs still lose part of a round trip at each boundary. A
-       probe of back-to-back 200-node jobs of average degree 4 at a 150-cycle
-       latency measured 1.9% index demand stall cycles. No test in the suite
-       covers it.
+   * - new top-level runs on one simulator
+     - The short-row mixes, the held port-1 change, dispatch priority,
+       low-degree pooling and the abort-with-reads-held runs are registered
+       on the simulator only.
+   * - timing of new logic
+     - The edge-beat join, the filled max and min groups and the walker's
+       abort hold have not been through a full-size synthesis together.

@@ -3,8 +3,8 @@
 A run passes only if its simulator exited 0, its log holds no HDL error line and
 its results file lists at least one test and no failure. A missing results file, a crash, a time-out or a
 failed build counts as one failure of the run. A run folder holding a file
-expected_error names the one assertion that the run must fire: it passes only if
-that assertion's error is logged and no other, and the simulator may then exit 1.
+expected_error names the assertions that the run must fire: it passes only if
+each of them is logged and no other, and the simulator may then exit 1.
 A CI step passes only if its command exited 0.
 """
 
@@ -41,7 +41,7 @@ def read_run(folder, known=None):
     passed = failed = skipped = 0
 
     expect_file = folder / "expected_error"
-    expect = expect_file.read_text().strip() if expect_file.exists() else None
+    expect = expect_file.read_text().split() if expect_file.exists() else []
 
     exit_file = folder / "exit_code"
     code = exit_file.read_text().strip() if exit_file.exists() else "missing"
@@ -50,18 +50,20 @@ def read_run(folder, known=None):
 
     # an assertion that fails under cocotb does not always change the exit code
     log = folder / "log"
-    fired = False
+    fired = set()
     if log.exists():
         with open(log, errors="replace") as text:
             for line in text:
                 if line.startswith("ERROR: ") or "%Error" in line:
-                    if expect and line.rstrip().endswith(f".{expect}: {expect}"):
-                        fired = True
+                    name = next((n for n in expect if line.rstrip().endswith(f".{n}: {n}")), None)
+                    if name:
+                        fired.add(name)
                         continue
                     problems.append(f"HDL error in log: {line.strip()[:160]}")
                     break
-    if expect and not fired:
-        problems.append(f"expected assertion {expect} did not fire")
+    for name in expect:
+        if name not in fired:
+            problems.append(f"expected assertion {name} did not fire")
 
     results = folder / "results.xml"
     if not results.exists():
