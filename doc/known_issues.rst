@@ -41,13 +41,32 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - SYNTH_FIGURE
+     - default build on main: -889 ps on the layout estimate (3,389 ps),
+       -997 ps with ideal clocks, TNS -8,306 ns. Before the edge-beat join,
+       the filled max and min groups, the abort hold and the access-side
+       restructuring were merged, the same flow reached -111 ps (2,611 ps)
+       and -171 ps.
      - 2,500 ps
-     - SYNTH_REASON
+     - The worst paths run from the index streamer's demand pointer through
+       the edge-beat join into the beat register and into the 64-bit
+       index-stall counter in writeback (about 50 levels), and through
+       unpack's row counting of the filled groups. The synthesis tool
+       relaxes the whole clock when one path misses by far, so every unit
+       reads worse in that run. Earlier attempts fixed the reorder retire
+       select, the FP32 adder and multiplier stages, the writeback row
+       offset, the gather issue multiply, the walker and the cache switch.
+       Still open besides: the scaler's rounding and product sum, the degree
+       reciprocal and the FP32 multiplier's rounding stage.
    * - CI run time
-     - CI_FIGURE
+     - 61 minutes on 8 cores (``.ci/run`` from a clean clone, of which the
+       top's Verilator build took 58)
      - half an hour
-     - CI_REASON
+     - The top's Verilator build with coverage puts most of the design into a
+       few very large C++ files, which compile on one core each. The other
+       steps ran beside it, the longest being the reduction harness's
+       Verilator build (29 minutes). Making only the
+       testbench top public to the VPI would shrink the generated code by
+       about a third, which was not tried.
 
 Weaknesses
 ==========
@@ -107,8 +126,9 @@ Weaknesses
        range out only once 80 to 95 nodes of the current job are left
        (design review R3-4), so low-degree jobs still lose part of a round
        trip at each boundary. ``make test-top_max_pooling_low_degrees``
-       prints the stall share on 300-node max-pooling jobs at average degree
-       8 and at degree 5.
+       prints the stall share on 300-node max-pooling jobs: 8.9% of cycles at
+       average degree 8 and 25.6% at degree 5, with 3.32 and 2.71 edges per
+       cycle.
    * - edge beats of short nodes
      - A beat holds at most two slots, and an item that finds the beat
        generator empty is not joined to the next one, so nodes of one to
@@ -140,8 +160,9 @@ Weaknesses
        is evicted. The read manager is proved at 3 IDs with 1-bit addresses
        and destinations.
    * - coverage of the reduction
-     - About 85% of the reduction's branches are hit, because Verilator
-       counts no hits in its identity-value functions. Abort in mid-hub and
+     - 83% of the reduction tree's branches and 91% of the reduction's are
+       hit, because Verilator counts no hits in their identity-value
+       functions. Abort in mid-hub and
        hub split are hit only a few times. Code that only the parameter-end
        builds elaborate runs on the simulator alone and is not counted.
    * - expected-assertion run on one simulator
@@ -151,6 +172,3 @@ Weaknesses
      - The short-row mixes, the held port-1 change, dispatch priority,
        low-degree pooling and the abort-with-reads-held runs are registered
        on the simulator only.
-   * - timing of new logic
-     - The edge-beat join, the filled max and min groups and the walker's
-       abort hold have not been through a full-size synthesis together.

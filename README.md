@@ -46,9 +46,15 @@ node and one completion record per job. It runs on one clock, aimed at
   ring, degree-0 runs sharing one slot, hubs split at a programmable threshold
   with the same bits as an unsplit run.
 - Column-index and weight streams with tagged sequential prefetch, a measured
-  run-ahead distance and the prefetch accounting counters.
+  run-ahead distance and the prefetch accounting counters. Each job's edge
+  range is sent as soon as its first and final row pointers arrive, so the
+  next job's streams open before the current job ends, and edge beats carry
+  the end of one node and the start of the next.
+- A failed or aborted job's completion record waits for every row-pointer,
+  index and weight read of the job.
 - Gather issue with bounds checks, rows at any alignment from 1 to 1,024
-  elements, and the port-1 enable drain.
+  elements, and the port-1 enable drain, which also waits for cache reads
+  presented to the giving port.
 - Feature cache: 8 banks, 8 ways, 64 MSHRs that merge duplicate lines,
   non-allocating reads, errored fills never installed, per-job bypass and
   invalidate.
@@ -58,50 +64,86 @@ node and one completion record per job. It runs on one clock, aimed at
   specification's summation order, INT8 weights in 16-bit fixed point, INT32
   output or one exact rounding to FP32 or BF16 with the INT8 scale and the
   degree reciprocal; ReLU, canonical NaN and zero rows for degree 0.
+- Max and min on short rows fill lane groups across nodes, with one pool word
+  per group and one result per node. Normalization is sized to the write
+  port.
 - Write combining into 64-byte lines and bursts cut by address, one
   completion record per job, and 64-bit event counters.
+- Handshake checks on every AXI channel of the top, for the block's channels
+  and the environment's, in every simulation.
 
 Features not yet built, failing tests and missed targets are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
-Each figure is taken over a 20,000-cycle window with a fixed 150-cycle
-memory latency and is printed by the named make target.
+Each figure is taken over a 20,000-cycle window, unless its row says
+otherwise, with a fixed 150-cycle memory latency, and is printed by the named
+make target.
 
 | Use case | Figure | Requirement | Make target |
 |---|---|---|---|
-| 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.990 | at least 1.8 | `make test-top_usecase_1_bypass` |
-| 1, the same with the cache on, cold | 1.990 | at least 1.8 | `make test-top_usecase_1_cached` |
+| 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 2.000 | at least 1.8 | `make test-top_usecase_1_bypass` |
+| 1, the same with the cache on, cold | 1.994 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
-| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.25 (missed) | at least 3.5 | `make test-top_usecase_2` |
-| 3, tree busy cycles on R-MAT with one feature port | 94.1% | at least 85% | `make test-top_usecase_3` |
-| 6, index demand stall cycles over back-to-back jobs | 8.4% (missed) | under 1% | `make test-top_usecase_6` |
+| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.90 | at least 3.5 | `make test-top_usecase_2` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.32 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 2.71 | none | `make test-top_max_pooling_low_degrees` |
+| 3, tree busy cycles on R-MAT with one feature port | 94.7% | at least 85% | `make test-top_usecase_3` |
+| 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
 
-No synthesis or layout figure exists yet.
+Coverage of `rtl/` from the Verilator runs of `make test`: 98.6% of lines
+and 96.2% of branches, and all 52 cover points and covergroup bins hit
+(`make coverage`).
+
+## Synthesis
+
+`make synth` synthesizes each shipped build at full size on ASAP7 (RVT cells,
+slow corner) against a 2,500 ps clock and prints a summary to
+`build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
+[doc/implementation.rst](doc/implementation.rst). The estimate is the
+synthesis tool's layout estimate with a 5% derate. The default build as on
+main gave the figures below, and the 400 MHz target is missed.
+
+| Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
+|---|---|---|---|---|---|---|---|---|
+| default | -889 ps | 3,389 ps (295 MHz) | -997 ps | -8,306 ns | 2,165,114 | 404,952 | 311,120 um2 | 405,863 um2 |
+
+The macros used are 16 fakeram7_256x256, 64 fakeregfile_128x64, 154
+fakeregfile_32x46 and 89 fakeregfile_64x64. No layout figure exists yet.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, one module per file, the package `abx_pkg`, file lists (`abx_top.f`, `abx_prim.f`, `abx_macros_sim.f`), `builds.mk` and the lint waivers |
-| `rtl/prim/` | RAM wrappers, FIFO, reset synchronizer, assertion macros |
+| `rtl/prim/` | RAM wrappers and their shape package, FIFO, reset synchronizer, handshake checker, assertion macros |
 | `rtl/macros/` | simulation models of the ASAP7 fakeram7 and fakeregfile macros, and their port-only declarations for synthesis |
-| `dv/` | the reference model (`dv/model`), the top-level testbench (`dv/tb`) and tests (`dv/tests`), unit tests (`dv/unit`), the protocol models (`dv/protocol`) and the mutation table (`dv/mutants`) |
-| `doc/` | interface specification, architecture, design review, verification plan, protocol models, known issues |
+| `dv/` | the reference model (`dv/model`), the top-level testbench (`dv/tb`) and tests (`dv/tests`), unit tests (`dv/unit`), the formal harnesses (`dv/formal`), the coverage report and exclusions (`dv/coverage`), the protocol models (`dv/protocol`) and the mutation table (`dv/mutants`) |
+| `doc/` | interface specification, architecture, implementation, design review, verification plan, protocol models, known issues |
+| `syn/` | synthesis constraints, settings and the report summary script |
 | `sw/include/abx_regs.h` | register and memory-format header |
 | `tools/` | everything specific to the team's simulator, synthesis tool, router and equivalence checker; see [tools/README.rst](tools/README.rst) |
 
 ## Building and testing
 
-The test command is `make ci`, which runs four steps and fails if any fails:
+The test command is `make ci`, which runs its steps side by side under one
+make, prints each step's result and time, and fails if any step fails:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the read manager (unbounded) and of the reorder buffer and MSHR merging (bounded), described in doc/verification.rst |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived |
 | `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart |
+| `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
+| `make coverage-target` | fails unless lines and branches of `rtl/` reach 90% and every cover point is hit |
+
+A run in `dv/tests*.mk` may name the assertions that it must fire.
+`unit_rd_mgr_stray_return` passes only if the read manager's
+ReturnWasOutstanding and AnswerToReserved fire and no other HDL error is
+logged.
 
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
 in `tools/tools.mk`) limits it to one simulator. `make mutants`, also part of
@@ -111,4 +153,5 @@ CI; needs the Debian package rumur).
 
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
-`make ci`. The simulators, linters and synthesis tool come with the machine.
+`make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
+with the machine. `make synth` and `make model` run outside CI.
