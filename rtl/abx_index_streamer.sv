@@ -81,6 +81,7 @@ module abx_index_streamer
   edge_idx_t [Recs-1:0] rec_edge_first_q;
   logic [Recs-1:0][Streams-1:0][3:0] rec_word_q;
   logic [Recs-1:0] rec_weighted_q;
+  logic [Recs-1:0][2:0] rec_cut_q;
   logic [RecW-1:0] rec_wr_ptr_q;
   logic [Streams-1:0][Recs-1:0] rec_pop;
 
@@ -95,6 +96,28 @@ module abx_index_streamer
   assign so_weight_base = job_ctx_i[so_i.tag].weight_base;
   assign so_weighted = job_ctx_i[so_i.tag].op == OP_WSUM;
 
+  // edges of the first beat of a stream, which ends at the first line end of
+  // either stream, and at most a beat
+  logic [Streams-1:0][3:0] so_word;
+  logic [Streams-1:0][4:0] so_room;
+  logic [2:0] so_cut;
+
+  assign so_word[StreamIndex] = so_col_base[5:2] + so_i.edge_first[3:0];
+  assign so_word[StreamWeight] = so_weight_base[5:2] + so_i.edge_first[3:0];
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      so_room[s] = 5'(WordsPerLine) - 5'(so_word[s]);
+    end
+    so_cut = 3'(EdgesPerBeat);
+    if (so_room[StreamIndex] < 5'(so_cut)) begin
+      so_cut = 3'(so_room[StreamIndex]);
+    end
+    if (so_weighted && so_room[StreamWeight] < 5'(so_cut)) begin
+      so_cut = 3'(so_room[StreamWeight]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= '0;
@@ -103,6 +126,7 @@ module abx_index_streamer
       rec_edge_first_q <= '0;
       rec_word_q <= '0;
       rec_weighted_q <= '0;
+      rec_cut_q <= '0;
       rec_wr_ptr_q <= '0;
     end else begin
       for (int r = 0; r < Recs; r++) begin
@@ -120,9 +144,9 @@ module abx_index_streamer
         rec_busy_q[rec_wr_ptr_q] <= '1;
         rec_tag_q[rec_wr_ptr_q] <= so_i.tag;
         rec_edge_first_q[rec_wr_ptr_q] <= so_i.edge_first;
-        rec_word_q[rec_wr_ptr_q][StreamIndex] <= so_col_base[5:2] + so_i.edge_first[3:0];
-        rec_word_q[rec_wr_ptr_q][StreamWeight] <= so_weight_base[5:2] + so_i.edge_first[3:0];
+        rec_word_q[rec_wr_ptr_q] <= so_word;
         rec_weighted_q[rec_wr_ptr_q] <= so_weighted;
+        rec_cut_q[rec_wr_ptr_q] <= so_cut;
         rec_wr_ptr_q <= rec_wr_ptr_q + RecW'(1);
       end
     end
@@ -160,7 +184,6 @@ module abx_index_streamer
   logic src_stream;
   logic bg_emit;
   logic bg_done;
-  logic [4:0] bg_cut;
   logic [4:0] bg_limit;
   logic [2:0] bg_count;
   logic bg_join;
@@ -170,6 +193,57 @@ module abx_index_streamer
   logic load_whole;
   beat_t bg_beat;
   logic a_ready;
+
+  // counts of at most 7 are added to the low three bits late and pick one of
+  // two upper parts made ahead, so that no carry chain follows the beat count
+  function automatic logic [31:0] step_up(input logic [31:0] value, input logic [28:0] upper_next,
+                                          input logic [2:0] step);
+    logic [3:0] low;
+    low = {1'b0, value[2:0]} + {1'b0, step};
+    return {low[3] ? upper_next : value[31:3], low[2:0]};
+  endfunction
+
+  function automatic logic [31:0] step_down(input logic [31:0] value,
+                                            input logic [28:0] upper_prev, input logic [2:0] step);
+    logic [3:0] low;
+    low = {1'b0, value[2:0]} - {1'b0, step};
+    return {low[3] ? upper_prev : value[31:3], low[2:0]};
+  endfunction
+
+  // the upper parts are stepped by plain gates and not by an adder, so that
+  // synthesis does not share one adder behind the late load select
+  function automatic logic [28:0] upper_up(input logic [28:0] value);
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < 29; i++) begin
+      upper_up[i] = value[i] ^ carry;
+      carry = carry & value[i];
+    end
+  endfunction
+
+  function automatic logic [28:0] upper_down(input logic [28:0] value);
+    logic borrow;
+    borrow = 1'b1;
+    for (int i = 0; i < 29; i++) begin
+      upper_down[i] = value[i] ^ borrow;
+      borrow = borrow & !value[i];
+    end
+  endfunction
+
+  logic [28:0] bg_edge_upper;
+  logic [28:0] bg_pos_upper;
+  logic [28:0] bg_left_upper;
+  logic [28:0] item_edge_upper;
+  logic [28:0] item_pos_upper;
+  logic [28:0] item_left_upper;
+  logic [2:0] load_step;
+
+  assign bg_edge_upper = upper_up(bg_edge_q[31:3]);
+  assign bg_pos_upper = upper_up(bg_pos_q[31:3]);
+  assign bg_left_upper = upper_down(bg_left_q[31:3]);
+  assign item_edge_upper = upper_up(item_i.edge_base[31:3]);
+  assign item_pos_upper = upper_up(item_i.seg_pos[31:3]);
+  assign item_left_upper = upper_down(item_i.seg_edges[31:3]);
 
   // the item fields count only under a valid, so that the ready never follows
   // stale or unknown data
@@ -192,25 +266,17 @@ module abx_index_streamer
   // the first beat of a stream ends at its first line end, so that a beat
   // never enters two new lines of one stream
   always_comb begin
-    bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamIndex]);
-    if (rec_weighted_q[src_rec]
-        && 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamWeight]) < bg_cut) begin
-      bg_cut = 5'(WordsPerLine) - 5'(rec_word_q[src_rec][StreamWeight]);
-    end
-    bg_limit = (bg_fresh_q && src_stream) ? bg_cut : 5'(EdgesPerBeat);
-    if (bg_limit > 5'(EdgesPerBeat)) begin
-      bg_limit = 5'(EdgesPerBeat);
-    end
+    bg_limit = (bg_fresh_q && src_stream) ? 5'(rec_cut_q[src_rec]) : 5'(EdgesPerBeat);
     if (src_kind != ITEM_NODE) begin
       bg_count = '0;
-    end else if (src_left < 32'(bg_limit)) begin
+    end else if (src_left[31:3] == '0 && src_left[2:0] < 3'(bg_limit)) begin
       bg_count = 3'(src_left);
     end else begin
       bg_count = 3'(bg_limit);
     end
   end
 
-  assign bg_done = src_kind != ITEM_NODE || src_left <= 32'(bg_count);
+  assign bg_done = src_kind != ITEM_NODE || (src_left[31:3] == '0 && src_left[2:0] <= bg_count);
   assign bg_emit = src_valid && a_ready;
 
   // the next node of the same job fills the lanes the current one leaves free
@@ -220,7 +286,7 @@ module abx_index_streamer
 
   always_comb begin
     bg_take = 3'(bg_limit) - bg_count;
-    if (item_i.seg_edges < 32'(bg_take)) begin
+    if (item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] < bg_take) begin
       bg_take = 3'(item_i.seg_edges);
     end
     if (!bg_join) begin
@@ -228,7 +294,7 @@ module abx_index_streamer
     end
   end
 
-  assign bg_join_done = bg_join && item_i.seg_edges == 32'(bg_take);
+  assign bg_join_done = bg_join && item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] == bg_take;
   assign item_ready_o = item_ok && (!bg_valid_q || (bg_emit && bg_done));
   assign item_load = item_valid_i && item_ready_o;
 
@@ -236,6 +302,7 @@ module abx_index_streamer
   // path; the pipeline ready only picks the whole item, to keep it off the adders
   assign load_skip  = bg_valid_q ? bg_take : bg_count;
   assign load_whole = !bg_valid_q && !a_ready;
+  assign load_step  = load_whole ? 3'd0 : load_skip;
 
   always_comb begin
     bg_beat.kind = src_kind;
@@ -273,9 +340,9 @@ module abx_index_streamer
       bg_fresh_q <= 1'b1;
     end else begin
       if (bg_emit) begin
-        bg_edge_q  <= bg_edge_q + 32'(bg_count);
-        bg_pos_q   <= bg_pos_q + 32'(bg_count);
-        bg_left_q  <= bg_left_q - 32'(bg_count);
+        bg_edge_q  <= step_up(bg_edge_q, bg_edge_upper, bg_count);
+        bg_pos_q   <= step_up(bg_pos_q, bg_pos_upper, bg_count);
+        bg_left_q  <= step_down(bg_left_q, bg_left_upper, bg_count);
         bg_first_q <= 1'b0;
         if (src_kind == ITEM_NODE && src_stream) begin
           bg_fresh_q <= 1'b0;
@@ -290,10 +357,10 @@ module abx_index_streamer
         bg_tag_q <= item_i.tag;
         bg_slot_q <= item_i.slot;
         bg_err_q <= item_i.err;
-        bg_edge_q <= load_whole ? item_i.edge_base : item_i.edge_base + 32'(load_skip);
+        bg_edge_q <= step_up(item_i.edge_base, item_edge_upper, load_step);
         bg_end_q <= item_i.edge_base + item_i.seg_edges;
-        bg_pos_q <= load_whole ? item_i.seg_pos : item_i.seg_pos + 32'(load_skip);
-        bg_left_q <= load_whole ? item_i.seg_edges : item_i.seg_edges - 32'(load_skip);
+        bg_pos_q <= step_up(item_i.seg_pos, item_pos_upper, load_step);
+        bg_left_q <= step_down(item_i.seg_edges, item_left_upper, load_step);
         bg_first_q <= load_whole || load_skip == '0;
         bg_rec_q <= bg_ptr_q;
         bg_stream_q <= item_match;
@@ -308,6 +375,8 @@ module abx_index_streamer
   // stage a: word offsets within each stream
   logic a_valid_q;
   beat_t a_beat_q;
+  edge_idx_t a_edge_first_q;
+  logic [Streams-1:0][3:0] a_word_q;
   logic b_ready;
   logic [Streams-1:0][32:0] a_offset;
 
@@ -316,42 +385,68 @@ module abx_index_streamer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
-      a_beat_q  <= '0;
+      a_beat_q <= '0;
+      a_edge_first_q <= '0;
+      a_word_q <= '0;
     end else if (a_ready) begin
       a_valid_q <= bg_emit;
       if (bg_emit) begin
         a_beat_q <= bg_beat;
+        a_edge_first_q <= rec_edge_first_q[src_rec];
+        a_word_q <= rec_word_q[src_rec];
       end
     end
   end
 
   for (genvar s = 0; s < Streams; s++) begin : g_offset
-    assign a_offset[s] = {1'b0, a_beat_q.edge_num - rec_edge_first_q[a_beat_q.rec]}
-        + 33'(rec_word_q[a_beat_q.rec][s]);
+    assign a_offset[s] = {1'b0, a_beat_q.edge_num - a_edge_first_q} + 33'(a_word_q[s]);
   end
 
   // stage b: lines touched and line entry
   logic b_valid_q;
   beat_t b_beat_q;
   logic [Streams-1:0][32:0] b_offset_q;
+  logic b_spare_valid_q;
+  beat_t b_spare_beat_q;
+  logic [Streams-1:0][32:0] b_spare_offset_q;
+  logic b_take;
+  logic b_free;
   logic c_ready;
   lines_t [Streams-1:0] b_lines;
   logic [Streams-1:0] prev_valid_q;
   logic [Streams-1:0][LineNumW-1:0] prev_line_q;
 
-  assign b_ready = !b_valid_q || c_ready;
+  // a spare entry takes the beat from stage a while stage c stalls, so that
+  // the ready into stage a and the generator is a flop and not the lookup
+  assign b_ready = !b_spare_valid_q;
+  assign b_take  = a_valid_q && b_ready;
+  assign b_free  = !b_valid_q || c_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q  <= 1'b0;
-      b_beat_q   <= '0;
+      b_valid_q <= 1'b0;
+      b_beat_q <= '0;
       b_offset_q <= '0;
-    end else if (b_ready) begin
-      b_valid_q <= a_valid_q;
-      if (a_valid_q) begin
-        b_beat_q   <= a_beat_q;
-        b_offset_q <= a_offset;
+      b_spare_valid_q <= 1'b0;
+      b_spare_beat_q <= '0;
+      b_spare_offset_q <= '0;
+    end else if (b_free) begin
+      if (b_spare_valid_q) begin
+        b_valid_q <= 1'b1;
+        b_beat_q <= b_spare_beat_q;
+        b_offset_q <= b_spare_offset_q;
+        b_spare_valid_q <= 1'b0;
+      end else begin
+        b_valid_q <= b_take;
+        if (b_take) begin
+          b_beat_q   <= a_beat_q;
+          b_offset_q <= a_offset;
+        end
       end
+    end else if (b_take) begin
+      b_spare_valid_q <= 1'b1;
+      b_spare_beat_q <= a_beat_q;
+      b_spare_offset_q <= a_offset;
     end
   end
 
@@ -406,6 +501,7 @@ module abx_index_streamer
   logic [EdgesPerBeat-1:0][Streams-1:0] lane_stream_err;
   logic [2:0] fail_lane;
   logic split;
+  logic [Streams-1:0] split_cross;
   logic c_fire;
   logic c_close;
   logic data_wait;
@@ -451,6 +547,11 @@ module abx_index_streamer
   end
 
   assign split = fail_lane != '0 && fail_lane < c_beat_q.count;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_cross
+    assign split_cross[s] = 5'(c_lines_q[s].word) + 5'(fail_lane) >= 5'(WordsPerLine);
+  end
+
   // a job end leaves only once every line its streams requested has returned
   assign end_wait = c_valid_q && c_beat_q.stream && c_beat_q.kind == ITEM_JOB_END
       && !(&unit_settled);
@@ -459,6 +560,14 @@ module abx_index_streamer
   assign c_close = c_fire && c_beat_q.stream && c_beat_q.kind == ITEM_JOB_END;
   assign data_wait = c_valid_q && out_room && !all_ok;
   assign index_stall = data_wait && edge_ready_i && !edge_valid_o;
+
+  logic [28:0] c_edge_upper;
+  logic [28:0] c_pos_upper;
+  logic [28:0] c_next_pos_upper;
+
+  assign c_edge_upper = upper_up(c_beat_q.edge_num[31:3]);
+  assign c_pos_upper = upper_up(c_beat_q.pos[31:3]);
+  assign c_next_pos_upper = upper_up(c_beat_q.next_pos[31:3]);
 
   // a beat cut at the split point ends its first slot
   always_comb begin
@@ -492,22 +601,22 @@ module abx_index_streamer
         c_classified_q <= 1'b1;
       end
       if (c_fire && split) begin
-        c_beat_q.edge_num <= c_beat_q.edge_num + 32'(fail_lane);
+        c_beat_q.edge_num <= step_up(c_beat_q.edge_num, c_edge_upper, fail_lane);
         c_beat_q.count <= c_beat_q.count - fail_lane;
         if (fail_lane < c_beat_q.split) begin
-          c_beat_q.pos <= c_beat_q.pos + 32'(fail_lane);
+          c_beat_q.pos <= step_up(c_beat_q.pos, c_pos_upper, fail_lane);
           c_beat_q.split <= c_beat_q.split - fail_lane;
           c_beat_q.first <= 1'b0;
         end else begin
           c_beat_q.slot <= c_beat_q.next_slot;
-          c_beat_q.pos <= c_beat_q.next_pos + 32'(fail_lane - c_beat_q.split);
+          c_beat_q.pos <= step_up(c_beat_q.next_pos, c_next_pos_upper, fail_lane - c_beat_q.split);
           c_beat_q.next_slot <= '0;
           c_beat_q.next_pos <= '0;
           c_beat_q.split <= c_beat_q.count - fail_lane;
           c_beat_q.first <= fail_lane == c_beat_q.split;
         end
         for (int s = 0; s < Streams; s++) begin
-          if (5'(c_lines_q[s].word) + 5'(fail_lane) >= 5'(WordsPerLine)) begin
+          if (split_cross[s]) begin
             c_lines_q[s].first_line <= c_lines_q[s].last_line;
             c_lines_q[s].straddle   <= 1'b0;
           end
@@ -565,6 +674,11 @@ module abx_index_streamer
         .rec_pop_o        (rec_pop[s]),
         .job_abort_i      (job_abort_i),
         .distance_i       (distance),
+        .ld_valid_i       (b_valid_q && c_ready),
+        .ld_rec_i         (b_beat_q.rec),
+        .ld_first_line_i  (b_lines[s].first_line),
+        .ld_last_line_i   (b_lines[s].last_line),
+        .ld_target_i      (b_lines[s].target),
         .dm_valid_i       (need[s]),
         .dm_rec_i         (c_beat_q.rec),
         .dm_first_line_i  (c_lines_q[s].first_line),
@@ -580,6 +694,7 @@ module abx_index_streamer
         .dm_read_i        (c_fire),
         .dm_half_i        (c_lines_q[s].word[3]),
         .dm_close_i       (c_close),
+        .dm_advance_i     (c_fire && split && split_cross[s]),
         .dm_settled_o     (unit_settled[s]),
         .rd_data_o        (rd_data[s]),
         .req_valid_o      (req_valid[s]),
@@ -694,23 +809,37 @@ module abx_index_streamer
       .count_o     (out_count)
   );
 
-  // events, both streams summed
+  // events, both streams summed; they leave a cycle late from flops because
+  // they come off the lookup and the counters sit across the block
+  events_t events;
+  events_t events_q;
+
   always_comb begin
-    events_o = '0;
-    events_o.pf_n = 2'(ev_n[0]) + 2'(ev_n[1]);
-    events_o.pf_p = 2'(ev_p[0]) + 2'(ev_p[1]);
-    events_o.pf_a = 2'(ev_a[0]) + 2'(ev_a[1]);
-    events_o.pf_alpha = 2'(ev_alpha[0]) + 2'(ev_alpha[1]);
-    events_o.pf_b = 2'(ev_b[0]) + 2'(ev_b[1]);
-    events_o.pf_beta = 2'(ev_beta[0]) + 2'(ev_beta[1]);
-    events_o.pf_d = 2'(ev_d[0]) + 2'(ev_d[1]);
-    events_o.pf_delta = 2'(ev_delta[0]) + 2'(ev_delta[1]);
-    events_o.pf_md = 2'(ev_md[0]) + 2'(ev_md[1]);
-    events_o.pf_mf = 2'(ev_mf[0]) + 2'(ev_mf[1]);
-    events_o.pf_mp = 2'(ev_mp[0]) + 2'(ev_mp[1]);
-    events_o.pf_m = 2'(ev_m[0]) + 2'(ev_m[1]);
-    events_o.index_stall = index_stall;
+    events = '0;
+    events.pf_n = 2'(ev_n[0]) + 2'(ev_n[1]);
+    events.pf_p = 2'(ev_p[0]) + 2'(ev_p[1]);
+    events.pf_a = 2'(ev_a[0]) + 2'(ev_a[1]);
+    events.pf_alpha = 2'(ev_alpha[0]) + 2'(ev_alpha[1]);
+    events.pf_b = 2'(ev_b[0]) + 2'(ev_b[1]);
+    events.pf_beta = 2'(ev_beta[0]) + 2'(ev_beta[1]);
+    events.pf_d = 2'(ev_d[0]) + 2'(ev_d[1]);
+    events.pf_delta = 2'(ev_delta[0]) + 2'(ev_delta[1]);
+    events.pf_md = 2'(ev_md[0]) + 2'(ev_md[1]);
+    events.pf_mf = 2'(ev_mf[0]) + 2'(ev_mf[1]);
+    events.pf_mp = 2'(ev_mp[0]) + 2'(ev_mp[1]);
+    events.pf_m = 2'(ev_m[0]) + 2'(ev_m[1]);
+    events.index_stall = index_stall;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events;
+    end
+  end
+
+  assign events_o = events_q;
 
   // checks
   `ABX_ASSERT_HANDSHAKE(SoStable, so_valid_i, so_ready_o, so_i)
@@ -729,6 +858,7 @@ module abx_index_streamer
       EdgesInOrder,
       b_valid_q && c_ready && b_beat_q.stream && b_beat_q.count != '0 && prev_valid_q[0],
       b_lines[0].last_line == prev_line_q[0] || b_lines[0].last_line == prev_line_q[0] + LineNumW'(1))
+  `ABX_ASSERT_NEVER(SpareWithoutBeat, b_spare_valid_q && !b_valid_q)
   `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_beat.count > 3'(EdgesPerBeat))
   `ABX_ASSERT_IMPLIES(JoinEndsFirstSlot, bg_emit && bg_join, bg_done && bg_count != '0)
   `ABX_ASSERT_IMPLIES(SplitWithinCount, edge_valid_o, edge_o.split <= edge_o.count)

@@ -32,6 +32,32 @@ module abx_index_streamer_distance
   localparam int unsigned RttReset = 128;
   localparam int unsigned RateReset = 1024;
 
+  // inputs a cycle late, to keep the lookup stage off the accumulators
+  logic alloc_q;
+  logic [PosW-1:0] alloc_pos_q;
+  logic arrive_q;
+  logic [PosW-1:0] arrive_pos_q;
+  logic busy_q;
+  logic [2:0] edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_pos_q <= '0;
+      arrive_q <= 1'b0;
+      arrive_pos_q <= '0;
+      busy_q <= 1'b0;
+      edges_q <= '0;
+    end else begin
+      alloc_q <= alloc_i;
+      alloc_pos_q <= alloc_pos_i;
+      arrive_q <= arrive_i;
+      arrive_pos_q <= arrive_pos_i;
+      busy_q <= busy_i;
+      edges_q <= edges_i;
+    end
+  end
+
   // round trip of one line at a time, from allocation to its second beat
   logic probe_q;
   logic [PosW-1:0] probe_pos_q;
@@ -44,7 +70,7 @@ module abx_index_streamer_distance
   // that a rise in latency never waits several samples for a deeper window
   logic rtt_rise;
 
-  assign probe_done = probe_q && arrive_i && arrive_pos_i == probe_pos_q;
+  assign probe_done = probe_q && arrive_q && arrive_pos_q == probe_pos_q;
   assign rtt_rise = probe_sample > RttW'(rtt_acc_q >> RttShift);
   assign probe_sample = (probe_timer_q == '1) ? probe_timer_q : probe_timer_q + RttW'(1);
 
@@ -56,9 +82,9 @@ module abx_index_streamer_distance
       rtt_acc_q <= (RttW + RttShift)'(RttReset << RttShift);
     end else begin
       if (!probe_q) begin
-        if (alloc_i) begin
+        if (alloc_q) begin
           probe_q <= 1'b1;
-          probe_pos_q <= alloc_pos_i;
+          probe_pos_q <= alloc_pos_q;
           probe_timer_q <= '0;
         end
       end else if (probe_done) begin
@@ -79,7 +105,7 @@ module abx_index_streamer_distance
   logic [RateW+RateShift-1:0] rate_kept;
 
   // the beat's edge count arrives late, so it is added last
-  assign window_total = window_edges_q + RateW'(edges_i);
+  assign window_total = window_edges_q + RateW'(edges_q);
   assign rate_kept = rate_acc_q - (rate_acc_q >> RateShift) + (RateW + RateShift)'(window_edges_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,11 +113,11 @@ module abx_index_streamer_distance
       window_q <= '0;
       window_edges_q <= '0;
       rate_acc_q <= (RateW + RateShift)'(RateReset << RateShift);
-    end else if (busy_i) begin
+    end else if (busy_q) begin
       window_q <= window_q + WindowW'(1);
       if (window_q == '1) begin
         window_edges_q <= '0;
-        rate_acc_q <= rate_kept + (RateW + RateShift)'(edges_i);
+        rate_acc_q <= rate_kept + (RateW + RateShift)'(edges_q);
       end else begin
         window_edges_q <= window_total;
       end
@@ -127,6 +153,6 @@ module abx_index_streamer_distance
   end
 
   `ABX_ASSERT_NEVER(DistanceTooSmall, distance_o < PosW'(Margin))
-  `ABX_ASSERT_NEVER(EdgesPerCycle, edges_i > 3'(EdgesPerBeat))
+  `ABX_ASSERT_NEVER(EdgesPerCycle, edges_q > 3'(EdgesPerBeat))
 
 endmodule

@@ -26,6 +26,13 @@ module abx_index_streamer_stream
     input logic [NumJobs-1:0] job_abort_i,
     input logic [   PosW-1:0] distance_i,
 
+    // line positions of the beat entering the lookup stage
+    input  logic                ld_valid_i,
+    input  logic [    RecW-1:0] ld_rec_i,
+    input  logic [LineNumW-1:0] ld_first_line_i,
+    input  logic [LineNumW-1:0] ld_last_line_i,
+    input  logic [LineNumW-1:0] ld_target_i,
+
     // demand lookups of the beat in the lookup stage
     input  logic                dm_valid_i,
     input  logic [    RecW-1:0] dm_rec_i,
@@ -42,6 +49,7 @@ module abx_index_streamer_stream
     input  logic                dm_read_i,
     input  logic                dm_half_i,
     input  logic                dm_close_i,
+    input  logic                dm_advance_i,
     output logic                dm_settled_o,
     output logic [   LineW-1:0] rd_data_o,
 
@@ -75,6 +83,7 @@ module abx_index_streamer_stream
 
   localparam int unsigned CountW = PosW + 1;
   localparam int unsigned ReqFifoDepth = 4;
+  localparam int unsigned NearW = PosW + 2;
 
   // open pipeline
   logic open_q;
@@ -104,22 +113,64 @@ module abx_index_streamer_stream
     end
   end
 
-  // first line address, word offset and last line of the stream
-  addr_t open_byte;
+  // first line address, word offset and span of the stream; the byte address
+  // is added in halves, the carry of the lower one taken in the next cycle
+  localparam int unsigned AddrHalfW = AddrW / 2;
+
+  addr_t open_offset;
+  logic [AddrHalfW:0] open_low;
+  logic [AddrHalfW-1:0] open_high;
   logic [31:0] open_span;
-  logic [32:0] open_last_word;
   logic open_empty;
+
+  assign open_offset = AddrW'({open_edge_first_q, 2'b00});
+  assign open_low = (AddrHalfW + 1)'(open_base_q[AddrHalfW-1:0])
+      + (AddrHalfW + 1)'(open_offset[AddrHalfW-1:0]);
+  assign open_high = open_base_q[AddrW-1:AddrHalfW] + open_offset[AddrW-1:AddrHalfW];
+  assign open_span = open_edge_end_q - open_edge_first_q;
+  assign open_empty = !open_used_q || open_edge_end_q <= open_edge_first_q;
+
+  // the last line takes a second cycle, being two carry chains deep
+  logic settle_q;
+  logic [RecW-1:0] settle_rec_q;
+  job_tag_t settle_tag_q;
+  logic [AddrHalfW:0] settle_low_q;
+  logic [AddrHalfW-1:0] settle_high_q;
+  logic [31:0] settle_span_q;
+  logic settle_empty_q;
+  logic [32:0] open_last_word;
   logic [LineNumW-1:0] open_last;
 
-  assign open_byte = open_base_q + AddrW'({open_edge_first_q, 2'b00});
-  assign open_span = open_edge_end_q - open_edge_first_q;
-  assign open_last_word = {1'b0, open_span} + 33'(open_byte[5:2]) - 33'd1;
-  assign open_empty = !open_used_q || open_edge_end_q <= open_edge_first_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= open_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_q) begin
+      settle_rec_q <= open_rec_q;
+      settle_tag_q <= open_tag_q;
+      settle_low_q <= open_low;
+      settle_high_q <= open_high;
+      settle_span_q <= open_span;
+      settle_empty_q <= open_empty;
+    end
+  end
+
+  logic [LineAddrW-1:0] open_addr;
+
+  assign open_addr = {
+    settle_high_q + AddrHalfW'(settle_low_q[AddrHalfW]), settle_low_q[AddrHalfW-1:6]
+  };
+  assign open_last_word = {1'b0, settle_span_q} + 33'(settle_low_q[5:2]) - 33'd1;
   assign open_last = LineNumW'(open_last_word[32:4]);
 
   logic unused_open;
 
-  assign unused_open = ^{open_byte[1:0], open_last_word[3:0]};
+  assign unused_open = ^{settle_low_q[1:0], open_last_word[3:0]};
 
   // stream records
   logic [Recs-1:0] rec_valid_q;
@@ -149,17 +200,57 @@ module abx_index_streamer_stream
   logic [LineAddrW-1:0] next_addr_q;
   logic [LineNumW-1:0] release_count_q;
   logic [LineNumW-1:0] consumed_q;
+  logic read_q;
+  logic [LineNumW-1:0] read_line_q;
   logic entered_q;
   logic [LineNumW-1:0] demand_line_q;
   logic [LineNumW-1:0] limit_q;
   logic miss_pending_q;
 
+  // ring positions of the beat in the lookup stage
+  logic [PosW-1:0] pos_first_q;
+  logic [PosW-1:0] pos_last_q;
+  logic [PosW-1:0] pos_target_q;
+  logic pos_ok_q;
+  logic [PosW-1:0] ld_base;
+  logic ld_ok;
+  logic [PosW-1:0] hold_base;
+  logic hold_ok;
+
+  // positions are added as the beat enters, so that no lookup waits on the
+  // base mux and adder; a beat that entered before its record started adds
+  // them again from the stage's own lines
+  assign ld_base = rec_base_q[ld_rec_i];
+  assign ld_ok = rec_valid_q[ld_rec_i] && rec_started_q[ld_rec_i];
+  assign hold_base = rec_base_q[dm_rec_i];
+  assign hold_ok = rec_valid_q[dm_rec_i] && rec_started_q[dm_rec_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_first_q <= '0;
+      pos_last_q <= '0;
+      pos_target_q <= '0;
+      pos_ok_q <= 1'b0;
+    end else if (ld_valid_i) begin
+      pos_first_q <= ld_base + PosW'(ld_first_line_i);
+      pos_last_q <= ld_base + PosW'(ld_last_line_i);
+      pos_target_q <= ld_base + PosW'(ld_target_i);
+      pos_ok_q <= ld_ok;
+    end else if (dm_advance_i) begin
+      pos_first_q <= pos_last_q;
+    end else if (!pos_ok_q) begin
+      pos_first_q <= hold_base + PosW'(dm_first_line_i);
+      pos_last_q <= hold_base + PosW'(dm_last_line_i);
+      pos_target_q <= hold_base + PosW'(dm_target_i);
+      pos_ok_q <= hold_ok;
+    end
+  end
+
   // demand lookups
-  logic [PosW-1:0] dm_base;
   logic [LineNumW-1:0] dm_count;
-  logic [PosW-1:0] pos_first;
-  logic [PosW-1:0] pos_last;
-  logic [PosW-1:0] pos_target;
+  logic [NearW-1:0] first_ahead;
+  logic [NearW-1:0] last_ahead;
+  logic first_allocated;
   logic first_ready;
   logic last_ready;
   logic last_allocated;
@@ -169,23 +260,26 @@ module abx_index_streamer_stream
   logic tagged_now;
   logic hit_untouched;
 
-  assign dm_base = rec_base_q[demand_ptr_q];
   assign dm_count = rec_count_q[demand_ptr_q];
-  assign pos_first = dm_base + PosW'(dm_first_line_i);
-  assign pos_last = dm_base + PosW'(dm_last_line_i);
-  assign pos_target = dm_base + PosW'(dm_target_i);
 
-  assign dm_ready_o = rec_valid_q[demand_ptr_q] && rec_started_q[demand_ptr_q];
-  assign first_ready = dm_first_line_i < dm_count && arrived_q[pos_first] == 2'b11;
-  assign last_ready = dm_last_line_i < dm_count && arrived_q[pos_last] == 2'b11;
+  assign dm_ready_o = rec_valid_q[demand_ptr_q] && rec_started_q[demand_ptr_q] && pos_ok_q;
+  // a line looked up lies from 64 lines behind the allocation frontier to one
+  // past it, so the count is compared on a short difference and not on the
+  // whole line number
+  assign first_ahead = NearW'(dm_count) - NearW'(dm_first_line_i);
+  assign last_ahead = NearW'(dm_count) - NearW'(dm_last_line_i);
+  assign first_allocated = first_ahead != '0 && !first_ahead[NearW-1];
+  assign last_allocated = last_ahead != '0 && !last_ahead[NearW-1];
+
+  assign first_ready = first_allocated && arrived_q[pos_first_q] == 2'b11;
+  assign last_ready = last_allocated && arrived_q[pos_last_q] == 2'b11;
   assign dm_arrived_o = first_ready && (!dm_cross_i || last_ready);
-  assign dm_err_first_o = err_q[pos_first];
-  assign dm_err_second_o = err_q[pos_last];
+  assign dm_err_first_o = err_q[pos_first_q];
+  assign dm_err_second_o = err_q[pos_last_q];
 
-  assign last_allocated = dm_last_line_i < dm_count;
   assign target_allocated = dm_target_i < dm_count && dm_target_i <= rec_last_q[demand_ptr_q];
   assign classify_enter = dm_valid_i && dm_classify_i && dm_enter_i;
-  assign hit_untouched = last_allocated && untouched_q[pos_last];
+  assign hit_untouched = last_allocated && untouched_q[pos_last_q];
   assign miss_now = classify_enter && !last_allocated;
   assign tagged_now = classify_enter && hit_untouched && target_allocated;
 
@@ -279,6 +373,7 @@ module abx_index_streamer_stream
       next_addr_q <= '0;
       release_count_q <= '0;
       consumed_q <= '0;
+      read_q <= 1'b0;
       entered_q <= 1'b0;
       demand_line_q <= '0;
       limit_q <= '0;
@@ -288,16 +383,16 @@ module abx_index_streamer_stream
       occupancy_q <= '0;
     end else begin
       // open
-      if (open_q) begin
-        rec_valid_q[open_rec_q] <= 1'b1;
-        rec_tag_q[open_rec_q] <= open_tag_q;
-        rec_addr_q[open_rec_q] <= open_byte[AddrW-1:6];
-        rec_last_q[open_rec_q] <= open_last;
-        rec_empty_q[open_rec_q] <= open_empty;
-        rec_count_q[open_rec_q] <= '0;
-        rec_started_q[open_rec_q] <= 1'b0;
-        rec_done_q[open_rec_q] <= 1'b0;
-        rec_closed_q[open_rec_q] <= 1'b0;
+      if (settle_q) begin
+        rec_valid_q[settle_rec_q] <= 1'b1;
+        rec_tag_q[settle_rec_q] <= settle_tag_q;
+        rec_addr_q[settle_rec_q] <= open_addr;
+        rec_last_q[settle_rec_q] <= open_last;
+        rec_empty_q[settle_rec_q] <= settle_empty_q;
+        rec_count_q[settle_rec_q] <= '0;
+        rec_started_q[settle_rec_q] <= 1'b0;
+        rec_done_q[settle_rec_q] <= 1'b0;
+        rec_closed_q[settle_rec_q] <= 1'b0;
       end
 
       // allocation
@@ -325,12 +420,14 @@ module abx_index_streamer_stream
       entered_q <= entered_d;
       demand_line_q <= demand_line_d;
       limit_q <= limit_d;
+      read_q <= dm_read_i && dm_valid_i;
       if (dm_close_i) begin
         rec_closed_q[demand_ptr_q] <= 1'b1;
         demand_ptr_q <= demand_ptr_q + RecW'(1);
         consumed_q <= '0;
-      end else if (dm_read_i && dm_valid_i) begin
-        consumed_q <= dm_first_line_i;
+        read_q <= 1'b0;
+      end else if (read_q) begin
+        consumed_q <= read_line_q;
       end
 
       // release
@@ -351,6 +448,12 @@ module abx_index_streamer_stream
 
   assign rec_pop_o = release_pop ? Recs'(1) << release_ptr_q : '0;
 
+  // the read line reaches the release check a cycle late, to keep the wide
+  // load off the fire decision
+  always_ff @(posedge clk_i) begin
+    read_line_q <= dm_first_line_i;
+  end
+
   // per-line state; a position is written by at most one of allocation,
   // return and release in a cycle because they address different lines
   for (genvar i = 0; i < IndexLines; i++) begin : g_line
@@ -362,7 +465,7 @@ module abx_index_streamer_stream
     assign alloc_here = alloc && tail_q == PosW'(i);
     assign release_here = release_line && head_q == PosW'(i);
     assign rsp_here = rsp_valid_i && rsp_i.dest[PosW-1:0] == PosW'(i);
-    assign touch_here = classify_enter && last_allocated && pos_last == PosW'(i);
+    assign touch_here = classify_enter && last_allocated && pos_last_q == PosW'(i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -451,8 +554,8 @@ module abx_index_streamer_stream
   logic [1:0][HalfW-1:0] half_data;
   logic [1:0][ PosW-1:0] half_rd_addr;
 
-  assign half_rd_addr[0] = dm_half_i ? pos_last : pos_first;
-  assign half_rd_addr[1] = pos_first;
+  assign half_rd_addr[0] = dm_half_i ? pos_last_q : pos_first_q;
+  assign half_rd_addr[1] = pos_first_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     abx_ram_1r1w #(
@@ -485,11 +588,11 @@ module abx_index_streamer_stream
   assign ev_p_o = allocated_prefetch || tagged_now;
   assign ev_b_o = allocated_prefetch;
   assign ev_mp_o = allocated_prefetch;
-  assign ev_beta_o = tagged_now && arrived_q[pos_target] != 2'b11;
+  assign ev_beta_o = tagged_now && arrived_q[pos_target_q] != 2'b11;
   assign ev_a_o = miss_now;
   assign ev_md_o = miss_now;
   assign ev_d_o = classify_enter && hit_untouched;
-  assign ev_alpha_o = classify_enter && last_allocated && arrived_q[pos_last] != 2'b11;
+  assign ev_alpha_o = classify_enter && last_allocated && arrived_q[pos_last_q] != 2'b11;
   assign ev_mf_o = ev_alpha_o;
   assign ev_m_o = miss_now || ev_alpha_o;
   assign ev_delta_o = release_line && untouched_q[head_q];
@@ -508,10 +611,15 @@ module abx_index_streamer_stream
   `ABX_ASSERT_IMPLIES(MissAtFrontier, miss_now,
                       alloc_ptr_q == demand_ptr_q && dm_last_line_i == frontier)
   `ABX_ASSERT_NEVER(MissPastLastLine, miss_now && dm_last_line_i > rec_last_q[demand_ptr_q])
-  `ABX_ASSERT_NEVER(OpenBusyRecord, open_q && rec_valid_q[open_rec_q])
+  `ABX_ASSERT_NEVER(OpenBusyRecord, settle_q && rec_valid_q[settle_rec_q])
   `ABX_ASSERT_NEVER(PopWithLinesHeld, release_pop && release_line)
   `ABX_ASSERT_NEVER(ReadUnarrived, dm_read_i && dm_valid_i && !dm_arrived_o)
   `ABX_ASSERT_NEVER(ReqFifoCount, req_count > ($clog2(ReqFifoDepth + 1))'(ReqFifoDepth))
   `ABX_ASSERT_NEVER(CloseOpenMiss, dm_close_i && miss_pending_q)
+  `ABX_ASSERT_NEVER(CloseUnopened, dm_close_i && !rec_valid_q[demand_ptr_q])
+  `ABX_ASSERT_IMPLIES(FirstNearFrontier, dm_valid_i && dm_ready_o,
+                      first_allocated == (dm_first_line_i < dm_count))
+  `ABX_ASSERT_IMPLIES(LastNearFrontier, dm_valid_i && dm_ready_o,
+                      last_allocated == (dm_last_line_i < dm_count))
 
 endmodule

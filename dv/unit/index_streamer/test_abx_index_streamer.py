@@ -64,6 +64,7 @@ class Bench:
         self.events = {e: 0 for e in EVENTS}
         self.stall = 0
         self.starved = 0
+        self.starved_before = False
         self.cycles = 0
         self.first_item_cycle = None
         self.last_edge_cycle = None
@@ -300,10 +301,14 @@ class Bench:
                 f"cycle {now}: m != md + mf"
             for e in EVENTS:
                 self.events[e] += cycle_events[e]
+            # events leave the streamer a cycle late, so a stall is checked
+            # against the cycle before
             stall = int(dut.ev_stall_o.value)
             starved = int(dut.edge_ready_i.value) and not int(dut.edge_valid_o.value) \
                 and bool(self.expected) and self.first_item_cycle is not None
-            assert not stall or starved, f"cycle {now}: stall counted while edges flow"
+            assert not stall or self.starved_before, \
+                f"cycle {now}: stall counted while edges flowed"
+            self.starved_before = starved
             self.stall += stall
             self.starved += int(starved)
             if self.trace is not None and int(dut.ev_stall_o.value):
