@@ -156,6 +156,11 @@ module abx_writeback
   logic [15:0] w_ring_index;
   logic [BadBits-1:0] w_bad;
   logic [15:0] cpl_mask;
+  logic [LineAddrW-1:0] ring_line_q;
+  logic [25:0] ring_upper_q;
+  logic [15:0] ring_mask_q;
+  logic [16:0] record_low;
+  logic [LineAddrW-1:0] record_line;
 
   // per-job state
   logic [NumJobs-1:0] abort_seen_q;
@@ -294,6 +299,27 @@ module abx_writeback
   assign rec_invalid = job_ctx_i[recq_tag].invalid;
   assign cpl_mask = 16'(~(17'h1ffff << cpl_size_log2_i));
 
+  // the ring base, its upper part plus one and the slot mask are taken a cycle
+  // late from flops, which is safe because they change only while idle; the
+  // index is added to the low 16 bits, and the carry picks the upper part, so
+  // that the record path holds no 42-bit carry chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_line_q <= '0;
+      ring_upper_q <= '0;
+      ring_mask_q <= '0;
+    end else begin
+      ring_line_q <= cpl_base_i[AddrW-1:6];
+      ring_upper_q <= cpl_base_i[AddrW-1:22] + 26'd1;
+      ring_mask_q <= cpl_mask;
+    end
+  end
+
+  assign record_low = {1'b0, ring_line_q[15:0]} + 17'(rec_cpl_index & ring_mask_q);
+  assign record_line = {
+    record_low[16] ? ring_upper_q : ring_line_q[LineAddrW-1:16], record_low[15:0]
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
@@ -302,7 +328,7 @@ module abx_writeback
     end else begin
       if (load_record) begin
         aw_valid_q <= 1'b1;
-        aw_line_q  <= cpl_base_i[AddrW-1:6] + LineAddrW'(rec_cpl_index & cpl_mask);
+        aw_line_q  <= record_line;
         aw_len_q   <= '0;
       end else if (load_burst) begin
         aw_valid_q <= 1'b1;

@@ -72,8 +72,11 @@ module abx_writeback_burst
   // at another job, at the job end, or after MaxBeats lines. only the last of
   // these is known before the next line arrives, so the others close the run
   // when that line (or the end token) shows up.
-  assign extend = run_valid_q && run_tag_q == line_tag_i && line_addr_i == run_last_q + 1'b1
-      && line_addr_i[5:0] != '0;
+  // within a 4 KB page the next line only steps the low six bits, so the
+  // upper bits are compared and not incremented
+  assign extend = run_valid_q && run_tag_q == line_tag_i
+      && line_addr_i[LineAddrW-1:6] == run_last_q[LineAddrW-1:6]
+      && line_addr_i[5:0] == run_last_q[5:0] + 6'd1 && line_addr_i[5:0] != '0;
   assign close_full = extend && run_len_q == LenW'(MaxBeats - 2);
 
   assign line_ready_o = line_end_i ? burst_push_ready && !run_valid_q

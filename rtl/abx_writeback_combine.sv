@@ -31,8 +31,10 @@ module abx_writeback_combine
     output edge_idx_t                 end_edge_o
 );
 
-  localparam int unsigned PartW = 36;
-  localparam int unsigned Nibbles = 4;
+  localparam int unsigned PartW = 34;
+  localparam int unsigned Digits = 8;
+  localparam int unsigned HalfW = AddrW / 2;
+  localparam int unsigned CarryW = 4;
 
   // fields common to every stage
   typedef struct packed {
@@ -64,14 +66,22 @@ module abx_writeback_combine
   logic s2_valid_q;
   info_t s2_info_q;
   line_t s2_data_q;
-  logic [Nibbles-1:0][PartW-1:0] s2_part_q;
+  logic [Digits-1:0][PartW-1:0] s2_part_q;
   addr_t s2_base_q;
 
-  // stage 3: byte address
+  // stage 3: byte address, the upper half still without the carry of the lower
   logic s3_valid_q;
   info_t s3_info_q;
   line_t s3_data_q;
-  addr_t s3_addr_q;
+  logic [HalfW-1:0] s3_low_q;
+  logic [CarryW-1:0] s3_carry_q;
+  logic [HalfW-1:0] s3_high_q;
+  logic [Digits:0][AddrW-1:0] s3_terms;
+  logic [HalfW+CarryW-1:0] s3_low_sum;
+  logic [HalfW-1:0] s3_high_sum;
+  logic [LineAddrW-HalfW:0] s4_low_next;
+  logic [HalfW-1:0] s4_high;
+  logic [HalfW-1:0] s4_high_next;
 
   // stage 4: line fragments
   logic s4_valid_q;
@@ -181,22 +191,26 @@ module abx_writeback_combine
       // stage 2
       s2_info_q <= s1_info_q;
       s2_data_q <= s1_data_q;
-      for (int k = 0; k < Nibbles; k++) begin
-        s2_part_q[k] <= PartW'(s1_info_q.node) * PartW'(s1_stride_q[4*k+:4]);
+      for (int k = 0; k < Digits; k++) begin
+        s2_part_q[k] <= PartW'(s1_info_q.node) * PartW'(s1_stride_q[2*k+:2]);
       end
       s2_base_q <= s1_base_q + AddrW'(s1_row_off_q);
 
       // stage 3
       s3_info_q <= s2_info_q;
       s3_data_q <= s2_data_q;
-      s3_addr_q <= s2_base_q + AddrW'(s2_part_q[0]) + (AddrW'(s2_part_q[1]) << 4)
-          + (AddrW'(s2_part_q[2]) << 8) + (AddrW'(s2_part_q[3]) << 12);
+      s3_low_q <= s3_low_sum[HalfW-1:0];
+      s3_carry_q <= s3_low_sum[HalfW+:CarryW];
+      s3_high_q <= s3_high_sum;
 
       // stage 4
       s4_info_q <= s3_info_q;
       s4_rot_q <= frag_rot;
-      s4_line_q <= s3_addr_q[AddrW-1:6];
-      s4_line_next_q <= s3_addr_q[AddrW-1:6] + 1'b1;
+      s4_line_q <= {s4_high, s3_low_q[HalfW-1:6]};
+      s4_line_next_q <= {
+        s4_low_next[LineAddrW-HalfW] ? s4_high_next : s4_high,
+        s4_low_next[LineAddrW-HalfW-1:0]
+      };
       s4_lo_strb_q <= frag_lo;
       s4_hi_strb_q <= frag_hi;
       s4_has_hi_q <= frag_end > 8'd64;
@@ -204,8 +218,28 @@ module abx_writeback_combine
     end
   end
 
+  // the address sum is split in halves, each a short carry chain, and the
+  // carry of the lower half is added to the upper one in the next stage
+  always_comb begin
+    s3_terms[0] = s2_base_q;
+    for (int k = 0; k < Digits; k++) begin
+      s3_terms[k+1] = AddrW'(s2_part_q[k]) << (2 * k);
+    end
+    s3_low_sum = '0;
+    s3_high_sum = '0;
+    for (int k = 0; k <= Digits; k++) begin
+      s3_low_sum = s3_low_sum + (HalfW + CarryW)'(s3_terms[k][HalfW-1:0]);
+      s3_high_sum = s3_high_sum + s3_terms[k][AddrW-1:HalfW];
+    end
+  end
+
+  // line and next line, the upper half picked by the carry out of the lower
+  assign s4_high = s3_high_q + HalfW'(s3_carry_q);
+  assign s4_high_next = s3_high_q + HalfW'(s3_carry_q) + HalfW'(1);
+  assign s4_low_next = (LineAddrW - HalfW + 1)'(s3_low_q[HalfW-1:6]) + (LineAddrW - HalfW + 1)'(1);
+
   // byte rotation and strobes of the two lines a piece can touch
-  assign frag_off = s3_addr_q[5:0];
+  assign frag_off = s3_low_q[5:0];
   assign frag_end = 8'(frag_off) + 8'(s3_info_q.nbytes);
 
   // the source byte index wraps at the line size. it is formed in its own

@@ -487,3 +487,36 @@ async def counters(dut):
         dut.cnt_rd_idx_i.value = i
         await FallingEdge(dut.clk_i)
         assert int(dut.cnt_rd_data_o.value) == totals[i], COUNTERS[i]
+
+
+@cocotb.test()
+async def counter_carry(dut):
+    """Counts that start just below 2**32 carry into the upper half without a lost step."""
+    rng = random.Random(17)
+    bench = Bench(dut, 17, [])
+    await bench.start()
+    start = (1 << 32) - 24
+    await FallingEdge(dut.clk_i)
+    # every lower half starts near its wrap, with the flag of its upper bits set to match
+    dut.u_counters.low_q.value = sum(start << (32 * i) for i in range(len(COUNTERS)))
+    dut.u_counters.top_q.value = (1 << len(COUNTERS)) - 1
+    totals = [start] * len(COUNTERS)
+    for _ in range(40):
+        fields = {}
+        for name, w in EVENTS:
+            if name == "rows":
+                continue
+            fields[name] = rng.getrandbits(w)
+        dut.events_i.value = pack(EVENTS, fields)
+        for i, name in enumerate(COUNTERS):
+            totals[i] += fields.get(name, 0)
+        await FallingEdge(dut.clk_i)
+    dut.events_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    for i in range(len(COUNTERS)):
+        await FallingEdge(dut.clk_i)
+        dut.cnt_rd_idx_i.value = i
+        await FallingEdge(dut.clk_i)
+        assert int(dut.cnt_rd_data_o.value) == totals[i], \
+            f"{COUNTERS[i]}: {int(dut.cnt_rd_data_o.value):#x}, want {totals[i]:#x}"
+    assert any(t >= 1 << 32 for t in totals), "no counter carried"
