@@ -339,6 +339,17 @@ A stream of an aborted job, current or opened early, takes no further lines.
 A job end leaves the streamer only once every line of its streams has returned,
 so a record never passes an index or weight read of its job.
 
+A beat passes four stages: the generator, the word offsets, the lines touched
+and the lookup. The line stage has a spare entry that takes a beat while the
+lookup stalls, so the ready of the earlier stages and of the item port comes
+from a flop. The ring positions of a beat are added as it enters the lookup
+stage, and a beat that arrives before its stream has started takes them one
+cycle after the start. A stream records a job two cycles after the walker
+sends the range, the second cycle forming the first line address and the last
+line. The prefetch
+events and the stall strobe leave the streamer one cycle after the cycle they
+count, and the distance logic takes its inputs one cycle late as well.
+
 Gather issue
 ------------
 
@@ -674,7 +685,11 @@ and responses come back in order. After a job's end and its last row
 response it writes the completion record and reports the record response on
 ``cpl_done``. On a row error it starts no further burst of that job. The 24
 counters of 64 bits sit here, incremented from the ORed event strobes and
-read by index with one cycle of latency.
+read by index with one cycle of latency. The strobes are registered on entry,
+so a counter grows one cycle after the strobe, and a strobe that meets a
+counter clear is dropped. Each counter is kept in two halves of 32 bits. The
+upper half steps when the lower one wraps, which a flop of the lower half's
+bits 31:4 predicts, so a read always sees the whole count.
 
 Storage
 =======
