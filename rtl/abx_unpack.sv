@@ -44,6 +44,7 @@ module abx_unpack
     logic [6:0] lane_count;
     logic [6:0] tail_lanes;
     logic [5:0] row_slot;
+    logic [2:0] word_shift;
     err_e err;
     edge_idx_t edge_num;
     logic [31:0] weight;
@@ -99,9 +100,110 @@ module abx_unpack
         .lane_count_o     (incoming[i].lane_count),
         .tail_lanes_o     (incoming[i].tail_lanes),
         .row_slot_o       (incoming[i].row_slot),
+        .word_shift_o     (incoming[i].word_shift),
         .err_o            (incoming[i].err),
         .data_o           (incoming[i].data)
     );
+  end
+
+  // max and min rows take the next free row, whatever their node
+  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
+    unique case (row_slot)
+      6'd8: return 3'd7;
+      6'd16: return 3'd3;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+  function automatic line_t rotate_up(input line_t data, input logic [5:0] bytes);
+    logic [2*LineW-1:0] doubled;
+    doubled = {data, data};
+    return doubled[(7'd64-7'(bytes))*8+:LineW];
+  endfunction
+
+  // filled rows are placed at intake, so the group logic sees final rows
+  localparam int unsigned Rows = MaxRowsPerGroup;
+  localparam int unsigned ScanLevels = $clog2(Width);
+
+  typedef logic [Rows-1:0][2:0] row_map_t;
+
+  // row count after a lane as a map of the count before it, so that the lanes
+  // combine in a log tree instead of a chain
+  function automatic row_map_t then_map(input row_map_t first, input row_map_t second);
+    row_map_t both;
+    for (int x = 0; x < Rows; x++) begin
+      both[x] = second[first[x]];
+    end
+    return both;
+  endfunction
+
+  piece_t [Width-1:0] placed;
+  logic [2:0] fill_q;
+  logic [2:0] fill_after;
+  row_map_t [Width-1:0] lane_map;
+  row_map_t [Width-1:0] upto_map;
+  logic [Width-1:0][2:0] filled;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      for (int x = 0; x < Rows; x++) begin
+        if (retire_valid_i[i] && incoming[i].marker) begin
+          lane_map[i][x] = '0;
+        end else if (retire_valid_i[i] && incoming[i].fill && incoming[i].edge_last) begin
+          lane_map[i][x] = (3'(x) + 3'd1) & last_row_of(incoming[i].row_slot);
+        end else begin
+          lane_map[i][x] = 3'(x);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    upto_map = lane_map;
+    for (int level = 0; level < ScanLevels; level++) begin
+      row_map_t [Width-1:0] below;
+      below = upto_map;
+      for (int i = 0; i < Width; i++) begin
+        if (i >= (1 << level)) begin
+          upto_map[i] = then_map(below[i-(1<<level)], below[i]);
+        end
+      end
+    end
+    filled[0] = fill_q;
+    for (int i = 1; i < Width; i++) begin
+      filled[i] = upto_map[i-1][fill_q];
+    end
+    fill_after = upto_map[Width-1][fill_q];
+  end
+
+  always_comb begin
+    placed = incoming;
+    for (int i = 0; i < Width; i++) begin
+      if (retire_valid_i[i] && !incoming[i].marker && incoming[i].fill) begin
+        logic [2:0] slot_shift;
+        logic [8:0] row_off;
+        logic [8:0] row_stop;
+        unique case (incoming[i].row_slot)
+          6'd8: slot_shift = 3'd3;
+          6'd16: slot_shift = 3'd4;
+          default: slot_shift = 3'd5;
+        endcase
+        unique case (incoming[i].fmt)
+          IN_FP32: slot_shift = slot_shift + 3'd2;
+          IN_BF16: slot_shift = slot_shift + 3'd1;
+          default: ;
+        endcase
+        row_off = 9'(retire_i[i].meta.row_off);
+        row_stop = row_off + 9'(retire_i[i].meta.byte_len);
+        placed[i].start = row_off + (9'(filled[i]) << slot_shift);
+        placed[i].head_end = row_stop + (9'(filled[i]) << slot_shift);
+        placed[i].word_shift = filled[i] << (slot_shift - 3'd3);
+        placed[i].row_index = filled[i];
+        placed[i].group = '0;
+        placed[i].completes = incoming[i].edge_last &&
+            filled[i] == last_row_of(incoming[i].row_slot);
+      end
+    end
   end
 
   // two-beat queue keeps retire_ready_o a flop
@@ -133,10 +235,12 @@ module abx_unpack
       queue_wr_q <= 1'b0;
       queue_rd_q <= 1'b0;
       queue_count_q <= '0;
+      fill_q <= '0;
     end else begin
       if (push) begin
         queue_valid_q[queue_wr_q] <= retire_valid_i;
         queue_wr_q <= !queue_wr_q;
+        fill_q <= fill_after;
       end
       if (pop) begin
         queue_rd_q <= !queue_rd_q;
@@ -147,17 +251,15 @@ module abx_unpack
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      queue_q[queue_wr_q] <= incoming;
+      queue_q[queue_wr_q] <= placed;
     end
   end
 
   logic [Width-1:0] beat_valid;
   piece_t [Width-1:0] queued;
-  piece_t [Width-1:0] replayed;
   piece_t [Width-1:0] beat;
   logic replay_q;
   logic [2:0] start_lane_q;
-  logic [2:0] fill_q;
 
   assign beat_valid = (queue_count_q != '0) ? queue_valid_q[queue_rd_q] : '0;
   assign queued = queue_q[queue_rd_q];
@@ -165,65 +267,19 @@ module abx_unpack
   // the last piece of a row can close two chunks, so it closes the first,
   // stays in the queue and comes back holding only its tail
   always_comb begin
-    replayed = queued;
+    beat = queued;
     for (int i = 0; i < Width; i++) begin
+      // short rows move to their row in eight-byte steps
+      beat[i].data = rotate_up(queued[i].data, {queued[i].word_shift, 3'b000});
       if (replay_q && 3'(i) == start_lane_q) begin
-        replayed[i].start = '0;
-        replayed[i].head_end = 9'(queued[i].tail_end);
-        replayed[i].tail_end = '0;
-        replayed[i].straddle = 1'b0;
-        replayed[i].completes = 1'b1;
-        replayed[i].chunk = queued[i].chunk + 1'b1;
-        replayed[i].half_reach = queued[i].tail_half_reach;
-        replayed[i].lane_count = queued[i].tail_lanes;
-      end
-    end
-  end
-
-  // max and min rows take the next free row, whatever their node
-  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
-    unique case (row_slot)
-      6'd8: return 3'd7;
-      6'd16: return 3'd3;
-      default: return 3'd1;
-    endcase
-  endfunction
-
-  function automatic line_t rotate_up(input line_t data, input logic [5:0] bytes);
-    logic [2*LineW-1:0] doubled;
-    doubled = {data, data};
-    return doubled[(7'd64-7'(bytes))*8+:LineW];
-  endfunction
-
-  logic [2:0] fill_after;
-
-  always_comb begin
-    logic [2:0] filled;
-    filled = fill_q;
-    beat   = replayed;
-    for (int i = 0; i < Width; i++) begin
-      if (beat_valid[i] && 3'(i) >= start_lane_q) begin
-        if (replayed[i].marker) begin
-          filled = '0;
-        end else if (replayed[i].fill) begin
-          logic [8:0] slot_bytes;
-          logic [8:0] moved;
-          unique case (replayed[i].fmt)
-            IN_FP32: slot_bytes = 9'(replayed[i].row_slot) << 2;
-            IN_BF16: slot_bytes = 9'(replayed[i].row_slot) << 1;
-            default: slot_bytes = 9'(replayed[i].row_slot);
-          endcase
-          moved = 9'(filled) * slot_bytes - 9'(replayed[i].row_index) * slot_bytes;
-          beat[i].start = replayed[i].start + moved;
-          beat[i].head_end = replayed[i].head_end + moved;
-          beat[i].data = rotate_up(replayed[i].data, 6'(moved));
-          beat[i].row_index = filled;
-          beat[i].group = '0;
-          beat[i].completes = replayed[i].edge_last && filled == last_row_of(replayed[i].row_slot);
-          if (replayed[i].edge_last) begin
-            filled = (filled + 3'd1) & last_row_of(replayed[i].row_slot);
-          end
-        end
+        beat[i].start = '0;
+        beat[i].head_end = 9'(queued[i].tail_end);
+        beat[i].tail_end = '0;
+        beat[i].straddle = 1'b0;
+        beat[i].completes = 1'b1;
+        beat[i].chunk = queued[i].chunk + 1'b1;
+        beat[i].half_reach = queued[i].tail_half_reach;
+        beat[i].lane_count = queued[i].tail_lanes;
       end
     end
   end
@@ -248,9 +304,40 @@ module abx_unpack
 
   assign advance = !out_valid_q || grp_ready_i;
 
+  // lowest and highest set lane, each bit from an or of the lanes beside it
+  function automatic logic [Width-1:0] lowest_one(input logic [Width-1:0] bits);
+    logic [Width-1:0] hot;
+    for (int i = 0; i < Width; i++) begin
+      hot[i] = bits[i] && (bits & ((Width'(1) << i) - 1'b1)) == '0;
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [Width-1:0] highest_one(input logic [Width-1:0] bits);
+    logic [Width-1:0] hot;
+    for (int i = 0; i < Width; i++) begin
+      hot[i] = bits[i] && (bits >> i) == Width'(1);
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [2:0] lane_of(input logic [Width-1:0] hot);
+    logic [2:0] lane;
+    lane = '0;
+    for (int i = 0; i < Width; i++) begin
+      lane |= hot[i] ? 3'(i) : 3'd0;
+    end
+    return lane;
+  endfunction
+
   // which pieces go where this cycle
   logic [Width-1:0] avail;
   logic [Width-1:0] event_lane;
+  logic [Width-1:0] first_hot;
+  logic [Width-1:0] second_hot;
+  logic [Width-1:0] upto_first;
+  logic [Width-1:0] after_first;
+  logic [Width-1:0] before_second;
   logic first_found;
   logic second_found;
   logic [2:0] first_event;
@@ -262,44 +349,33 @@ module abx_unpack
   logic double_close;
 
   always_comb begin
-    first_found  = 1'b0;
-    second_found = 1'b0;
-    first_event  = '0;
-    second_event = '0;
     for (int i = 0; i < Width; i++) begin
       avail[i] = beat_valid[i] && 3'(i) >= start_lane_q;
       event_lane[i] = avail[i] && (beat[i].marker || beat[i].completes);
-      if (event_lane[i] && first_found && !second_found) begin
-        second_found = 1'b1;
-        second_event = 3'(i);
-      end
-      if (event_lane[i] && !first_found) begin
-        first_found = 1'b1;
-        first_event = 3'(i);
-      end
     end
-    double_close = first_found && beat[first_event].straddle && beat[first_event].edge_last;
+    first_hot = lowest_one(event_lane);
+    second_hot = lowest_one(event_lane & ~first_hot);
+    first_found = event_lane != '0;
+    second_found = second_hot != '0;
+    first_event = lane_of(first_hot);
+    second_event = lane_of(second_hot);
+    double_close = 1'b0;
     for (int i = 0; i < Width; i++) begin
-      consume[i] = avail[i] && (!second_found || 3'(i) < second_event)
-          && (!double_close || 3'(i) <= first_event);
-      to_current[i] = consume[i] && !beat[i].marker && (!first_found || 3'(i) <= first_event);
-      to_next[i] = consume[i] && first_found && 3'(i) > first_event;
-      tail_lane[i] = first_found && 3'(i) == first_event && beat[i].straddle && !double_close;
+      upto_first[i] = (first_hot >> i) != '0;
+      after_first[i] = (first_hot & ((Width'(1) << i) - 1'b1)) != '0;
+      before_second[i] = (second_hot >> i) > Width'(1);
+      double_close |= first_hot[i] && beat[i].straddle && beat[i].edge_last;
+    end
+    for (int i = 0; i < Width; i++) begin
+      consume[i] = avail[i] && (!second_found || before_second[i])
+          && (!double_close || upto_first[i]);
+      to_current[i] = consume[i] && !beat[i].marker && (!first_found || upto_first[i]);
+      to_next[i] = consume[i] && after_first[i];
+      tail_lane[i] = first_hot[i] && beat[i].straddle && !double_close;
     end
   end
 
   assign pop = advance && beat_valid != '0 && !second_found && !double_close;
-
-  always_comb begin
-    fill_after = fill_q;
-    for (int i = 0; i < Width; i++) begin
-      if (consume[i] && beat[i].marker) begin
-        fill_after = '0;
-      end else if (consume[i] && beat[i].fill && beat[i].edge_last) begin
-        fill_after = (beat[i].row_index + 3'd1) & last_row_of(beat[i].row_slot);
-      end
-    end
-  end
 
   piece_t closing;
   logic   closes_group;
@@ -308,49 +384,74 @@ module abx_unpack
 
   logic   unused_closing;
 
-  assign closing = beat[first_event];
+  always_comb begin
+    closing = '0;
+    for (int i = 0; i < Width; i++) begin
+      closing |= first_hot[i] ? beat[i] : '0;
+    end
+  end
+
   assign unused_closing = ^closing;
-  assign closes_group = first_found && !closing.marker;
-  assign closes_marker = first_found && closing.marker;
+  assign closes_group   = first_found && !closing.marker;
+  assign closes_marker  = first_found && closing.marker;
 
   // latest piece of the open group and of the next one
   logic any_current;
   logic any_next;
-  logic [2:0] last_current;
-  logic [2:0] last_next;
+  logic [Width-1:0] last_current_hot;
+  logic [Width-1:0] last_next_hot;
+  piece_t last_current;
+  piece_t last_next;
+
+  assign any_current = to_current != '0;
+  assign any_next = to_next != '0;
+  assign last_current_hot = highest_one(to_current);
+  assign last_next_hot = highest_one(to_next);
 
   always_comb begin
-    any_current = 1'b0;
-    any_next = 1'b0;
     last_current = '0;
     last_next = '0;
     for (int i = 0; i < Width; i++) begin
-      if (to_current[i]) begin
-        any_current  = 1'b1;
-        last_current = 3'(i);
-      end
-      if (to_next[i]) begin
-        any_next  = 1'b1;
-        last_next = 3'(i);
-      end
+      last_current |= last_current_hot[i] ? beat[i] : '0;
+      last_next |= last_next_hot[i] ? beat[i] : '0;
     end
   end
 
   // first error of the node
+  logic [Width-1:0] has_err;
+  logic [Width-1:0] current_err_hot;
+  logic [Width-1:0] next_err_hot;
   err_e current_err;
   edge_idx_t current_err_edge;
   err_e next_err;
   edge_idx_t next_err_edge;
+  err_e lane_err;
+  edge_idx_t lane_err_edge;
+  err_e tail_err;
+  edge_idx_t tail_err_edge;
 
   always_comb begin
-    current_err = node_err_q;
-    current_err_edge = node_err_edge_q;
     for (int i = 0; i < Width; i++) begin
-      if (current_err == ERR_NONE && consume[i] && (!first_found || 3'(i) <= first_event)
-          && beat[i].err != ERR_NONE) begin
-        current_err = beat[i].err;
-        current_err_edge = beat[i].edge_num;
-      end
+      has_err[i] = beat[i].err != ERR_NONE;
+    end
+    current_err_hot = lowest_one(consume & (first_found ? upto_first : '1) & has_err);
+    next_err_hot = lowest_one(to_next & has_err);
+    lane_err = ERR_NONE;
+    lane_err_edge = '0;
+    tail_err = ERR_NONE;
+    tail_err_edge = '0;
+    for (int i = 0; i < Width; i++) begin
+      lane_err = err_e'(lane_err | (current_err_hot[i] ? beat[i].err : ERR_NONE));
+      lane_err_edge |= current_err_hot[i] ? beat[i].edge_num : '0;
+      tail_err = err_e'(tail_err | (next_err_hot[i] ? beat[i].err : ERR_NONE));
+      tail_err_edge |= next_err_hot[i] ? beat[i].edge_num : '0;
+    end
+    if (node_err_q != ERR_NONE || current_err_hot == '0) begin
+      current_err = node_err_q;
+      current_err_edge = node_err_edge_q;
+    end else begin
+      current_err = lane_err;
+      current_err_edge = lane_err_edge;
     end
     if (first_found && (closing.marker || (closing.node_end && !double_close))) begin
       next_err = ERR_NONE;
@@ -359,11 +460,9 @@ module abx_unpack
       next_err = current_err;
       next_err_edge = current_err_edge;
     end
-    for (int i = 0; i < Width; i++) begin
-      if (next_err == ERR_NONE && to_next[i] && beat[i].err != ERR_NONE) begin
-        next_err = beat[i].err;
-        next_err_edge = beat[i].edge_num;
-      end
+    if (next_err == ERR_NONE && next_err_hot != '0) begin
+      next_err = tail_err;
+      next_err_edge = tail_err_edge;
     end
   end
 
@@ -422,32 +521,12 @@ module abx_unpack
       .next_o(next_bytes)
   );
 
-  // row slots of short rows
+  // row slots of short rows, the latest piece of a row giving its weight and facts
+  // and the earliest its error
   logic [MaxRowsPerGroup-1:0] rows_now;
   logic [MaxRowsPerGroup-1:0][31:0] weights_now;
   logic [MaxRowsPerGroup-1:0] rows_next;
   logic [MaxRowsPerGroup-1:0][31:0] weights_next;
-
-  always_comb begin
-    rows_now = rows_q;
-    weights_now = weights_q;
-    rows_next = '0;
-    weights_next = '0;
-    for (int i = 0; i < Width; i++) begin
-      if (to_current[i]) begin
-        rows_now[beat[i].row_index] = 1'b1;
-        weights_now[beat[i].row_index] = beat[i].weight;
-      end
-      if (to_next[i]) begin
-        rows_next[beat[i].row_index] = 1'b1;
-        weights_next[beat[i].row_index] = beat[i].weight;
-      end
-    end
-  end
-
-  assign flushes_rows = closes_marker && closing.fill && rows_now != '0;
-
-  // node end, slot facts and first error per row
   logic [MaxRowsPerGroup-1:0] ends_now;
   slot_info_t [MaxRowsPerGroup-1:0] infos_now;
   err_e [MaxRowsPerGroup-1:0] row_errs_now;
@@ -456,62 +535,115 @@ module abx_unpack
   slot_info_t [MaxRowsPerGroup-1:0] infos_next;
   err_e [MaxRowsPerGroup-1:0] row_errs_next;
   edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_next;
+  logic [MaxRowsPerGroup-1:0][Width-1:0] on_row;
+  logic [Width-1:0] fill_lane;
 
   always_comb begin
-    ends_now = ends_q;
-    infos_now = infos_q;
-    row_errs_now = row_errs_q;
-    row_err_edges_now = row_err_edges_q;
-    ends_next = '0;
-    infos_next = '0;
-    row_errs_next = '{default: ERR_NONE};
-    row_err_edges_next = '0;
     for (int i = 0; i < Width; i++) begin
-      if (to_current[i] && beat[i].fill) begin
-        ends_now[beat[i].row_index]  = ends_now[beat[i].row_index] || beat[i].node_end;
-        infos_now[beat[i].row_index] = beat[i].info;
-        if (row_errs_now[beat[i].row_index] == ERR_NONE && beat[i].err != ERR_NONE) begin
-          row_errs_now[beat[i].row_index] = beat[i].err;
-          row_err_edges_now[beat[i].row_index] = beat[i].edge_num;
-        end
-      end
-      if (to_next[i] && beat[i].fill) begin
-        ends_next[beat[i].row_index]  = ends_next[beat[i].row_index] || beat[i].node_end;
-        infos_next[beat[i].row_index] = beat[i].info;
-        if (row_errs_next[beat[i].row_index] == ERR_NONE && beat[i].err != ERR_NONE) begin
-          row_errs_next[beat[i].row_index] = beat[i].err;
-          row_err_edges_next[beat[i].row_index] = beat[i].edge_num;
-        end
+      fill_lane[i] = beat[i].fill;
+      for (int r = 0; r < MaxRowsPerGroup; r++) begin
+        on_row[r][i] = beat[i].row_index == 3'(r);
       end
     end
   end
+
+  always_comb begin
+    for (int r = 0; r < MaxRowsPerGroup; r++) begin
+      logic [Width-1:0] now_hit;
+      logic [Width-1:0] next_hit;
+      logic [Width-1:0] now_last;
+      logic [Width-1:0] next_last;
+      logic [Width-1:0] now_fill_last;
+      logic [Width-1:0] next_fill_last;
+      logic [Width-1:0] now_err_first;
+      logic [Width-1:0] next_err_first;
+      logic [31:0] now_weight;
+      logic [31:0] next_weight;
+      slot_info_t now_info;
+      slot_info_t next_info;
+      err_e now_err;
+      err_e next_err_row;
+      edge_idx_t now_edge;
+      edge_idx_t next_edge;
+
+      now_hit = to_current & on_row[r];
+      next_hit = to_next & on_row[r];
+      now_last = highest_one(now_hit);
+      next_last = highest_one(next_hit);
+      now_fill_last = highest_one(now_hit & fill_lane);
+      next_fill_last = highest_one(next_hit & fill_lane);
+      now_err_first = lowest_one(now_hit & fill_lane & has_err);
+      next_err_first = lowest_one(next_hit & fill_lane & has_err);
+
+      now_weight = '0;
+      next_weight = '0;
+      now_info = '0;
+      next_info = '0;
+      now_err = ERR_NONE;
+      next_err_row = ERR_NONE;
+      now_edge = '0;
+      next_edge = '0;
+      ends_now[r] = ends_q[r];
+      ends_next[r] = 1'b0;
+      for (int i = 0; i < Width; i++) begin
+        now_weight |= now_last[i] ? beat[i].weight : '0;
+        next_weight |= next_last[i] ? beat[i].weight : '0;
+        now_info |= now_fill_last[i] ? beat[i].info : '0;
+        next_info |= next_fill_last[i] ? beat[i].info : '0;
+        now_err = err_e'(now_err | (now_err_first[i] ? beat[i].err : ERR_NONE));
+        next_err_row = err_e'(next_err_row | (next_err_first[i] ? beat[i].err : ERR_NONE));
+        now_edge |= now_err_first[i] ? beat[i].edge_num : '0;
+        next_edge |= next_err_first[i] ? beat[i].edge_num : '0;
+        ends_now[r] |= now_hit[i] && fill_lane[i] && beat[i].node_end;
+        ends_next[r] |= next_hit[i] && fill_lane[i] && beat[i].node_end;
+      end
+
+      rows_now[r] = rows_q[r] || now_hit != '0;
+      weights_now[r] = now_hit != '0 ? now_weight : weights_q[r];
+      rows_next[r] = next_hit != '0;
+      weights_next[r] = next_weight;
+      infos_now[r] = (now_hit & fill_lane) != '0 ? now_info : infos_q[r];
+      infos_next[r] = next_info;
+      if (row_errs_q[r] == ERR_NONE && now_err_first != '0) begin
+        row_errs_now[r] = now_err;
+        row_err_edges_now[r] = now_edge;
+      end else begin
+        row_errs_now[r] = row_errs_q[r];
+        row_err_edges_now[r] = row_err_edges_q[r];
+      end
+      row_errs_next[r] = next_err_row;
+      row_err_edges_next[r] = next_edge;
+    end
+  end
+
+  assign flushes_rows = closes_marker && closing.fill && rows_now != '0;
 
   // half chunk when its first half is complete and nothing closes
   header_t header_now;
   logic half_full_now;
+  logic [Width-1:0] half_reach_lane;
   logic long_open;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      half_reach_lane[i] = beat[i].half_reach;
+    end
+  end
+
   logic send_half;
 
   assign header_now = any_current ?
       '{
-          info: beat[last_current].info,
-          group: beat[last_current].group,
-          chunk: beat[last_current].chunk,
-          weight: beat[last_current].weight,
-          fmt: beat[last_current].fmt
+          info: last_current.info,
+          group: last_current.group,
+          chunk: last_current.chunk,
+          weight: last_current.weight,
+          fmt: last_current.fmt
       }
       : header_q;
 
-  always_comb begin
-    half_full_now = half_full_q;
-    for (int i = 0; i < Width; i++) begin
-      if (to_current[i] && beat[i].half_reach) begin
-        half_full_now = 1'b1;
-      end
-    end
-  end
-
-  assign long_open = any_current ? !beat[last_current].short_row : open_q;
+  assign half_full_now = half_full_q || (to_current & half_reach_lane) != '0;
+  assign long_open = any_current ? !last_current.short_row : open_q;
   assign send_half = !first_found && long_open && half_full_now && !half_sent_q;
 
   // lanes from bytes
@@ -652,7 +784,6 @@ module abx_unpack
       infos_q <= '0;
       row_errs_q <= '{default: ERR_NONE};
       row_err_edges_q <= '0;
-      fill_q <= '0;
       header_q <= '0;
       node_err_q <= ERR_NONE;
       node_err_edge_q <= '0;
@@ -660,7 +791,6 @@ module abx_unpack
       replay_q <= 1'b0;
     end else if (advance) begin
       replay_q <= double_close;
-      fill_q   <= fill_after;
       if (pop) begin
         start_lane_q <= '0;
       end else if (double_close) begin
@@ -671,12 +801,8 @@ module abx_unpack
       if (first_found) begin
         open_q <= any_next || (closing.straddle && !double_close);
         half_sent_q <= 1'b0;
-        half_full_q <= closing.straddle && !double_close && closing.tail_half_reach;
-        for (int i = 0; i < Width; i++) begin
-          if (to_next[i] && beat[i].half_reach) begin
-            half_full_q <= 1'b1;
-          end
-        end
+        half_full_q <= (closing.straddle && !double_close && closing.tail_half_reach)
+            || (to_next & half_reach_lane) != '0;
         rows_q <= rows_next;
         weights_q <= weights_next;
         ends_q <= ends_next;
@@ -685,11 +811,11 @@ module abx_unpack
         row_err_edges_q <= row_err_edges_next;
         if (any_next) begin
           header_q <= '{
-              info: beat[last_next].info,
-              group: beat[last_next].group,
-              chunk: beat[last_next].chunk,
-              weight: beat[last_next].weight,
-              fmt: beat[last_next].fmt
+              info: last_next.info,
+              group: last_next.group,
+              chunk: last_next.chunk,
+              weight: last_next.weight,
+              fmt: last_next.fmt
           };
         end else begin
           header_q <= '{

@@ -29,6 +29,7 @@ module abx_unpack_lane
     output logic    [ 6:0] lane_count_o,
     output logic    [ 6:0] tail_lanes_o,
     output logic    [ 5:0] row_slot_o,
+    output logic    [ 2:0] word_shift_o,
     output err_e           err_o,
     output line_t          data_o
 );
@@ -131,12 +132,14 @@ module abx_unpack_lane
     end
   end
 
-  // rotate so that byte x holds group byte x mod 64
+  // rotate so that byte x holds group byte x mod 64, all but the row's place
+  // in a short-row group, which is whole words and turns after the queue
   logic [5:0] rotate;
   logic [2*LineW-1:0] doubled;
   line_t rotated;
 
-  assign rotate  = 6'(start) - meta.byte_lo;
+  assign rotate = 6'(meta.row_off) - meta.byte_lo;
+  assign word_shift_o = short_row_o ? 3'(((PosW'(row_index) << slot_log2) << elem_shift) >> 3) : '0;
   assign doubled = {retire_i.data, retire_i.data};
   assign rotated = doubled[(7'd64-7'(rotate))*8+:LineW];
 
