@@ -527,7 +527,9 @@ Unpack aligns row bytes with a funnel shifter, converts BF16 to FP32 and
 INT8 to INT32, replaces NaN lanes with the canonical NaN and builds lane
 groups. Long rows give one chunk of 64 lanes per group, or half a chunk when
 only one line of it has arrived. Short rows are placed k to a group in row
-slots of S lanes.
+slots of S lanes. Their bytes are rotated in two steps: by the offset within
+the line as the retire beat enters unpack, and by the row's place in the
+group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
 
 For sum, weighted sum and mean every group holds rows of one node, edge j
 of the node in row j mod k, and the first error of a node travels with its
@@ -538,9 +540,9 @@ not built for these operations (see Known Issues).
 For max and min a row takes the next free row of the group, whatever its
 node, so a group leaves only when its k rows are full. Each row carries the
 slot facts of its node, a node-end flag and the first error of its pieces.
-The row of every piece is counted across the retire beat, and the piece's
-bytes are moved from the row that its edge number would give, by a multiple
-of 8 bytes, with the line rotated to match. A marker (a degree-0 run, a
+The row of every piece is assigned as the beat enters, before the queue,
+by a scan over the eight retire lanes in a log tree, in place of the row
+that its edge number would give. A marker (a degree-0 run, a
 failed edge or a job end) that meets open rows closes them in the same
 cycle: the group leaves with its rows and the marker's facts
 (``marker_tail``), so the marker costs no cycle of its own. Such a marker
