@@ -62,7 +62,7 @@ module abx_degree_recip (
     end
   end
 
-  // d_n again, norm_d[k] lined up with stage k + 1
+  // d_n again, norm_d[k] read in stage k + 2
   logic [31:0] norm_d[1:Latency-2];
 
   always_ff @(posedge clk_i) begin
@@ -72,123 +72,131 @@ module abx_degree_recip (
     end
   end
 
-  // stage 2: seed and z * y0 (Q.42)
-  logic [SeedW-1:0] seed_q;
-  logic [42:0] zy0_q;
+  // stage 2: seed
+  logic [SeedW-1:0] seed_q[3];
 
   always_ff @(posedge clk_i) begin
-    logic [SeedW-1:0] seed;
-    seed = Seeds[norm_q[30:24]];
-    seed_q <= seed;
-    zy0_q  <= 43'(norm_q) * 43'(seed);
+    seed_q[0] <= Seeds[norm_q[30:24]];
+    seed_q[1] <= seed_q[0];
+    seed_q[2] <= seed_q[1];
   end
 
-  // stages 3 and 4: y1 = y0 * (2 - z * y0), Q.30
+  // stages 3 and 4: 2 - z * y0, Q.42
   logic [43:0] correction1;
+
+  abx_mul_split #(
+      .AWidth(SeedW),
+      .BWidth(32),
+      .PWidth(44),
+      .Negate(1'b1),
+      .Offset(44'd1 << 43)
+  ) u_zy0 (
+      .clk_i    (clk_i),
+      .a_i      (seed_q[0]),
+      .b_i      (norm_d[1]),
+      .product_o(correction1)
+  );
+
+  // stages 5 and 6: y1 = y0 * (2 - z * y0), Q.30
   logic [54:0] y1_product;
   logic [31:0] y1;
 
-  assign correction1 = {1'b1, 43'd0} - 44'(zy0_q);
-
   abx_mul_split #(
-      .AWidth(44),
-      .BWidth(SeedW)
+      .AWidth(SeedW),
+      .BWidth(44)
   ) u_y1 (
       .clk_i    (clk_i),
-      .a_i      (correction1),
-      .b_i      (seed_q),
+      .a_i      (seed_q[2]),
+      .b_i      (correction1),
       .product_o(y1_product)
   );
 
   assign y1 = 32'(y1_product >> 22);
 
-  // stages 5 and 6: z * y1 (Q.62)
-  logic [63:0] zy1;
-  logic [31:0] y1_q;
-  logic [31:0] y1_d;
+  // stages 7 and 8: 2 - z * y1, Q.31
+  logic [63:0] zy1_difference;
+  logic [32:0] correction2;
+  logic [31:0] y1_q[2];
 
   abx_mul_split #(
       .AWidth(32),
-      .BWidth(32)
+      .BWidth(32),
+      .Negate(1'b1),
+      .Offset(64'd1 << 63)
   ) u_zy1 (
       .clk_i    (clk_i),
-      .a_i      (norm_d[3]),
+      .a_i      (norm_d[5]),
       .b_i      (y1),
-      .product_o(zy1)
+      .product_o(zy1_difference)
   );
 
-  always_ff @(posedge clk_i) begin
-    y1_q <= y1;
-    y1_d <= y1_q;
-  end
-
-  // stage 7: 2 - z * y1, Q.31
-  logic [32:0] correction2_q;
-  logic [31:0] y1_e;
+  assign correction2 = zy1_difference[63:31];
 
   always_ff @(posedge clk_i) begin
-    logic [64:0] difference;
-    difference = (65'd1 << 63) - 65'(zy1);
-    correction2_q <= 33'(difference >> 31);
-    y1_e <= y1_d;
+    y1_q[0] <= y1;
+    y1_q[1] <= y1_q[0];
   end
 
-  // stages 8 and 9: y2 = y1 * (2 - z * y1), Q.30, then one below it
-  logic [64:0] y2_product;
+  // stages 9 and 10: y2 = y1 * (2 - z * y1), Q.30, less one
+  logic [62:0] y2_less_one;
   logic [31:0] below;
 
   abx_mul_split #(
       .AWidth(32),
-      .BWidth(33)
+      .BWidth(33),
+      .PWidth(63),
+      .Offset(-(63'd1 << 31))
   ) u_y2 (
       .clk_i    (clk_i),
-      .a_i      (y1_e),
-      .b_i      (correction2_q),
-      .product_o(y2_product)
+      .a_i      (y1_q[1]),
+      .b_i      (correction2),
+      .product_o(y2_less_one)
   );
 
   // the estimate is at most two below the exact quotient, so one below it is never above
-  assign below = 32'(y2_product >> 31) - 32'd1;
+  assign below = y2_less_one[62:31];
 
-  // stages 10 and 11: remainder 2^62 - base * d_n
-  logic [63:0] base_product;
+  // stages 11 and 12: remainder 2^62 - base * d_n, and the base plus each
+  // correction that it can take
+  logic [63:0] remainder;
   logic [31:0] base_q;
-  logic [31:0] base_d;
+  logic [4:0][31:0] candidate_q;
+  logic [33:0] triple_q;
 
   abx_mul_split #(
       .AWidth(32),
-      .BWidth(32)
+      .BWidth(32),
+      .Negate(1'b1),
+      .Offset(64'd1 << 62)
   ) u_check (
       .clk_i    (clk_i),
       .a_i      (below),
-      .b_i      (norm_d[8]),
-      .product_o(base_product)
+      .b_i      (norm_d[9]),
+      .product_o(remainder)
   );
 
   always_ff @(posedge clk_i) begin
     base_q <= below;
-    base_d <= base_q;
+    for (int extra = 0; extra < 5; extra++) begin
+      candidate_q[extra] <= base_q + 32'(extra);
+    end
+    triple_q <= 34'(norm_d[10]) + 34'({norm_d[10], 1'b0});
   end
 
-  // stage 12: remainder
-  logic [63:0] remainder_q;
-  logic [31:0] base_e;
-
-  always_ff @(posedge clk_i) begin
-    remainder_q <= (64'd1 << 62) - base_product;
-    base_e <= base_d;
-  end
-
-  // stage 13: add the whole divisors left in the remainder
+  // stage 13: add the whole divisors left in the remainder, which is below
+  // 5 * d_n and so below 2^35
+  localparam int unsigned RemainderW = 36;
   logic [31:0] factor_q;
 
   always_ff @(posedge clk_i) begin
-    logic [ 2:0] extra;
-    logic [63:0] divisor;
-    divisor = 64'(norm_d[11]);
-    extra = 3'(remainder_q >= divisor) + 3'(remainder_q >= 2 * divisor)
-        + 3'(remainder_q >= 3 * divisor) + 3'(remainder_q >= 4 * divisor);
-    factor_q <= base_e + 32'(extra);
+    logic [RemainderW-1:0] rest;
+    logic [RemainderW-1:0] divisor;
+    logic [2:0] extra;
+    rest = remainder[RemainderW-1:0];
+    divisor = RemainderW'(norm_d[11]);
+    extra = 3'(rest >= divisor) + 3'(rest >= 2 * divisor) + 3'(rest >= RemainderW'(triple_q))
+        + 3'(rest >= 4 * divisor);
+    factor_q <= candidate_q[extra];
   end
 
   assign valid_o  = valid_q[Latency-1];
@@ -197,8 +205,8 @@ module abx_degree_recip (
 
   `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
   `ABX_ASSERT_IMPLIES(DegreePositive, valid_i, degree_i != '0)
-  `ABX_ASSERT_IMPLIES(RemainderPositive, valid_q[Latency-2], !remainder_q[63])
-  `ABX_ASSERT_IMPLIES(EstimateClose, valid_q[Latency-2], remainder_q < 5 * 64'(norm_d[11]))
+  `ABX_ASSERT_IMPLIES(RemainderPositive, valid_q[Latency-2], !remainder[63])
+  `ABX_ASSERT_IMPLIES(EstimateClose, valid_q[Latency-2], remainder < 5 * 64'(norm_d[Latency-2]))
   `ABX_ASSERT_IMPLIES(FactorRange, valid_o, factor_o >= 32'h4000_0000 && factor_o <= 32'h8000_0000)
 
 endmodule

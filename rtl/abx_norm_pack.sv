@@ -24,7 +24,7 @@ module abx_norm_pack
   localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned Levels = 3;
   localparam int unsigned OpLatency = 4;
-  localparam int unsigned CombineLatency = Levels * OpLatency;
+  localparam int unsigned CombineLatency = Levels * OpLatency + Levels - 1;
   localparam int unsigned NodeQueueDepth = 8;
   localparam int unsigned NodeCountW = $clog2(NodeQueueDepth + 1);
   localparam int unsigned EntryQueueDepth = 32;
@@ -57,17 +57,6 @@ module abx_norm_pack
     entry_meta_t meta;
     logic [HalfLanes-1:0][LaneW-1:0] payload;
   } entry_t;
-
-  function automatic logic [31:0] identity(input logic [2:0] kind);
-    unique case (kind)
-      3'd1: return 32'hFF80_0000;
-      3'd2: return 32'h7F80_0000;
-      3'd4: return 32'h0000_0000;
-      3'd5: return 32'h8000_0000;
-      3'd6: return 32'h7FFF_FFFF;
-      default: return 32'h8000_0000;
-    endcase
-  endfunction
 
   // job state, first failure in CSR order
   logic [NumJobs-1:0] failed_q;
@@ -334,7 +323,6 @@ module abx_norm_pack
   logic word_fire;
   logic word_sel;
   logic upper_valid_q;
-  logic upper_odd_q;
   logic [2:0] upper_index_q;
   logic upper_last_q;
   logic [2:0] upper_kind_q;
@@ -350,7 +338,6 @@ module abx_norm_pack
       held0_q <= word_halves;
     end
     upper_q       <= word_halves[1];
-    upper_odd_q   <= word_odd;
     upper_index_q <= word_index_q;
     upper_last_q  <= word_last_q;
     upper_kind_q  <= word_kind_q;
@@ -366,6 +353,41 @@ module abx_norm_pack
         held0_valid_q <= !word_odd && !word_last_q;
       end
     end
+  end
+
+  // operand selects of level 0, one hot and formed a cycle ahead from the
+  // values that the registers above take, to keep them off the adder inputs
+  typedef struct packed {
+    logic a_held_upper;
+    logic a_held_lower;
+    logic a_word_lower;
+    logic a_word_upper;
+    logic b_upper;
+    logic b_word_lower;
+    logic b_word_upper;
+  } operand_sel_t;
+
+  operand_sel_t sel_q;
+  logic [LaneW-1:0] sel_identity_q;
+
+  always_ff @(posedge clk_i) begin
+    logic upper_next;
+    logic odd_next;
+    logic half_next;
+    logic [LaneW-1:0] identity_next;
+    upper_next = word_fire && word_wide_q;
+    odd_next   = cur_partial_q[0];
+    half_next  = !cur_wide && cur_half;
+    sel_q.a_held_upper <= upper_next || (odd_next && half_next);
+    sel_q.a_held_lower <= !upper_next && odd_next && !half_next;
+    sel_q.a_word_lower <= !upper_next && !odd_next && !half_next;
+    sel_q.a_word_upper <= !upper_next && !odd_next && half_next;
+    sel_q.b_upper <= upper_next && word_odd;
+    sel_q.b_word_lower <= !upper_next && odd_next && !half_next;
+    sel_q.b_word_upper <= !upper_next && odd_next && half_next;
+    identity_next = upper_next ? lane_identity_of(word_kind_q) :
+        lane_identity_of(lane_kind_of(cur_ctx.op, cur_ctx.in_fmt));
+    sel_identity_q <= (upper_next ? word_odd : odd_next) ? '0 : identity_next;
   end
 
   `ABX_ASSERT_NEVER(UpperHalfCollides, word_fire && upper_valid_q)
@@ -397,55 +419,93 @@ module abx_norm_pack
           index = upper_index_q;
           last  = upper_last_q;
           kind  = upper_kind_q;
-          for (int lane = 0; lane < HalfLanes; lane++) begin
-            a[lane] = held0_q[1][lane];
-            b[lane] = upper_odd_q ? upper_q[lane] : identity(upper_kind_q);
-          end
         end else begin
           fire  = word_fire;
           half  = word_sel;
           index = word_index_q;
           last  = word_last_q;
           kind  = word_kind_q;
-          for (int lane = 0; lane < HalfLanes; lane++) begin
-            a[lane] = word_odd ? held0_q[word_sel][lane] : word_halves[word_sel][lane];
-            b[lane] = word_odd ? word_halves[word_sel][lane] : identity(word_kind_q);
-          end
+        end
+        for (int lane = 0; lane < HalfLanes; lane++) begin
+          a[lane] = ({LaneW{sel_q.a_held_upper}} & held0_q[1][lane])
+              | ({LaneW{sel_q.a_held_lower}} & held0_q[0][lane])
+              | ({LaneW{sel_q.a_word_lower}} & word_halves[0][lane])
+              | ({LaneW{sel_q.a_word_upper}} & word_halves[1][lane]);
+          b[lane] = ({LaneW{sel_q.b_upper}} & upper_q[lane])
+              | ({LaneW{sel_q.b_word_lower}} & word_halves[0][lane])
+              | ({LaneW{sel_q.b_word_upper}} & word_halves[1][lane]) | sel_identity_q;
         end
       end
     end else begin : g_upper
+      // the result of the level below is registered here, with the operand
+      // selects formed from it a cycle ahead, to keep the lane output select
+      // and this one out of the same cycle as the integer adder
+      logic in_valid_q;
+      logic in_half_q;
+      logic [2:0] in_index_q;
+      logic in_last_q;
+      logic [2:0] in_kind_q;
+      logic [HalfLanes-1:0][LaneW-1:0] in_data_q;
       logic [1:0][HalfLanes-1:0][LaneW-1:0] held_q;
       logic [1:0] held_valid_q;
       logic odd;
+      logic pick_held_upper_q;
+      logic pick_held_lower_q;
+      logic pick_in_q;
+      logic [LaneW-1:0] pick_identity_q;
 
-      assign odd   = stage_index[level][level];
-      assign fire  = stage_valid[level] && (odd || stage_last[level]);
-      assign half  = stage_half[level];
-      assign index = stage_index[level];
-      assign last  = stage_last[level];
-      assign kind  = stage_kind[level];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          in_valid_q <= 1'b0;
+        end else begin
+          in_valid_q <= stage_valid[level];
+        end
+      end
 
       always_ff @(posedge clk_i) begin
-        if (stage_valid[level] && !odd) begin
-          held_q[stage_half[level]] <= stage_data[level];
+        logic odd_next;
+        in_half_q  <= stage_half[level];
+        in_index_q <= stage_index[level];
+        in_last_q  <= stage_last[level];
+        in_kind_q  <= stage_kind[level];
+        in_data_q  <= stage_data[level];
+        odd_next = stage_index[level][level];
+        pick_held_upper_q <= odd_next && stage_half[level];
+        pick_held_lower_q <= odd_next && !stage_half[level];
+        pick_in_q <= odd_next;
+        pick_identity_q <= odd_next ? '0 : lane_identity_of(stage_kind[level]);
+      end
+
+      assign odd   = in_index_q[level];
+      assign fire  = in_valid_q && (odd || in_last_q);
+      assign half  = in_half_q;
+      assign index = in_index_q;
+      assign last  = in_last_q;
+      assign kind  = in_kind_q;
+
+      always_ff @(posedge clk_i) begin
+        if (in_valid_q && !odd) begin
+          held_q[in_half_q] <= in_data_q;
         end
       end
 
       for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_pick
-        assign a[lane] = odd ? held_q[half][lane] : stage_data[level][lane];
-        assign b[lane] = odd ? stage_data[level][lane] : identity(kind);
+        assign a[lane] = ({LaneW{pick_held_upper_q}} & held_q[1][lane])
+            | ({LaneW{pick_held_lower_q}} & held_q[0][lane])
+            | ({LaneW{!pick_in_q}} & in_data_q[lane]);
+        assign b[lane] = ({LaneW{pick_in_q}} & in_data_q[lane]) | pick_identity_q;
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           held_valid_q <= '0;
-        end else if (stage_valid[level]) begin
-          held_valid_q[half] <= !odd && !stage_last[level];
+        end else if (in_valid_q) begin
+          held_valid_q[half] <= !odd && !in_last_q;
         end
       end
 
-      `ABX_ASSERT_IMPLIES(OddHasPartner, stage_valid[level] && odd, held_valid_q[half])
-      `ABX_ASSERT_IMPLIES(EvenNotOverwritten, stage_valid[level] && !odd, !held_valid_q[half])
+      `ABX_ASSERT_IMPLIES(OddHasPartner, in_valid_q && odd, held_valid_q[half])
+      `ABX_ASSERT_IMPLIES(EvenNotOverwritten, in_valid_q && !odd, !held_valid_q[half])
     end
 
     for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_lane
@@ -489,11 +549,8 @@ module abx_norm_pack
   `ABX_ASSERT_IMPLIES(RootIndexKnown, stage_valid[Levels], !$isunknown(stage_index[Levels]))
 
   // entries wait out the tree, one register and the scaling
-  localparam int unsigned ScaleLatency = 6;
+  localparam int unsigned ScaleLatency = 7;
   localparam int unsigned MetaLatency = CombineLatency + 1 + ScaleLatency;
-  localparam int unsigned RecipLatency = 13;
-  localparam int unsigned ExpW = 12;
-  localparam int unsigned FactorW = 56;
 
   logic [MetaLatency-1:0] meta_valid_q;
   entry_meta_t [MetaLatency-1:0] meta_q;
@@ -524,16 +581,8 @@ module abx_norm_pack
   assign push_meta  = meta_q[MetaLatency-1];
 
   // combined value, registered ahead of the scaling
-  // waiver: only the output settings of the job are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_ctx_t post_ctx;
-  job_ctx_t push_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [HalfLanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
-
-  assign post_ctx = job_ctx_i[post_meta.tag];
-  assign push_ctx = job_ctx_i[push_meta.tag];
 
   // a short row moves down from its slot to lane 0
   always_ff @(posedge clk_i) begin
@@ -541,233 +590,37 @@ module abx_norm_pack
     post_integer_q <= stage_kind[Levels][2];
   end
 
-  // scale of each job, 1.0 for FP32 and BF16 features
-  typedef struct packed {
-    logic [23:0] sig;
-    logic signed [ExpW-1:0] exp;
-    logic sign;
-    logic is_nan;
-    logic is_inf;
-    logic is_zero;
-  } scale_t;
-
-  function automatic scale_t scale_of(input job_ctx_t job);
-    scale_t scale;
-    logic [7:0] exponent;
-    logic [23:0] sig;
-    logic [4:0] zeros;
-    exponent = job.int8_scale[30:23];
-    sig = {exponent != '0, job.int8_scale[22:0]};
-    zeros = '0;
-    for (int position = 0; position < 24; position++) begin
-      if (sig[position]) begin
-        zeros = 5'(23 - position);
-      end
-    end
-    scale.sig = sig << zeros;
-    scale.exp = ExpW'((exponent == '0) ? 8'd1 : exponent) - ExpW'(150) - ExpW'(zeros)
-        - ((job.op == OP_WSUM) ? ExpW'(job.wfrac) : ExpW'(0));
-    scale.sign = job.int8_scale[31];
-    scale.is_nan = exponent == 8'hFF && job.int8_scale[22:0] != '0;
-    scale.is_inf = exponent == 8'hFF && job.int8_scale[22:0] == '0;
-    scale.is_zero = job.int8_scale[30:0] == '0;
-    if (job.in_fmt != IN_INT8) begin
-      scale = '0;
-      scale.sig = 24'h80_0000;
-      scale.exp = -ExpW'(23);
-    end
-    return scale;
-  endfunction
-
-  // the context of a job in flight does not change, so a registered copy is exact
-  scale_t [NumJobs-1:0] job_scale_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_scale_q <= '0;
-    end else begin
-      for (int job = 0; job < NumJobs; job++) begin
-        job_scale_q[job] <= scale_of(job_ctx_i[job]);
-      end
-    end
-  end
-
-  // degree reciprocal of every mean node, in node order
-  logic recip_start;
-  logic recip_valid;
-  logic [31:0] recip_factor;
-  logic [5:0] recip_shift;
-  job_tag_t [RecipLatency-2:0] recip_tag_q;
-  scale_t recip_scale_q;
-
-  assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN;
-
-  abx_degree_recip u_recip (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (recip_start),
-      .degree_i(cur_q.info.degree),
-      .valid_o (recip_valid),
-      .factor_o(recip_factor),
-      .shift_o (recip_shift)
-  );
-
-  // the job scale is picked a cycle before the reciprocal is ready, to keep
-  // the select off the factor multiplier's input
-  always_ff @(posedge clk_i) begin
-    recip_tag_q   <= {recip_tag_q[RecipLatency-3:0], cur_q.info.tag};
-    recip_scale_q <= job_scale_q[recip_tag_q[RecipLatency-2]];
-  end
-
-  // node factor, the job scale times M, both normalized so that its top bit is at 54 or 55
-  typedef struct packed {
-    logic signed [ExpW-1:0] exp;
-    logic [FactorW-1:0] factor;
-  } node_factor_t;
-
-  logic [31:0] recip_norm;
-  logic [1:0] node_valid_q;
-  logic [1:0][ExpW-1:0] node_exp_q;
-  logic [FactorW-1:0] node_product;
-  node_factor_t node_factor;
-
-  assign recip_norm = recip_factor[31] ? recip_factor : recip_factor << 1;
-
-  abx_mul_split #(
-      .AWidth(24),
-      .BWidth(32)
-  ) u_node_factor (
-      .clk_i    (clk_i),
-      .a_i      (recip_scale_q.sig),
-      .b_i      (recip_norm),
-      .product_o(node_product)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_valid_q <= '0;
-    end else begin
-      node_valid_q <= {node_valid_q[0], recip_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    node_exp_q[0] <= recip_scale_q.exp - ExpW'(recip_shift)
-        - (recip_factor[31] ? ExpW'(0) : ExpW'(1));
-    node_exp_q[1] <= node_exp_q[0];
-  end
-
-  assign node_factor.exp = node_exp_q[1];
-  assign node_factor.factor = node_product;
-
-  // the scalers take the factor one cycle after the value, straight from the
-  // multiplier when the queue is empty, because a one-partial node gets there
-  // in the cycle its factor is formed
-  logic use_mean_q;
-  logic use_last_q;
-  job_tag_t use_tag_q;
-  logic factor_head_valid;
-  node_factor_t factor_head;
-  node_factor_t mean_factor;
-  logic factor_pop;
-  logic factor_bypass;
-  logic factor_push;
-  logic factor_ready;
-  logic [EntryCountW-1:0] factor_count;
-  logic post_mean;
-
-  assign post_mean = post_valid && post_meta.kind == ENTRY_CHUNK && post_ctx.op == OP_MEAN;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      use_mean_q <= 1'b0;
-    end else begin
-      use_mean_q <= post_mean;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    use_last_q <= post_meta.row_last;
-    use_tag_q  <= post_meta.tag;
-  end
-
-  assign mean_factor = factor_head_valid ? factor_head : node_factor;
-  assign factor_pop = use_mean_q && use_last_q && factor_head_valid;
-  assign factor_bypass = use_mean_q && use_last_q && !factor_head_valid;
-  assign factor_push = node_valid_q[1] && !factor_bypass;
-
-  abx_fifo #(
-      .Width($bits(node_factor_t)),
-      .Depth(EntryQueueDepth)
-  ) u_factor_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(factor_push),
-      .push_ready_o(factor_ready),
-      .push_data_i (node_factor),
-      .pop_valid_o (factor_head_valid),
-      .pop_ready_i (factor_pop),
-      .pop_data_o  (factor_head),
-      .count_o     (factor_count)
-  );
-
-  scale_t use_scale;
-  logic [FactorW-1:0] lane_factor;
-  logic signed [ExpW-1:0] lane_factor_exp;
-
-  assign use_scale = job_scale_q[use_tag_q];
-  assign lane_factor = use_mean_q ? mean_factor.factor : {use_scale.sig, 32'd0};
-  assign lane_factor_exp = use_mean_q ? mean_factor.exp : use_scale.exp - ExpW'(32);
-
-  // scaling and rounding to the output precision, INT32 output passing untouched
+  // scaling of each chunk, with the degree reciprocal of every mean node
   logic [HalfLanes-1:0][LaneW-1:0] scaled;
-  logic [HalfLanes-1:0] scaled_valid;
-  logic [HalfLanes-1:0][15:0] narrowed;
+  logic scaled_valid;
+  logic [EntryCountW-1:0] factor_count;
   entry_t push_entry;
 
-  for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_post
-    abx_fp32_scale u_scale (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .valid_i      (post_valid && post_meta.kind == ENTRY_CHUNK),
-        .raw_i        (post_ctx.out_fmt == OUT_INT32),
-        .integer_i    (post_integer_q),
-        .bf16_i       (post_ctx.out_fmt == OUT_BF16),
-        .relu_i       (post_ctx.relu),
-        .x_i          (post_q[lane]),
-        .factor_i     (lane_factor),
-        .factor_exp_i (lane_factor_exp),
-        .factor_sign_i(use_scale.sign),
-        .factor_nan_i (use_scale.is_nan),
-        .factor_inf_i (use_scale.is_inf),
-        .factor_zero_i(use_scale.is_zero),
-        .valid_o      (scaled_valid[lane]),
-        .result_o     (scaled[lane])
-    );
-
-    // exact here, the value is already rounded to eight bits
-    abx_fp32_to_bf16 u_narrow (
-        .fp32_i(scaled[lane]),
-        .bf16_o(narrowed[lane])
-    );
-  end
+  abx_norm_scale #(
+      .FactorDepth(EntryQueueDepth)
+  ) u_scale (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_ctx_i      (job_ctx_i),
+      .recip_start_i  (read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN),
+      .recip_degree_i (cur_q.info.degree),
+      .recip_tag_i    (cur_q.info.tag),
+      .value_valid_i  (post_valid && post_meta.kind == ENTRY_CHUNK),
+      .value_tag_i    (post_meta.tag),
+      .value_last_i   (post_meta.row_last),
+      .value_integer_i(post_integer_q),
+      .value_i        (post_q),
+      .result_valid_o (scaled_valid),
+      .result_o       (scaled),
+      .factor_count_o (factor_count)
+  );
 
   always_comb begin
     push_entry.meta = push_meta;
-    push_entry.payload = scaled;
-    if (push_ctx.out_fmt == OUT_BF16) begin
-      push_entry.payload = {(HalfLanes * 16)'(0), narrowed};
-    end
-    if (push_meta.kind != ENTRY_CHUNK) begin
-      push_entry.payload = '0;
-    end
+    push_entry.payload = push_meta.kind == ENTRY_CHUNK ? scaled : '0;
   end
 
-  `ABX_ASSERT_IMPLIES(FactorReady, use_mean_q, factor_head_valid || node_valid_q[1])
-  `ABX_ASSERT_IMPLIES(FactorQueueRoom, factor_push, factor_ready)
-  `ABX_ASSERT_IMPLIES(RecipScaleKnown, recip_valid, !$isunknown(recip_scale_q))
-  `ABX_ASSERT(ScaledLanesAgree, scaled_valid == '0 || scaled_valid == '1)
-  `ABX_ASSERT_IMPLIES(ScaledInStep, push_valid && push_meta.kind == ENTRY_CHUNK, scaled_valid[0])
+  `ABX_ASSERT_IMPLIES(ScaledInStep, push_valid && push_meta.kind == ENTRY_CHUNK, scaled_valid)
 
   // finished entries
   logic queue_pop_valid;

@@ -103,6 +103,15 @@ module abx_norm_pack_out
 
   // piece register
   out_piece_t piece;
+  node_t zero_node_q;
+
+  // node of the next row of a zero run, so that no adder sits in front of
+  // the piece register
+  always_ff @(posedge clk_i) begin
+    if (advance && span_end && !entry_ready_o) begin
+      zero_node_q <= piece.node + node_t'(1);
+    end
+  end
 
   always_comb begin
     piece = '0;
@@ -111,16 +120,17 @@ module abx_norm_pack_out
     piece.nbytes = span_end ? 7'(left_bytes) : 7'(PieceBytes);
     piece.status = STATUS_OK;
     piece.err = ERR_NONE;
+    // zero and end entries carry a zero payload
+    piece.data = entry_payload_i[offset_q[6]*PieceLanes+:PieceLanes];
     unique case (entry_kind_i)
       EntryChunk: begin
         piece.kind = OUT_ROW;
         piece.row_off = RowBytesW'(entry_elem_i) * RowBytesW'(elem_bytes) + offset_q;
-        piece.data = entry_payload_i[offset_q[6]*PieceLanes+:PieceLanes];
         piece.row_last = entry_row_last_i && span_end;
       end
       EntryZeros: begin
         piece.kind = OUT_ROW;
-        piece.node = entry_node_i + zero_index_q;
+        piece.node = (zero_index_q == '0) ? entry_node_i : zero_node_q;
         piece.row_off = offset_q;
         piece.row_last = span_end;
       end
@@ -161,6 +171,8 @@ module abx_norm_pack_out
   `ABX_ASSERT_IMPLIES(PieceSize, out_valid_o && out_o.kind == OUT_ROW,
                       out_o.nbytes != '0 && out_o.nbytes <= 7'(PieceBytes))
   `ABX_ASSERT_IMPLIES(EntryKindLegal, entry_valid_i, entry_kind_i != 2'd3)
+  `ABX_ASSERT_IMPLIES(OnlyChunksCarryData, entry_valid_i && entry_kind_i != EntryChunk,
+                      entry_payload_i == '0)
   `ABX_ASSERT_IMPLIES(ZeroRunNotEmpty, entry_valid_i && entry_kind_i == EntryZeros,
                       entry_count_i != '0)
   `ABX_ASSERT_IMPLIES(ChunkNotEmpty, entry_valid_i && entry_kind_i == EntryChunk,

@@ -37,6 +37,7 @@ abx_reduce_tree.sv
 abx_reduce_queue.sv
 abx_reduce.sv
 abx_norm_pack_out.sv
+abx_norm_scale.sv
 abx_norm_pack.sv
 abx_writeback_combine.sv
 abx_writeback_burst.sv

@@ -20,7 +20,7 @@ module abx_fp32_scale (
     output logic        [31:0] result_o
 );
 
-  localparam int unsigned Latency = 6;
+  localparam int unsigned Latency = 7;
   localparam int unsigned XW = 32;
   localparam int unsigned FactorW = 56;
   localparam int unsigned ProdW = XW + FactorW;
@@ -143,10 +143,8 @@ module abx_fp32_scale (
   );
 
   // rounding cut and exponent for each top bit, subnormal results cut lower
-  logic [Tops-1:0][6:0] cut_q;
-  logic [Tops-1:0][6:0] cut_d;
-  logic signed [Tops-1:0][ExpW-1:0] top_exp_q;
-  logic signed [Tops-1:0][ExpW-1:0] top_exp_d;
+  logic [Tops-1:0][6:0] cut_q[2];
+  logic signed [Tops-1:0][ExpW-1:0] top_exp_q[2];
 
   always_ff @(posedge clk_i) begin
     for (int top = 0; top < Tops; top++) begin
@@ -157,14 +155,14 @@ module abx_fp32_scale (
       if (biased < 1) begin
         position = position + ExpW'(1) - biased;
       end
-      cut_q[top] <= (position > ExpW'(MaxCut)) ? 7'(MaxCut) : 7'(position);
-      top_exp_q[top] <= (biased < 1) ? ExpW'(1) : biased;
+      cut_q[0][top] <= (position > ExpW'(MaxCut)) ? 7'(MaxCut) : 7'(position);
+      top_exp_q[0][top] <= (biased < 1) ? ExpW'(1) : biased;
     end
-    cut_d <= cut_q;
-    top_exp_d <= top_exp_q;
+    cut_q[1] <= cut_q[0];
+    top_exp_q[1] <= top_exp_q[0];
   end
 
-  // stage 5: cut at the result precision and round to nearest even
+  // stage 5: cut at the result precision
   logic [6:0] cut;
   logic signed [ExpW-1:0] top_exp;
   logic [PadW+ProdW-1:0] spread;
@@ -172,48 +170,60 @@ module abx_fp32_scale (
   logic guard;
   logic sticky;
 
-  assign cut = product[ProdW-1] ? cut_d[2] : product[ProdW-2] ? cut_d[1] : cut_d[0];
-  assign top_exp = product[ProdW-1] ? top_exp_d[2] : product[ProdW-2] ? top_exp_d[1] : top_exp_d[0];
+  assign cut = product[ProdW-1] ? cut_q[1][2] : product[ProdW-2] ? cut_q[1][1] : cut_q[1][0];
+  assign top_exp = product[ProdW-1] ? top_exp_q[1][2]
+      : product[ProdW-2] ? top_exp_q[1][1] : top_exp_q[1][0];
   assign spread = {product, PadW'(0)} >> cut;
   assign kept = 25'(spread[PadW+ProdW-1:PadW]);
   assign guard = spread[PadW-1];
   assign sticky = spread[PadW-2:0] != '0;
 
+  logic [24:0] kept_q;
+  logic round_up_q;
+  logic signed [ExpW-1:0] kept_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    kept_q     <= kept;
+    round_up_q <= guard && (sticky || kept[0]);
+    kept_exp_q <= top_exp;
+  end
+
+  // stage 6: round to nearest even
   logic [24:0] rounded_q;
   logic signed [ExpW-1:0] exponent_q;
 
   always_ff @(posedge clk_i) begin
-    rounded_q  <= kept + 25'(guard && (sticky || kept[0]));
-    exponent_q <= top_exp;
+    rounded_q  <= kept_q + 25'(round_up_q);
+    exponent_q <= kept_exp_q;
   end
 
-  // stage 6: carry out of the significand, pack, relu
+  // stage 7: carry out of the significand, pack, relu
   logic carry;
   logic [24:0] mant;
   logic signed [ExpW-1:0] final_exp;
   logic normal;
   logic [31:0] result;
 
-  assign carry = narrow_q[4] ? rounded_q[8] : rounded_q[24];
+  assign carry = narrow_q[5] ? rounded_q[8] : rounded_q[24];
   assign mant = carry ? rounded_q >> 1 : rounded_q;
   assign final_exp = carry ? exponent_q + ExpW'(1) : exponent_q;
-  assign normal = narrow_q[4] ? mant[7] : mant[23];
+  assign normal = narrow_q[5] ? mant[7] : mant[23];
 
   always_comb begin
-    if (raw_q[4]) begin
-      result = (relu_q[4] && x_q[5][31]) ? '0 : x_q[5];
-    end else if (nan_q[3]) begin
+    if (raw_q[5]) begin
+      result = (relu_q[5] && x_q[6][31]) ? '0 : x_q[6];
+    end else if (nan_q[4]) begin
       result = CanonicalNan;
-    end else if (relu_q[4] && sign_q[3]) begin
+    end else if (relu_q[5] && sign_q[4]) begin
       result = '0;
-    end else if (zero_q[3]) begin
-      result = {sign_q[3], 31'd0};
-    end else if (inf_q[3] || final_exp >= ExpW'(255)) begin
-      result = {sign_q[3], 8'hFF, 23'd0};
-    end else if (narrow_q[4]) begin
-      result = {sign_q[3], normal ? final_exp[7:0] : 8'd0, mant[6:0], 16'd0};
+    end else if (zero_q[4]) begin
+      result = {sign_q[4], 31'd0};
+    end else if (inf_q[4] || final_exp >= ExpW'(255)) begin
+      result = {sign_q[4], 8'hFF, 23'd0};
+    end else if (narrow_q[5]) begin
+      result = {sign_q[4], normal ? final_exp[7:0] : 8'd0, mant[6:0], 16'd0};
     end else begin
-      result = {sign_q[3], normal ? final_exp[7:0] : 8'd0, mant[22:0]};
+      result = {sign_q[4], normal ? final_exp[7:0] : 8'd0, mant[22:0]};
     end
   end
 
@@ -222,7 +232,7 @@ module abx_fp32_scale (
 
   always_ff @(posedge clk_i) begin
     result_q  <= result;
-    raw_out_q <= raw_q[4];
+    raw_out_q <= raw_q[5];
   end
 
   assign valid_o  = valid_q[Latency-1];

@@ -1,9 +1,12 @@
 `include "abx_assert.svh"
 
 module abx_mul_split #(
-    parameter  int unsigned AWidth = 32,
-    parameter  int unsigned BWidth = 32,
-    localparam int unsigned PWidth = AWidth + BWidth
+    parameter int unsigned AWidth = 32,
+    parameter int unsigned BWidth = 32,
+    // the product is Offset + a * b, or Offset - a * b, modulo 2^PWidth
+    parameter int unsigned PWidth = AWidth + BWidth,
+    parameter bit Negate = 1'b0,
+    parameter logic [PWidth-1:0] Offset = '0
 ) (
     input  logic              clk_i,
     input  logic [AWidth-1:0] a_i,
@@ -11,37 +14,98 @@ module abx_mul_split #(
     output logic [PWidth-1:0] product_o
 );
 
-  localparam int unsigned Limb = 16;
-  localparam int unsigned ALimbs = (AWidth + Limb - 1) / Limb;
-  localparam int unsigned BLimbs = (BWidth + Limb - 1) / Limb;
+  // one row for each bit of a and one for the offset
+  localparam int unsigned Rows = AWidth + 1;
 
-  logic [ALimbs*Limb-1:0] a_wide;
-  logic [BLimbs*Limb-1:0] b_wide;
+  function automatic int unsigned rows_after(input int unsigned rounds);
+    int unsigned count;
+    count = Rows;
+    for (int round = 0; round < rounds; round++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
 
-  assign a_wide = (ALimbs * Limb)'(a_i);
-  assign b_wide = (BLimbs * Limb)'(b_i);
-
-  // stage 1: 16 by 16 partial products
-  logic [ALimbs-1:0][BLimbs-1:0][2*Limb-1:0] partial_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < ALimbs; i++) begin
-      for (int j = 0; j < BLimbs; j++) begin
-        partial_q[i][j] <= a_wide[i*Limb+:Limb] * b_wide[j*Limb+:Limb];
+  function automatic int unsigned rounds_needed();
+    int unsigned rounds;
+    rounds = 0;
+    for (int round = 0; round < Rows; round++) begin
+      if (rows_after(round) > 2) begin
+        rounds = round + 1;
       end
+    end
+    return rounds;
+  endfunction
+
+  localparam int unsigned Rounds = rounds_needed();
+
+  // stage 1: partial product rows, 3:2 compressed down to a sum and a carry
+  // word; a negated row is its complement plus one, the ones going into the
+  // offset row
+  logic [Rows-1:0][PWidth-1:0] rows;
+  logic [PWidth-1:0] level[Rounds+1][Rows]  /* verilator split_var */;
+
+  always_comb begin
+    for (int row = 0; row < AWidth; row++) begin
+      rows[row] = a_i[row] ? PWidth'(PWidth'(b_i) << row) : '0;
+      if (Negate) begin
+        rows[row] = ~rows[row];
+      end
+    end
+    rows[Rows-1] = Offset + (Negate ? PWidth'(AWidth) : '0);
+  end
+
+  for (genvar row = 0; row < Rows; row++) begin : g_row
+    assign level[0][row] = rows[row];
+  end
+
+  for (genvar round = 0; round < Rounds; round++) begin : g_round
+    localparam int unsigned Count = rows_after(round);
+    localparam int unsigned Groups = Count / 3;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      logic [PWidth-1:0] x;
+      logic [PWidth-1:0] y;
+      logic [PWidth-1:0] z;
+
+      assign x = level[round][3*group];
+      assign y = level[round][3*group+1];
+      assign z = level[round][3*group+2];
+      assign level[round+1][2*group] = x ^ y ^ z;
+      assign level[round+1][2*group+1] = PWidth'({(x & y) | (x & z) | (y & z), 1'b0});
+    end
+
+    for (genvar rest = 0; rest < Count % 3; rest++) begin : g_rest
+      assign level[round+1][2*Groups+rest] = level[round][3*Groups+rest];
+    end
+
+    for (genvar unused = rows_after(round + 1); unused < Rows; unused++) begin : g_unused
+      assign level[round+1][unused] = '0;
     end
   end
 
-  // stage 2: sum
+  logic [PWidth-1:0] sum_q;
+  logic [PWidth-1:0] carry_q;
+
   always_ff @(posedge clk_i) begin
-    logic [PWidth-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < ALimbs; i++) begin
-      for (int j = 0; j < BLimbs; j++) begin
-        sum = sum + (PWidth'(partial_q[i][j]) << ((i + j) * Limb));
+    sum_q   <= level[Rounds][0];
+    carry_q <= level[Rounds][1];
+  end
+
+  // stage 2: final add, a parallel prefix adder written out, because the
+  // ripple adder that synthesis builds for a plus of this width misses the clock
+  always_ff @(posedge clk_i) begin
+    logic [PWidth-1:0] generated;
+    logic [PWidth-1:0] propagated;
+    generated  = sum_q & carry_q;
+    propagated = sum_q ^ carry_q;
+    for (int distance = 1; distance < PWidth; distance *= 2) begin
+      for (int position = PWidth - 1; position >= distance; position--) begin
+        generated[position] = generated[position] | (propagated[position] & generated[position-distance]);
+        propagated[position] = propagated[position] & propagated[position-distance];
       end
     end
-    product_o <= sum;
+    product_o <= sum_q ^ carry_q ^ {generated[PWidth-2:0], 1'b0};
   end
 
 endmodule

@@ -4,7 +4,7 @@ from fp_vectors import (CANONICAL_NAN, OperandSource, check_reference_rounding, 
                         scale_reference)
 from pipe_driver import run_vectors
 
-LATENCY = 6
+LATENCY = 7
 LATE = ("factor_i", "factor_exp_i", "factor_sign_i", "factor_nan_i", "factor_inf_i", "factor_zero_i")
 
 

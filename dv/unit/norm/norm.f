@@ -9,5 +9,6 @@
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
 ../../../rtl/abx_norm_pack_out.sv
+../../../rtl/abx_norm_scale.sv
 ../../../rtl/abx_norm_pack.sv
 abx_norm_harness.sv

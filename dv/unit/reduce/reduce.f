@@ -14,5 +14,6 @@
 ../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_out.sv
+../../../rtl/abx_norm_scale.sv
 ../../../rtl/abx_norm_pack.sv
 abx_reduce_harness.sv
