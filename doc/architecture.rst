@@ -630,12 +630,16 @@ nodes can therefore share one pool word, each reading it in turn. Every half
 chunk becomes one entry of at most 32 lanes, and the reader reserves space
 for it in a queue of 32 entries before the first read.
 
-The degree reciprocal is formed from a table, two Newton-Raphson steps and a
-final correction (13 stages), so that it equals the integer definition
-exactly. One small multiplier forms each node's factor, the job's INT8 scale
-(1.0 for FP jobs) times the reciprocal. Thirty-two six-stage scalers
-multiply the FP32 or INT32 lanes of an entry by it exactly and round once to
-the output format, with ReLU applied before the rounding. Degree-0 runs are
+The second and third levels register their inputs, so the combine takes 14
+cycles. The degree reciprocal is formed from a table, two Newton-Raphson
+steps and a final correction (13 stages), so that it equals the integer
+definition exactly. Every multiplier of this unit takes two stages: the
+partial products are compressed to a sum and a carry word in the first and
+added by a prefix adder in the second. One such multiplier forms each node's
+factor, the job's INT8 scale (1.0 for FP jobs) times the reciprocal, which
+therefore waits in its queue for two cycles at least. Thirty-two seven-stage
+scalers multiply the FP32 or INT32 lanes of an entry by it exactly and round
+once to the output format, with ReLU applied before the rounding. Degree-0 runs are
 expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
 per cycle, so an entry leaves as one piece in BF16 and as two in FP32 or
 INT32.
