@@ -21,7 +21,8 @@ module abx_reduce
 );
 
   localparam int unsigned PoolAddrW = 6;
-  localparam int unsigned MaxPathLatency = 16;
+  localparam int unsigned MulLatency = 4;
+  localparam int unsigned MaxPathLatency = MulLatency + 12;
   localparam int unsigned AccLatency = 5;
   localparam int unsigned NodeQueueDepth = 32;
   localparam int unsigned NodeQueueCountW = $clog2(NodeQueueDepth + 1);
@@ -158,12 +159,12 @@ module abx_reduce
   logic [1:0] path_levels_q;
   logic path_fill_q;
   logic [4:0] pending_ops_q;
-  logic [3:0] path_latency;
+  logic [4:0] path_latency;
   logic in_path_ok;
   logic pend_path_ok;
 
-  assign path_latency = path_fill_q ? 4'(FillLatency)
-      : (path_weighted_q ? 4'd3 : 4'd0) + {path_levels_q, 2'b00};
+  assign path_latency = path_fill_q ? 5'(FillLatency)
+      : (path_weighted_q ? 5'(MulLatency) : 5'd0) + 5'({path_levels_q, 2'b00});
   assign in_path_ok = !in_data || pending_ops_q == '0
       || (in_weighted == path_weighted_q && in_levels == path_levels_q && in_fill == path_fill_q);
   assign pend_path_ok = pending_ops_q == '0
@@ -349,7 +350,20 @@ module abx_reduce
   acc_meta_t op_meta_q;
   logic [Lanes-1:0][LaneW-1:0] op_lanes_q;
   logic [MaxRowsPerGroup-1:0] op_rows_q;
-  logic [MaxRowsPerGroup-1:0][31:0] op_weight_q;
+  logic [MaxRowsPerGroup-1:0][31:0] op_block_weight_q;
+  logic [MaxRowsPerGroup-1:0][31:0] op_block_weight;
+
+  // weight of each 8-lane block, picked here so that the multipliers see no row select
+  always_comb begin
+    for (int block = 0; block < MaxRowsPerGroup; block++) begin
+      unique case (in_levels)
+        2'd1: op_block_weight[block] = op_src_weight[block/4];
+        2'd2: op_block_weight[block] = op_src_weight[block/2];
+        2'd3: op_block_weight[block] = op_src_weight[block];
+        default: op_block_weight[block] = op_src_weight[0];
+      endcase
+    end
+  end
   logic [3:0] op_wfrac_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,7 +399,7 @@ module abx_reduce
       op_lanes_q  <= op_lanes;
       op_ends_q   <= fill_ends;
       op_rows_q   <= (in_levels != 2'd0) ? op_src_rows : 8'h01;
-      op_weight_q <= op_src_weight;
+      op_block_weight_q <= op_block_weight;
       op_wfrac_q  <= ctx.wfrac;
     end
   end
@@ -459,19 +473,19 @@ module abx_reduce
   logic [Lanes-1:0][LaneW-1:0] path_lanes;
 
   abx_reduce_tree u_tree (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (op_meta_q.has_data),
-      .kind_i     (op_meta_q.kind),
-      .lanes_i    (op_lanes_q),
-      .row_valid_i(op_rows_q),
-      .weight_i   (op_weight_q),
-      .weighted_i (path_weighted_q),
-      .wfrac_i    (op_wfrac_q),
-      .levels_i   (path_levels_q),
-      .scan_i     (path_fill_q),
-      .row_end_i  (op_ends_q),
-      .lanes_o    (path_lanes)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (op_meta_q.has_data),
+      .kind_i        (op_meta_q.kind),
+      .lanes_i       (op_lanes_q),
+      .row_valid_i   (op_rows_q),
+      .block_weight_i(op_block_weight_q),
+      .weighted_i    (path_weighted_q),
+      .wfrac_i       (op_wfrac_q),
+      .levels_i      (path_levels_q),
+      .scan_i        (path_fill_q),
+      .row_end_i     (op_ends_q),
+      .lanes_o       (path_lanes)
   );
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
@@ -483,7 +497,7 @@ module abx_reduce
     end else begin
       // an op leaves the line at its tap, so a longer path taken later never sees it again
       for (int stage = 0; stage < MaxPathLatency; stage++) begin
-        if (4'(stage) >= path_latency) begin
+        if (5'(stage) >= path_latency) begin
           path_meta_q[stage] <= '0;
         end else if (stage == 0) begin
           path_meta_q[stage] <= op_meta_q;
@@ -494,7 +508,7 @@ module abx_reduce
     end
   end
 
-  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-4'd1];
+  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-5'd1];
 
   // ops stay pending until they land, so the sum and scan landing points never meet
   logic sum_lands;

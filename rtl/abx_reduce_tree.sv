@@ -9,7 +9,7 @@ module abx_reduce_tree
     input  logic [                2:0]            kind_i,
     input  logic [          Lanes-1:0][LaneW-1:0] lanes_i,
     input  logic [MaxRowsPerGroup-1:0]            row_valid_i,
-    input  logic [MaxRowsPerGroup-1:0][     31:0] weight_i,
+    input  logic [MaxRowsPerGroup-1:0][     31:0] block_weight_i,
     input  logic                                  weighted_i,
     input  logic [                3:0]            wfrac_i,
     input  logic [                1:0]            levels_i,
@@ -18,32 +18,44 @@ module abx_reduce_tree
     output logic [          Lanes-1:0][LaneW-1:0] lanes_o
 );
 
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 4;
+  localparam int unsigned BlockLanes = Lanes / MaxRowsPerGroup;
   localparam int unsigned OpLatency = 4;
   localparam int unsigned Level1Lanes = Lanes / 2;
   localparam int unsigned Level2Lanes = Lanes / 4;
   localparam int unsigned Level3Lanes = Lanes / 8;
 
-  function automatic logic [15:0] fixed_weight(input logic [31:0] weight, input logic [3:0] frac);
+  typedef struct packed {
     logic nan;
     logic saturate;
+    logic sign;
+    logic [23:0] kept;
+    logic round;
+  } fixed_cut_t;
+
+  // weight * 2^frac = sig * 2^-right, and a right of 8 or less is at least 2^15
+  function automatic fixed_cut_t fixed_cut(input logic [31:0] weight, input logic [3:0] frac);
+    fixed_cut_t cut;
     logic [23:0] sig;
     logic [9:0] right;
     logic [47:0] spread;
-    logic [23:0] kept;
-    logic [16:0] magnitude;
-    nan = weight[30:23] == 8'hFF && weight[22:0] != '0;
     sig = {weight[30:23] != '0, weight[22:0]};
-
-    // weight * 2^frac = sig * 2^-right, and a right of 8 or less is at least 2^15
     right = 10'd150 - 10'(weight[30:23]) - 10'(frac);
-    saturate = weight[30:23] == 8'hFF || $signed(right) <= 10'sd8;
     spread = {sig, 24'd0} >> (($signed(right) > 10'sd25) ? 10'd25 : right);
-    kept = spread[47:24];
-    magnitude = 17'(kept) + 17'(spread[23] && (spread[22:0] != '0 || kept[0]));
-    if (nan) return 16'h0000;
-    if (saturate) return weight[31] ? 16'h8000 : 16'h7FFF;
-    if (weight[31]) return (magnitude >= 17'd32768) ? 16'h8000 : -magnitude[15:0];
+    cut.nan = weight[30:23] == 8'hFF && weight[22:0] != '0;
+    cut.saturate = weight[30:23] == 8'hFF || $signed(right) <= 10'sd8;
+    cut.sign = weight[31];
+    cut.kept = spread[47:24];
+    cut.round = spread[23] && (spread[22:0] != '0 || spread[24]);
+    return cut;
+  endfunction
+
+  function automatic logic [15:0] fixed_weight(input fixed_cut_t cut);
+    logic [16:0] magnitude;
+    magnitude = 17'(cut.kept) + 17'(cut.round);
+    if (cut.nan) return 16'h0000;
+    if (cut.saturate) return cut.sign ? 16'h8000 : 16'h7FFF;
+    if (cut.sign) return (magnitude >= 17'd32768) ? 16'h8000 : -magnitude[15:0];
     return (magnitude >= 17'd32767) ? 16'h7FFF : magnitude[15:0];
   endfunction
 
@@ -55,59 +67,56 @@ module abx_reduce_tree
   logic [Lanes-1:0] product_valid;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_mul
-    logic [31:0] weight;
-
-    always_comb begin
-      unique case (levels_i)
-        2'd1: weight = weight_i[lane/32];
-        2'd2: weight = weight_i[lane/16];
-        2'd3: weight = weight_i[lane/8];
-        default: weight = weight_i[0];
-      endcase
-    end
-
     abx_fp32_mul u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_i && weighted_i && !kind_i[2]),
         .a_i      (lanes_i[lane]),
-        .b_i      (weight),
+        .b_i      (block_weight_i[lane/BlockLanes]),
         .valid_o  (product_valid[lane]),
         .product_o(products[lane])
     );
   end
 
-  // exact INT8 products on fixed-point weights
+  // exact INT8 products on fixed-point weights, the conversion taking two stages
+  logic int_weighted_q;
+  fixed_cut_t [MaxRowsPerGroup-1:0] fixed_cut_q;
   logic [MaxRowsPerGroup-1:0][15:0] fixed_q;
-  logic [Lanes-1:0][7:0] int_lanes_q;
+  logic [1:0][Lanes-1:0][7:0] int_lanes_q;
   logic [Lanes-1:0][LaneW-1:0] int_products_q;
   logic [Lanes-1:0][LaneW-1:0] int_products_d;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_weighted_q <= 1'b0;
+    end else begin
+      int_weighted_q <= int_weighted;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (int_weighted) begin
-      for (int row = 0; row < MaxRowsPerGroup; row++) begin
-        fixed_q[row] <= fixed_weight(weight_i[row], wfrac_i);
+      for (int block = 0; block < MaxRowsPerGroup; block++) begin
+        fixed_cut_q[block] <= fixed_cut(block_weight_i[block], wfrac_i);
       end
       for (int lane = 0; lane < Lanes; lane++) begin
-        int_lanes_q[lane] <= lanes_i[lane][7:0];
+        int_lanes_q[0][lane] <= lanes_i[lane][7:0];
       end
+    end
+    if (int_weighted_q) begin
+      for (int block = 0; block < MaxRowsPerGroup; block++) begin
+        fixed_q[block] <= fixed_weight(fixed_cut_q[block]);
+      end
+      int_lanes_q[1] <= int_lanes_q[0];
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_int_mul
-    logic [15:0] weight;
-
-    always_comb begin
-      unique case (levels_i)
-        2'd1: weight = fixed_q[lane/32];
-        2'd2: weight = fixed_q[lane/16];
-        2'd3: weight = fixed_q[lane/8];
-        default: weight = fixed_q[0];
-      endcase
-    end
+    logic signed [15:0] weight;
+    assign weight = fixed_q[lane/BlockLanes];
 
     always_ff @(posedge clk_i) begin
-      int_products_q[lane] <= LaneW'($signed(int_lanes_q[lane]) * $signed(weight));
+      int_products_q[lane] <= LaneW'($signed(int_lanes_q[1][lane]) * weight);
       int_products_d[lane] <= int_products_q[lane];
     end
   end

@@ -119,49 +119,63 @@ module abx_fp32_mul (
     s2_sticky_q <= sticky;
   end
 
-  // stage 3: round to nearest even, pack
+  // stage 3: pick the cut by the top product bit and form its round bit
   logic rest_high;
   logic rest_low;
   logic round_high;
   logic round_low;
-  logic [SigW:0] rounded_high;
-  logic [SigW:0] rounded_low;
-  logic [ExpW-2:0] kept_exp;
+
+  assign rest_high = (s2_prod_q[SigW-2:0] != '0) || s2_sticky_q;
+  assign rest_low = (s2_prod_q[SigW-3:0] != '0) || s2_sticky_q;
+  assign round_high = s2_prod_q[SigW-1] && (rest_high || s2_prod_q[SigW]);
+  assign round_low = s2_prod_q[SigW-2] && (rest_low || s2_prod_q[SigW-1]);
+
+  logic s3_valid_q;
+  logic s3_sign_q;
+  logic s3_nan_q;
+  logic s3_inf_q;
+  logic s3_zero_q;
+  logic [ExpW-2:0] s3_exp_q;
+  logic [SigW-1:0] s3_kept_q;
+  logic s3_round_q;
+
+  always_ff @(posedge clk_i) begin
+    s3_sign_q  <= s2_sign_q;
+    s3_nan_q   <= s2_nan_q;
+    s3_inf_q   <= s2_inf_q;
+    s3_zero_q  <= s2_zero_q;
+    s3_exp_q   <= s2_prod_q[ProdW-1] ? s2_exp_q + (ExpW - 1)'(1) : s2_exp_q;
+    s3_kept_q  <= s2_prod_q[ProdW-1] ? s2_prod_q[ProdW-1:SigW] : s2_prod_q[ProdW-2:SigW-1];
+    s3_round_q <= s2_prod_q[ProdW-1] ? round_high : round_low;
+  end
+
+  // stage 4: round to nearest even, pack
   logic [SigW:0] rounded;
   logic [SigW-1:0] mant;
   logic [ExpW-2:0] round_exp;
   logic [31:0] result;
 
-  // both cuts are rounded at once, and the top product bit picks one, to keep
-  // that bit's fan-out off the front of the increment
-  assign rest_high = (s2_prod_q[SigW-2:0] != '0) || s2_sticky_q;
-  assign rest_low = (s2_prod_q[SigW-3:0] != '0) || s2_sticky_q;
-  assign round_high = s2_prod_q[SigW-1] && (rest_high || s2_prod_q[SigW]);
-  assign round_low = s2_prod_q[SigW-2] && (rest_low || s2_prod_q[SigW-1]);
-  assign rounded_high = {1'b0, s2_prod_q[ProdW-1:SigW]} + (SigW + 1)'(round_high);
-  assign rounded_low = {1'b0, s2_prod_q[ProdW-2:SigW-1]} + (SigW + 1)'(round_low);
-  assign rounded = s2_prod_q[ProdW-1] ? rounded_high : rounded_low;
-  assign kept_exp = s2_prod_q[ProdW-1] ? s2_exp_q + (ExpW - 1)'(1) : s2_exp_q;
+  assign rounded = {1'b0, s3_kept_q} + (SigW + 1)'(s3_round_q);
   assign mant = rounded[SigW] ? rounded[SigW:1] : rounded[SigW-1:0];
-  assign round_exp = rounded[SigW] ? kept_exp + (ExpW - 1)'(1) : kept_exp;
+  assign round_exp = rounded[SigW] ? s3_exp_q + (ExpW - 1)'(1) : s3_exp_q;
 
   always_comb begin
-    if (s2_nan_q) begin
+    if (s3_nan_q) begin
       result = CanonicalNan;
-    end else if (s2_inf_q || (!s2_zero_q && (round_exp >= (ExpW - 1)'(255)))) begin
-      result = {s2_sign_q, 8'hFF, 23'd0};
-    end else if (s2_zero_q) begin
-      result = {s2_sign_q, 31'd0};
+    end else if (s3_inf_q || (!s3_zero_q && (round_exp >= (ExpW - 1)'(255)))) begin
+      result = {s3_sign_q, 8'hFF, 23'd0};
+    end else if (s3_zero_q) begin
+      result = {s3_sign_q, 31'd0};
     end else begin
-      result = {s2_sign_q, mant[SigW-1] ? round_exp[7:0] : 8'd0, mant[SigW-2:0]};
+      result = {s3_sign_q, mant[SigW-1] ? round_exp[7:0] : 8'd0, mant[SigW-2:0]};
     end
   end
 
-  logic s3_valid_q;
-  logic [31:0] s3_product_q;
+  logic s4_valid_q;
+  logic [31:0] s4_product_q;
 
   always_ff @(posedge clk_i) begin
-    s3_product_q <= result;
+    s4_product_q <= result;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,15 +183,17 @@ module abx_fp32_mul (
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= valid_i;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
-  assign valid_o   = s3_valid_q;
-  assign product_o = s3_product_q;
+  assign valid_o   = s4_valid_q;
+  assign product_o = s4_product_q;
 
   `ABX_ASSERT_KNOWN(ValidInKnown, valid_i)
   `ABX_ASSERT_IMPLIES(OperandsKnown, valid_i, !$isunknown({a_i, b_i}))

@@ -4,7 +4,7 @@ import numpy as np
 from fp_vectors import OperandSource, canonical, check_reference_rounding, is_nan_bits, to_bits, to_float
 from pipe_driver import run_vectors
 
-LATENCY = 3
+LATENCY = 4
 RANDOM_VECTORS = 20000
 
 
