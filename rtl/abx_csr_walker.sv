@@ -86,9 +86,29 @@ module abx_csr_walker
   addr_t first_ptr_addr;
   addr_t final_ptr_addr;
 
-  assign start_ctx = job_ctx_i[job_start_tag_i];
+  // a start waits one cycle in a register, so that neither the context lookup nor the
+  // ready reaches back to the command processor
+  logic start_valid_q;
+  job_tag_t start_tag_q;
+  logic start_take;
+
+  assign job_start_ready_o = !start_valid_q;
+  assign start_take = start_valid_q && (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= 1'b0;
+      start_tag_q   <= '0;
+    end else if (job_start_valid_i && job_start_ready_o) begin
+      start_valid_q <= 1'b1;
+      start_tag_q   <= job_start_tag_i;
+    end else if (start_take) begin
+      start_valid_q <= 1'b0;
+    end
+  end
+
+  assign start_ctx = job_ctx_i[start_tag_q];
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
-  assign job_start_ready_o = (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
 
   assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
   assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
@@ -114,8 +134,8 @@ module abx_csr_walker
 
     unique case (req_state_q)
       REQ_IDLE: begin
-        if (job_start_valid_i && job_start_ready_o) begin
-          req_tag_d   = job_start_tag_i;
+        if (start_take) begin
+          req_tag_d   = start_tag_q;
           req_count_d = '0;
           req_line_d  = final_ptr_addr[AddrW-1:6];
           req_last_d  = final_ptr_addr[AddrW-1:6];
@@ -173,7 +193,7 @@ module abx_csr_walker
 
   // a job without reads still reports a count of zero
   logic start_no_reads;
-  assign start_no_reads = job_start_valid_i && job_start_ready_o && reads_none;
+  assign start_no_reads = start_take && reads_none;
 
   abx_fifo #(
       .Width(32),
@@ -312,9 +332,9 @@ module abx_csr_walker
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .job_abort_i       (job_abort_i),
-      .start_valid_i     (job_start_valid_i && job_start_ready_o),
+      .start_valid_i     (start_take),
       .start_ready_o     (open_ready),
-      .start_tag_i       (job_start_tag_i),
+      .start_tag_i       (start_tag_q),
       .start_reads_i     (!reads_none),
       .start_weighted_i  (start_ctx.op == OP_WSUM),
       .start_final_ptr_i (req_ptr_q),
@@ -400,8 +420,7 @@ module abx_csr_walker
   assign degree = word_value - c_prev_q;
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
-  logic item_busy;
-  assign item_busy = item_valid_o && !item_ready_i;
+  logic item_room;
   assign seg_rest  = c_seg_q ? c_rest_q : degree;
 
   // a new node is split when its end pointer passes the previous one by more
@@ -571,7 +590,7 @@ module abx_csr_walker
     end
 
     // item building, one slot each
-    if (emit && !item_busy && slot_any) begin
+    if (emit && item_room && slot_any) begin
       slot_take = 1'b1;
       item_load = 1'b1;
       item_d.kind = emit_kind;
@@ -694,26 +713,23 @@ module abx_csr_walker
     end
   end
 
-  // output registers
-  slot_item_t item_q;
-  logic item_valid_q;
+  // two output entries keep the item ready off the consumer's decisions, at full rate
+  logic [1:0] unused_item_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      item_valid_q <= 1'b0;
-      item_q <= '0;
-    end else begin
-      if (item_load) begin
-        item_valid_q <= 1'b1;
-        item_q <= item_d;
-      end else if (item_ready_i) begin
-        item_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign item_valid_o = item_valid_q;
-  assign item_o = item_q;
+  abx_fifo #(
+      .Width($bits(slot_item_t)),
+      .Depth(2)
+  ) u_items (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(item_load),
+      .push_ready_o(item_room),
+      .push_data_i (item_d),
+      .pop_valid_o (item_valid_o),
+      .pop_ready_i (item_ready_i),
+      .pop_data_o  (item_o),
+      .count_o     (unused_item_count)
+  );
 
   // the slot table entry is written as the slot is handed out
   assign slot_info_valid_o = item_load;
