@@ -37,6 +37,9 @@ module abx_cmd_check
   logic [BadBits-1:0] bad_early;
 
   // stage registers
+  logic s0_valid_q;
+  logic [31:0] rows_q;
+  logic [15:0] stride_q;
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
@@ -106,10 +109,14 @@ module abx_cmd_check
 
   // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
   // rows * stride + row_bytes <= lines * 64 + stride, so the product needs no
-  // decrement in front of it. the 32 x 16 product is split into two 32 x 8
-  // halves to keep each stage within the clock.
+  // decrement in front of it. the multiplier operands are registered first, away
+  // from the ring select, and the 32 x 16 product is split into two 32 x 8 halves
+  // to keep each stage within the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s0_valid_q  <= 1'b0;
+      rows_q      <= '0;
+      stride_q    <= '0;
       s1_valid_q  <= 1'b0;
       s2_valid_q  <= 1'b0;
       s3_valid_q  <= 1'b0;
@@ -121,14 +128,20 @@ module abx_cmd_check
       rows_zero_q <= 1'b0;
       ctx_q       <= '0;
     end else begin
-      s1_valid_q <= in_valid_i;
+      s0_valid_q <= in_valid_i;
+      s1_valid_q <= s0_valid_q;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
 
-      // stage 1: partial products and early checks
       if (in_valid_i) begin
-        prod_lo_q   <= 40'(desc.feat_rows) * 40'(desc.feat_stride[7:0]);
-        prod_hi_q   <= 40'(desc.feat_rows) * 40'(desc.feat_stride[15:8]);
+        rows_q   <= desc.feat_rows;
+        stride_q <= desc.feat_stride;
+      end
+
+      // stage 1: partial products and early checks
+      if (s0_valid_q) begin
+        prod_lo_q   <= 40'(rows_q) * 40'(stride_q[7:0]);
+        prod_hi_q   <= 40'(rows_q) * 40'(stride_q[15:8]);
         bad_q       <= bad_early;
         rows_zero_q <= desc.feat_rows == '0;
       end
@@ -190,6 +203,6 @@ module abx_cmd_check
   assign out_valid_o = s3_valid_q;
   assign ctx_o = ctx_q;
 
-  `ABX_ASSERT_NEVER(OverlappingChecks, in_valid_i && (s1_valid_q || s2_valid_q))
+  `ABX_ASSERT_NEVER(OverlappingChecks, in_valid_i && (s0_valid_q || s1_valid_q || s2_valid_q))
 
 endmodule
