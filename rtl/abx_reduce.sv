@@ -66,11 +66,52 @@ module abx_reduce
     return (Lanes'(1) << remaining) - Lanes'(1);
   endfunction
 
-  // incoming piece and its job
-  // waiver: only the row shape, the operation and the weight format of the job are used here
+  // job facts, decoded a cycle ahead for every tag
+  typedef struct packed {
+    logic [1:0] levels;
+    logic weighted;
+    logic [2:0] kind;
+    logic fill;
+    logic [4:0] chunks;
+    logic [3:0] partials;
+    logic [RowLenW-1:0] row_len;
+    logic [5:0] row_slot;
+    logic [3:0] wfrac;
+  } job_info_t;
+
+  // waiver: only the row shape, the operation and the weight format of a job are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  job_ctx_t ctx;
+  function automatic job_info_t job_info_of(input job_ctx_t job);
+    job_info_t info;
+    info.levels = tree_levels(job.row_slot);
+    info.weighted = job.op == OP_WSUM;
+    info.kind = lane_kind_of(job.op, job.in_fmt);
+    info.fill = fills_groups(job.row_slot, job.op);
+    info.chunks = (info.levels != 2'd0) ? 5'd1 : job.chunks;
+    info.partials = job.partials;
+    info.row_len = job.row_len;
+    info.row_slot = job.row_slot;
+    info.wfrac = job.wfrac;
+    return info;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // a context is written well before the first group of its job arrives, so the
+  // decode is registered to keep it off the path from the group input
+  job_info_t [NumJobs-1:0] job_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_info_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NumJobs; tag++) begin
+        job_info_q[tag] <= job_info_of(job_ctx_i[tag]);
+      end
+    end
+  end
+
+  // incoming piece and its job
+  job_info_t ctx;
   logic in_data;
   logic [1:0] in_levels;
   logic in_weighted;
@@ -83,13 +124,13 @@ module abx_reduce
   logic in_reserves;
   logic in_fill;
 
-  assign ctx = job_ctx_i[grp_i.info.tag];
+  assign ctx = job_info_q[grp_i.info.tag];
   assign in_data = grp_i.kind != GRP_MARKER;
-  assign in_levels = tree_levels(ctx.row_slot);
-  assign in_weighted = ctx.op == OP_WSUM;
-  assign in_kind = lane_kind_of(ctx.op, ctx.in_fmt);
-  assign in_fill = fills_groups(ctx.row_slot, ctx.op);
-  assign in_chunks = (in_levels != 2'd0) ? 5'd1 : ctx.chunks;
+  assign in_levels = ctx.levels;
+  assign in_weighted = ctx.weighted;
+  assign in_kind = ctx.kind;
+  assign in_fill = ctx.fill;
+  assign in_chunks = ctx.chunks;
   assign in_partials = ctx.partials;
   assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
 
@@ -754,6 +795,8 @@ module abx_reduce
   end
 
   `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid_i)
+  `ABX_ASSERT_IMPLIES(JobInfoCurrent, grp_valid_i,
+                      ctx == job_info_of(job_ctx_i[grp_i.info.tag]))
   `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
   `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o, node_ready_i, node_o)
