@@ -12,6 +12,8 @@ module abx_fp32_mul (
 
   localparam int unsigned SigW = 24;
   localparam int unsigned ProdW = 2 * SigW;
+  localparam int unsigned HalfW = SigW / 2;
+  localparam int unsigned PartW = SigW + HalfW;
   localparam int unsigned ZerosW = 5;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ExpW = 11;
@@ -29,7 +31,7 @@ module abx_fp32_mul (
     return count;
   endfunction
 
-  // stage 1: classify, product, exponent and shift
+  // stage 1: classify, partial products, exponent and shift
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -71,7 +73,8 @@ module abx_fp32_mul (
   logic [ExpW-2:0] s1_exp_q;
   logic s1_right_q;
   logic [ShiftW-1:0] s1_shift_q;
-  logic [ProdW-1:0] s1_product_q;
+  logic [PartW-1:0] s1_low_q;
+  logic [PartW-1:0] s1_high_q;
 
   always_ff @(posedge clk_i) begin
     s1_sign_q  <= a_i[31] ^ b_i[31];
@@ -86,49 +89,49 @@ module abx_fp32_mul (
     end else begin
       s1_shift_q <= ShiftW'(net_shift);
     end
-    s1_product_q <= a_sig * b_sig;
+    s1_low_q   <= a_sig * b_sig[HalfW-1:0];
+    s1_high_q  <= a_sig * b_sig[SigW-1:HalfW];
   end
 
-  // stage 2: normalize or denormalize
-  logic [ProdW-1:0] product;
-  logic [ProdW+63:0] right_wide;
-  logic [ProdW-1:0] shifted;
-  logic sticky;
-
-  assign product = s1_product_q;
-  assign right_wide = {product, 64'd0} >> s1_shift_q;
-  assign shifted = s1_right_q ? right_wide[ProdW+63:64] : product << s1_shift_q;
-  assign sticky = s1_right_q && (right_wide[63:0] != '0);
-
+  // stage 2: sum the halves
   logic s2_valid_q;
   logic s2_sign_q;
   logic s2_nan_q;
   logic s2_inf_q;
   logic s2_zero_q;
   logic [ExpW-2:0] s2_exp_q;
+  logic s2_right_q;
+  logic [ShiftW-1:0] s2_shift_q;
   logic [ProdW-1:0] s2_prod_q;
-  logic s2_sticky_q;
 
   always_ff @(posedge clk_i) begin
-    s2_sign_q <= s1_sign_q;
-    s2_nan_q <= s1_nan_q;
-    s2_inf_q <= s1_inf_q;
-    s2_zero_q <= s1_zero_q;
-    s2_exp_q <= s1_exp_q;
-    s2_prod_q <= shifted;
-    s2_sticky_q <= sticky;
+    s2_sign_q  <= s1_sign_q;
+    s2_nan_q   <= s1_nan_q;
+    s2_inf_q   <= s1_inf_q;
+    s2_zero_q  <= s1_zero_q;
+    s2_exp_q   <= s1_exp_q;
+    s2_right_q <= s1_right_q;
+    s2_shift_q <= s1_shift_q;
+    s2_prod_q  <= ProdW'(s1_low_q) + (ProdW'(s1_high_q) << HalfW);
   end
 
-  // stage 3: pick the cut by the top product bit and form its round bit
+  // stage 3: normalize or denormalize, pick the cut by the top product bit
+  // and form its round bit
+  logic [ProdW+63:0] right_wide;
+  logic [ProdW-1:0] shifted;
+  logic sticky;
   logic rest_high;
   logic rest_low;
   logic round_high;
   logic round_low;
 
-  assign rest_high = (s2_prod_q[SigW-2:0] != '0) || s2_sticky_q;
-  assign rest_low = (s2_prod_q[SigW-3:0] != '0) || s2_sticky_q;
-  assign round_high = s2_prod_q[SigW-1] && (rest_high || s2_prod_q[SigW]);
-  assign round_low = s2_prod_q[SigW-2] && (rest_low || s2_prod_q[SigW-1]);
+  assign right_wide = {s2_prod_q, 64'd0} >> s2_shift_q;
+  assign shifted = s2_right_q ? right_wide[ProdW+63:64] : s2_prod_q << s2_shift_q;
+  assign sticky = s2_right_q && (right_wide[63:0] != '0);
+  assign rest_high = (shifted[SigW-2:0] != '0) || sticky;
+  assign rest_low = (shifted[SigW-3:0] != '0) || sticky;
+  assign round_high = shifted[SigW-1] && (rest_high || shifted[SigW]);
+  assign round_low = shifted[SigW-2] && (rest_low || shifted[SigW-1]);
 
   logic s3_valid_q;
   logic s3_sign_q;
@@ -144,9 +147,9 @@ module abx_fp32_mul (
     s3_nan_q   <= s2_nan_q;
     s3_inf_q   <= s2_inf_q;
     s3_zero_q  <= s2_zero_q;
-    s3_exp_q   <= s2_prod_q[ProdW-1] ? s2_exp_q + (ExpW - 1)'(1) : s2_exp_q;
-    s3_kept_q  <= s2_prod_q[ProdW-1] ? s2_prod_q[ProdW-1:SigW] : s2_prod_q[ProdW-2:SigW-1];
-    s3_round_q <= s2_prod_q[ProdW-1] ? round_high : round_low;
+    s3_exp_q   <= shifted[ProdW-1] ? s2_exp_q + (ExpW - 1)'(1) : s2_exp_q;
+    s3_kept_q  <= shifted[ProdW-1] ? shifted[ProdW-1:SigW] : shifted[ProdW-2:SigW-1];
+    s3_round_q <= shifted[ProdW-1] ? round_high : round_low;
   end
 
   // stage 4: round to nearest even, pack
@@ -203,7 +206,7 @@ module abx_fp32_mul (
                       product_o == CanonicalNan)
   `ABX_ASSERT_IMPLIES(
       NormalizedProduct,
-      s2_valid_q && !s2_nan_q && !s2_inf_q && !s2_zero_q && !s2_sticky_q && (s2_exp_q > (ExpW - 1)'(1)),
-      s2_prod_q[ProdW-1:ProdW-2] != '0)
+      s2_valid_q && !s2_nan_q && !s2_inf_q && !s2_zero_q && !sticky && (s2_exp_q > (ExpW - 1)'(1)),
+      shifted[ProdW-1:ProdW-2] != '0)
 
 endmodule
