@@ -7,7 +7,9 @@ module abx_fp32_add (
     input  logic [31:0] a_i,
     input  logic [31:0] b_i,
     output logic        valid_o,
-    output logic [31:0] sum_o
+    output logic [31:0] sum_o,
+    input  logic        pass_i,
+    input  logic [31:0] pass_value_i
 );
 
   localparam int unsigned SigW = 24;
@@ -202,11 +204,13 @@ module abx_fp32_add (
     end
   end
 
+  // the output register can take a value from beside the adder instead, so that
+  // a caller with results of other latencies needs no mux behind it
   logic s4_valid_q;
   logic [31:0] s4_sum_q;
 
   always_ff @(posedge clk_i) begin
-    s4_sum_q <= result;
+    s4_sum_q <= pass_i ? pass_value_i : result;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -21,18 +21,23 @@ module abx_lane_op (
   localparam int unsigned Latency = 4;
 
   logic add_valid;
-  logic [31:0] add_result;
   logic compare_valid;
   logic [31:0] compare_result;
 
+  logic [Latency-1:0] is_add_q;
+  logic [Latency-3:0][31:0] short_q;
+
+  // the one-stage results wait beside the adder and enter its output register
   abx_fp32_add u_add (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_i && kind_i == KindFpAdd),
-      .a_i    (a_i),
-      .b_i    (b_i),
-      .valid_o(add_valid),
-      .sum_o  (add_result)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid_i && kind_i == KindFpAdd),
+      .a_i         (a_i),
+      .b_i         (b_i),
+      .valid_o     (add_valid),
+      .sum_o       (result_o),
+      .pass_i      (!is_add_q[Latency-2]),
+      .pass_value_i(short_q[Latency-3])
   );
 
   abx_fp32_maxmin u_maxmin (
@@ -65,11 +70,8 @@ module abx_lane_op (
     int_result_q <= int_result;
   end
 
-  // the one-stage results wait for the adder
   logic fp_q;
   logic [Latency-1:0] valid_q;
-  logic [Latency-1:0] is_add_q;
-  logic [Latency-2:0][31:0] short_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,13 +85,12 @@ module abx_lane_op (
     is_add_q <= {is_add_q[Latency-2:0], kind_i == KindFpAdd};
     fp_q <= kind_i[2] == 1'b0;
     short_q[0] <= fp_q ? compare_result : int_result_q;
-    for (int stage = 1; stage < Latency - 1; stage++) begin
+    for (int stage = 1; stage < Latency - 2; stage++) begin
       short_q[stage] <= short_q[stage-1];
     end
   end
 
-  assign valid_o  = valid_q[Latency-1];
-  assign result_o = is_add_q[Latency-1] ? add_result : short_q[Latency-2];
+  assign valid_o = valid_q[Latency-1];
 
   `ABX_ASSERT_KNOWN(ValidInKnown, valid_i)
   `ABX_ASSERT_IMPLIES(

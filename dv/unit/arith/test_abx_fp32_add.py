@@ -4,7 +4,8 @@ import cocotb
 import numpy as np
 
 from fp_vectors import OperandSource, canonical, check_reference_rounding, is_nan_bits, to_bits, to_float
-from pipe_driver import run_vectors
+from cocotb.triggers import FallingEdge, RisingEdge
+from pipe_driver import reset, run_vectors
 
 LATENCY = 4
 RANDOM_VECTORS = 20000
@@ -64,6 +65,7 @@ async def add_matches_numpy(dut):
     for _ in range(RANDOM_VECTORS):
         a, b = source.add_pair()
         vectors.append({"a_i": a, "b_i": b})
+    dut.pass_i.value = 0
     counts = classify(vectors)
     dut._log.info("operand classes: %s", counts)
     for name, count in counts.items():
@@ -76,4 +78,28 @@ async def add_matches_numpy(dut):
 async def add_back_to_back(dut):
     source = OperandSource(seed=21)
     vectors = [{"a_i": source.any_bits(), "b_i": source.any_bits()} for _ in range(2000)]
+    dut.pass_i.value = 0
     await run_vectors(dut, vectors, LATENCY, "sum_o", reference, seed=22, bubble_rate=0.0)
+
+
+@cocotb.test()
+async def pass_value_takes_output(dut):
+    """A passed value appears at the output one cycle later, in place of the sum."""
+    source = OperandSource(seed=31)
+    dut.pass_i.value = 0
+    dut.pass_value_i.value = 0
+    await reset(dut)
+    expected = None
+    for cycle in range(500):
+        if expected is not None:
+            assert int(dut.sum_o.value) == expected, f"cycle {cycle}: {int(dut.sum_o.value):#x}"
+        passing = source.any_bits() & 1
+        value = source.any_bits()
+        dut.pass_i.value = passing
+        dut.pass_value_i.value = value
+        dut.valid_i.value = 0
+        dut.a_i.value = source.any_bits()
+        dut.b_i.value = source.any_bits()
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        expected = value if passing else None
