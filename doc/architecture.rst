@@ -244,8 +244,8 @@ Command processor
 The command processor owns the register file, the four rings and the four
 job contexts. Selection is a priority pick with one rotation pointer per
 priority level. The selected ring's descriptor is read with one descriptor
-port request, checked (the fit check uses one 32 by 16 bit multiply), and
-either dispatched, held in the ring's own descriptor buffer
+port request, checked in four cycles (the fit check uses one 32 by 16 bit
+multiply), and either dispatched, held in the ring's own descriptor buffer
 for a fence, or turned into an INVALID or fetch-error job. Dispatch loads a
 context (decoded fields, chunk count, row slot, rows per group, partial
 count, element shifts) and starts the walker with the job tag. INVALID and
@@ -264,7 +264,10 @@ CSR walker
 The walker reads the line holding the job's final row pointer first, then
 streams row-pointer lines from ``node_first`` upward into a window of eight
 lines that runs ahead of use and across job boundaries. Two readers take the
-jobs in the window in order: the opener and the walk.
+jobs in the window in order: the opener and the walk. A started job waits
+one cycle in a register before its pointer addresses are formed, and items
+leave through a queue of two entries whose room is known at the start of
+the cycle.
 
 The opener (``abx_csr_walker_open``) reads a job's final and first pointers
 as soon as their lines arrive and sends the job's edge range to the index
@@ -550,7 +553,7 @@ Reduction
 ---------
 
 The reduction unit has 64 FP32 lanes, each with a multiplier for edge
-weights (3 stages), a three-level pairing tree of adders (4 stages each)
+weights (4 stages), a three-level pairing tree of adders (4 stages each)
 and comparators for max and min, and the accumulate adder (4 stages).
 Partials live in a pool of 64 words of 64 lanes. Group g of a node adds
 into partial ``g mod P``. The same word is revisited no sooner than 8 cycles
@@ -560,8 +563,9 @@ Sums and every long-row job take this path, one node per group. Max and min
 on long rows run through the same partials with comparators in place of
 the adders. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
-INT8 lanes are multiplied by it exactly in INT32 in the multiplier's three
-stages.
+INT8 lanes are multiplied by it exactly in INT32 in the multiplier's four
+stages. The weight of each block of eight lanes is picked from the group's
+row weights when the op is issued, so the multipliers need no row select.
 
 Max and min on short rows take a second path, because their groups hold
 rows of several nodes. A segmented scan of three comparator levels, one
@@ -831,5 +835,5 @@ The figures below are recomputed from the sizes above at 400 MHz.
        or degree 11 at 3.5 edges per cycle. Lower degrees still stall at
        the boundary
    * - arithmetic stages
-     - FP32 add 4, FP32 multiply 3, index x stride 3, at 1.1 ns per 32-bit
+     - FP32 add 4, FP32 multiply 4, index x stride 3, at 1.1 ns per 32-bit
        add stage and 1.5 ns per 16 x 16 multiply
