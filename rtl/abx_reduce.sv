@@ -549,7 +549,7 @@ module abx_reduce
     end
   end
 
-  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-5'd1];
+  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[4'(path_latency - 5'd1)];
 
   // ops stay pending until they land, so the sum and scan landing points never meet
   logic sum_lands;
@@ -804,6 +804,7 @@ module abx_reduce
   `ABX_ASSERT_NEVER(WriteFirstHazard,
                     acc_in.has_data && acc_in.first && !acc_in.fill && read_hazard)
   `ABX_ASSERT_NEVER(LandingsMeet, sum_lands && fill_lands)
+  `ABX_ASSERT_NEVER(PathTooLong, path_latency > 5'(MaxPathLatency))
   `ABX_ASSERT_IMPLIES(FillRowsFromZero, op_fill, ((fill_rows + 8'd1) & fill_rows) == '0)
   `ABX_ASSERT_IMPLIES(FillJoinHasValue, acc_in.valid && acc_in.joins, acc_in.rows[0])
   `ABX_ASSERT_IMPLIES(FlushOnlyOnError, action == ACT_FLUSH,
