@@ -21,7 +21,8 @@ module abx_reduce
 );
 
   localparam int unsigned PoolAddrW = 6;
-  localparam int unsigned MaxPathLatency = 16;
+  localparam int unsigned MulLatency = 4;
+  localparam int unsigned MaxPathLatency = MulLatency + 12;
   localparam int unsigned AccLatency = 5;
   localparam int unsigned NodeQueueDepth = 32;
   localparam int unsigned NodeQueueCountW = $clog2(NodeQueueDepth + 1);
@@ -65,11 +66,52 @@ module abx_reduce
     return (Lanes'(1) << remaining) - Lanes'(1);
   endfunction
 
-  // incoming piece and its job
-  // waiver: only the row shape, the operation and the weight format of the job are used here
+  // job facts, decoded a cycle ahead for every tag
+  typedef struct packed {
+    logic [1:0] levels;
+    logic weighted;
+    logic [2:0] kind;
+    logic fill;
+    logic [4:0] chunks;
+    logic [3:0] partials;
+    logic [RowLenW-1:0] row_len;
+    logic [5:0] row_slot;
+    logic [3:0] wfrac;
+  } job_info_t;
+
+  // waiver: only the row shape, the operation and the weight format of a job are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  job_ctx_t ctx;
+  function automatic job_info_t job_info_of(input job_ctx_t job);
+    job_info_t info;
+    info.levels = tree_levels(job.row_slot);
+    info.weighted = job.op == OP_WSUM;
+    info.kind = lane_kind_of(job.op, job.in_fmt);
+    info.fill = fills_groups(job.row_slot, job.op);
+    info.chunks = (info.levels != 2'd0) ? 5'd1 : job.chunks;
+    info.partials = job.partials;
+    info.row_len = job.row_len;
+    info.row_slot = job.row_slot;
+    info.wfrac = job.wfrac;
+    return info;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // a context is written well before the first group of its job arrives, so the
+  // decode is registered to keep it off the path from the group input
+  job_info_t [NumJobs-1:0] job_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_info_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NumJobs; tag++) begin
+        job_info_q[tag] <= job_info_of(job_ctx_i[tag]);
+      end
+    end
+  end
+
+  // incoming piece and its job
+  job_info_t ctx;
   logic in_data;
   logic [1:0] in_levels;
   logic in_weighted;
@@ -82,13 +124,13 @@ module abx_reduce
   logic in_reserves;
   logic in_fill;
 
-  assign ctx = job_ctx_i[grp_i.info.tag];
+  assign ctx = job_info_q[grp_i.info.tag];
   assign in_data = grp_i.kind != GRP_MARKER;
-  assign in_levels = tree_levels(ctx.row_slot);
-  assign in_weighted = ctx.op == OP_WSUM;
-  assign in_kind = lane_kind_of(ctx.op, ctx.in_fmt);
-  assign in_fill = fills_groups(ctx.row_slot, ctx.op);
-  assign in_chunks = (in_levels != 2'd0) ? 5'd1 : ctx.chunks;
+  assign in_levels = ctx.levels;
+  assign in_weighted = ctx.weighted;
+  assign in_kind = ctx.kind;
+  assign in_fill = ctx.fill;
+  assign in_chunks = ctx.chunks;
   assign in_partials = ctx.partials;
   assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
 
@@ -158,12 +200,12 @@ module abx_reduce
   logic [1:0] path_levels_q;
   logic path_fill_q;
   logic [4:0] pending_ops_q;
-  logic [3:0] path_latency;
+  logic [4:0] path_latency;
   logic in_path_ok;
   logic pend_path_ok;
 
-  assign path_latency = path_fill_q ? 4'(FillLatency)
-      : (path_weighted_q ? 4'd3 : 4'd0) + {path_levels_q, 2'b00};
+  assign path_latency = path_fill_q ? 5'(FillLatency)
+      : (path_weighted_q ? 5'(MulLatency) : 5'd0) + 5'({path_levels_q, 2'b00});
   assign in_path_ok = !in_data || pending_ops_q == '0
       || (in_weighted == path_weighted_q && in_levels == path_levels_q && in_fill == path_fill_q);
   assign pend_path_ok = pending_ops_q == '0
@@ -349,7 +391,20 @@ module abx_reduce
   acc_meta_t op_meta_q;
   logic [Lanes-1:0][LaneW-1:0] op_lanes_q;
   logic [MaxRowsPerGroup-1:0] op_rows_q;
-  logic [MaxRowsPerGroup-1:0][31:0] op_weight_q;
+  logic [MaxRowsPerGroup-1:0][31:0] op_block_weight_q;
+  logic [MaxRowsPerGroup-1:0][31:0] op_block_weight;
+
+  // weight of each 8-lane block, picked here so that the multipliers see no row select
+  always_comb begin
+    for (int block = 0; block < MaxRowsPerGroup; block++) begin
+      unique case (in_levels)
+        2'd1: op_block_weight[block] = op_src_weight[block/4];
+        2'd2: op_block_weight[block] = op_src_weight[block/2];
+        2'd3: op_block_weight[block] = op_src_weight[block];
+        default: op_block_weight[block] = op_src_weight[0];
+      endcase
+    end
+  end
   logic [3:0] op_wfrac_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,7 +440,7 @@ module abx_reduce
       op_lanes_q  <= op_lanes;
       op_ends_q   <= fill_ends;
       op_rows_q   <= (in_levels != 2'd0) ? op_src_rows : 8'h01;
-      op_weight_q <= op_src_weight;
+      op_block_weight_q <= op_block_weight;
       op_wfrac_q  <= ctx.wfrac;
     end
   end
@@ -459,19 +514,19 @@ module abx_reduce
   logic [Lanes-1:0][LaneW-1:0] path_lanes;
 
   abx_reduce_tree u_tree (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (op_meta_q.has_data),
-      .kind_i     (op_meta_q.kind),
-      .lanes_i    (op_lanes_q),
-      .row_valid_i(op_rows_q),
-      .weight_i   (op_weight_q),
-      .weighted_i (path_weighted_q),
-      .wfrac_i    (op_wfrac_q),
-      .levels_i   (path_levels_q),
-      .scan_i     (path_fill_q),
-      .row_end_i  (op_ends_q),
-      .lanes_o    (path_lanes)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (op_meta_q.has_data),
+      .kind_i        (op_meta_q.kind),
+      .lanes_i       (op_lanes_q),
+      .row_valid_i   (op_rows_q),
+      .block_weight_i(op_block_weight_q),
+      .weighted_i    (path_weighted_q),
+      .wfrac_i       (op_wfrac_q),
+      .levels_i      (path_levels_q),
+      .scan_i        (path_fill_q),
+      .row_end_i     (op_ends_q),
+      .lanes_o       (path_lanes)
   );
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
@@ -483,7 +538,7 @@ module abx_reduce
     end else begin
       // an op leaves the line at its tap, so a longer path taken later never sees it again
       for (int stage = 0; stage < MaxPathLatency; stage++) begin
-        if (4'(stage) >= path_latency) begin
+        if (5'(stage) >= path_latency) begin
           path_meta_q[stage] <= '0;
         end else if (stage == 0) begin
           path_meta_q[stage] <= op_meta_q;
@@ -494,7 +549,7 @@ module abx_reduce
     end
   end
 
-  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[path_latency-4'd1];
+  assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[4'(path_latency - 5'd1)];
 
   // ops stay pending until they land, so the sum and scan landing points never meet
   logic sum_lands;
@@ -740,6 +795,8 @@ module abx_reduce
   end
 
   `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid_i)
+  `ABX_ASSERT_IMPLIES(JobInfoCurrent, grp_valid_i,
+                      ctx == job_info_of(job_ctx_i[grp_i.info.tag]))
   `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
   `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o, node_ready_i, node_o)
@@ -747,6 +804,7 @@ module abx_reduce
   `ABX_ASSERT_NEVER(WriteFirstHazard,
                     acc_in.has_data && acc_in.first && !acc_in.fill && read_hazard)
   `ABX_ASSERT_NEVER(LandingsMeet, sum_lands && fill_lands)
+  `ABX_ASSERT_NEVER(PathTooLong, path_latency > 5'(MaxPathLatency))
   `ABX_ASSERT_IMPLIES(FillRowsFromZero, op_fill, ((fill_rows + 8'd1) & fill_rows) == '0)
   `ABX_ASSERT_IMPLIES(FillJoinHasValue, acc_in.valid && acc_in.joins, acc_in.rows[0])
   `ABX_ASSERT_IMPLIES(FlushOnlyOnError, action == ACT_FLUSH,
