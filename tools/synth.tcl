@@ -58,10 +58,20 @@ foreach parameter $env(SYN_PARAMETERS) {
 read_rtl {*}$options [concat $env(SYN_STUBS) $sources]
 
 # units keep their borders so that area and flops are reported per unit
-set_keep_hierarchy $env(SYN_UNITS)
+if {$env(SYN_UNITS) ne ""} {
+  set_keep_hierarchy $env(SYN_UNITS)
+}
+
+# a netlist for the equivalence check stores every register as written and
+# leaves the stage files that guide the checker's search
+set stage_options {}
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  set_design_rules -same_polarity
+  set stage_options [list -stages $env(SYN_STAGES)]
+}
 
 read_sdc $env(SYN_SDC)
-synthesize -effort $env(SYN_EFFORT)
+synthesize -effort $env(SYN_EFFORT) {*}$stage_options
 
 set channel [open $out_dir/clock.rpt w]
 foreach clock [all_clocks] {
@@ -78,4 +88,4 @@ report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/violations.
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
-write_netlist $out_dir/abx_top.v
+write_netlist $out_dir/$env(SYN_TOP).v

@@ -33,3 +33,18 @@ SYN_SCRIPT := tools/synth.tcl
 syn_run = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_PARAMETERS='$(patsubst -G%,%,$(2))' \
   gatesyn $(SYN_SCRIPT) $(1) > $(1)/log.txt 2>&1 \
   || { tail -n 20 $(1)/log.txt; exit 1; }
+
+# $(call pnr_flow,config,work folder,variables,targets): the stock flow with
+# the router in OpenROAD's place
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+  OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_CORES) $(3) $(4)
+
+# $(call pnr_equiv,folder,top,parameters,netlist,stages): proves a routed
+# netlist equal to the RTL; the checker runs in the folder with its inputs in
+# folder/in and the outcome goes to folder/exit_code
+PNR_EQUIV_BUDGET_S ?= 1800
+pnr_equiv = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_FILE_LISTS='$(abspath $(SYN_FILE_LISTS))' \
+  SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
+  EQUIV_BUDGET_S=$(PNR_EQUIV_BUDGET_S) EQUIV_THREADS=$(PNR_CORES) \
+  bash tools/pnr_equiv.sh $(1) $(2) '$(patsubst -G%,%,$(3))' $(4) $(5)
