@@ -14,6 +14,7 @@ BUILD_default ?=
 BUILD_nocache ?= -GCACHE_KB=0
 
 include syn/syn.mk
+include pnr/pnr.mk
 include dv/cocotb.mk
 include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
@@ -119,7 +120,7 @@ model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/syn build/pycache build/coverage build/ci
+	rm -rf build/test build/verilator build/elab build/syn build/pnr build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/

@@ -1,0 +1,26 @@
+# worst slack of each corner and nets left without wires, read by pnr/report.py
+set channel [open $::env(REPORTS_DIR)/6_pnr_checks.rpt w]
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $channel "corner $corner setup [format %.1f $setup] hold [format %.1f $hold]"
+}
+
+# a signal net that joins two pins or more must have a wire
+set unrouted 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $channel "nets routed $routed unrouted $unrouted"
+close $channel
