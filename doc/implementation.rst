@@ -125,3 +125,153 @@ levels of logic, the failing endpoints per unit instance, standard-cell area
 and flop count per unit, and every macro with its count. The script fails
 when a report or one of its sections is missing or holds a line that it
 cannot read, so a summary is never made from part of a run.
+
+Layout
+======
+
+The block is far too large for one layout run, so the units are laid out one
+by one, each at full size. ``make pnr`` synthesizes every unit of
+``PNR_UNITS`` in ``pnr/pnr.mk`` on its own, takes it through the stock
+OpenROAD-flow-scripts on ASAP7 from floorplan to the final reports with the
+router, and proves the routed netlist equal to the RTL. ``make pnr-<unit>``
+does the same for one unit (for example ``make pnr-reduce_tree``). Every unit
+uses the same flow configuration, ``pnr/config.mk``, and the same
+constraints, ``pnr/unit.sdc``. ``tools/README.rst`` names the tools that run
+each step.
+
+The unit is synthesized against the slow-corner Liberty as in `Synthesis`_,
+flattened, and with every register holding its RTL value rather than its
+complement, which the equivalence check needs. The macros that its RAM
+wrappers picked are read off the netlist and passed to the flow with their
+LEF and Liberty views. Timing is measured after detailed routing, on
+extracted parasitics, at two corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value
+   * - slow corner ``WC``
+     - SS RVT cells, 0.63 V, 100 C, and the macros
+   * - fast corner ``BC``
+     - FF RVT cells, 0.77 V, 25 C, and the macros
+   * - core utilization
+     - 45%, aspect ratio 1, 2 um margin
+   * - placement density
+     - 0.60
+   * - macro halo
+     - 2 um on each side
+
+The fakeram7 and fakeregfile macros have one Liberty model only, which is
+used at both corners.
+
+Layout constraints
+------------------
+
+``pnr/unit.sdc`` keeps the clock and port budgets of ``syn/abx_top.sdc`` and
+drops its exceptions and uncertainty. The clock tree is built and
+propagated, so no margin stands for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value (ps)
+     - Applies to
+   * - clock ``clk`` period
+     - 2,500
+     - ``clk_i``
+   * - maximum input delay
+     - 600
+     - every input but ``clk_i``
+   * - minimum input delay
+     - 100
+     - every input but ``clk_i``
+   * - maximum output delay
+     - 600
+     - every output
+   * - minimum output delay
+     - 100
+     - every output
+
+No timing exception exists in layout. The reset input is timed like any other
+input, so recovery and removal at every asynchronous clear are checked
+through the reset buffer tree that layout builds.
+
+Pass criteria
+-------------
+
+``pnr/report.py`` reads the flow's reports of each unit and fails the unit
+when a report or one of its figures is missing, or when any of these does
+not hold:
+
+* every signal net that joins two pins or more has a routed wire;
+* the detailed router reports no DRC violation;
+* the worst setup and the worst hold slack are 0 or more at both corners;
+* the equivalence check ends with a proof (exit code 0).
+
+The slacks of each corner and the routed and unrouted nets are written by
+``pnr/final.tcl``, which the flow runs after its final report.
+
+Equivalence
+-----------
+
+The routed netlist (``6_final.v``, without fill and tap cells) is compared
+with the unit's RTL, read unoptimized as the reference. Registers may be
+merged or duplicated, and each power-up state of the netlist must act as
+some power-up state of the RTL. The macros are compared at their pins. Only
+``clk_i`` is a clock, and a check that does not finish within its budget of
+1,800 seconds fails.
+
+Results
+-------
+
+Figures from ``make pnr``. Cells are standard cells after routing, tap cells
+included and fill cells left out. Area and utilization include the macros.
+Slacks are in picoseconds, and run time is the flow from floorplan to final
+report on 4 threads. Run times were measured on a shared, heavily loaded
+machine and vary with its load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 10 8 8 8 8 8 6 8 10 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted nets
+     - Equivalence
+     - Run time (s)
+   * - ``feature_cache_bank``
+     - 84,884
+     - 2
+     - 16,878
+     - 49.6%
+     - 679.8
+     - 61.6
+     - 1,032.3
+     - 13.6
+     - 0
+     - 0
+     - proved (116 s)
+     - 943
+
+The feature-cache bank is bank 0 of the default 128 KB cache, and its two
+macros are fakeram7_256x256. It passes every criterion.
+
+The neighbor reorder (266,754 cells after synthesis), the reduction tree
+(338,994) and normalization (420,317) have not yet completed the flow. In the
+first run of the neighbor reorder the clock tree reached 428 to 784 ps of
+latency with 356 ps of skew, and hold repair after the clock tree started
+from a worst hold slack of -617 ps on 25,689 endpoints. The reduction tree
+and normalization were stopped in floorplanning, and no figure exists for
+them.
