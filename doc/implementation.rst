@@ -272,6 +272,9 @@ The neighbor reorder (266,754 cells after synthesis), the reduction tree
 (338,994) and normalization (420,317) have not yet completed the flow. In the
 first run of the neighbor reorder the clock tree reached 428 to 784 ps of
 latency with 356 ps of skew, and hold repair after the clock tree started
-from a worst hold slack of -617 ps on 25,689 endpoints. The reduction tree
-and normalization were stopped in floorplanning, and no figure exists for
-them.
+from a worst hold slack of -617 ps on 25,689 endpoints. After global routing
+and 27,054 hold buffers, the worst hold slack was still -107.9 ps, at the
+write-data pins of the fakeregfile_128x64 macros, with a worst setup slack
+of +48.1 ps. That run was stopped before detailed routing, so it has no DRC,
+routing or equivalence figure. The reduction tree and normalization were
+stopped in floorplanning, and no figure exists for them.
