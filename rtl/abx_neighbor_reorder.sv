@@ -103,77 +103,49 @@ module abx_neighbor_reorder
     end
   end
 
-  // write switch, where a port write wins its bank and cache writes rotate
+  // write switch: cache bank b writes reorder bank b only, and a port write
+  // wins the bank
   logic [1:0] port_active;
   logic [Banks-1:0] wr_en;
   row_t [Banks-1:0] wr_row;
   line_t [Banks-1:0] wr_data;
   logic [Banks-1:0] wr_err;
-  logic [Banks-1:0][CacheBanks-1:0] cache_grant;
-  logic [Banks-1:0][BankW-1:0] cache_rr_q;
+  logic [Banks-1:0][1:0] port_hit;
+  logic [Banks-1:0] cache_take;
 
   assign port_active[0] = port_wr_valid_i[0];
   assign port_active[1] = port_wr_valid_i[1] && (FeatPorts > 1);
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      logic found;
-      wr_en[b] = 1'b0;
-      wr_row[b] = row_of(port_wr_i[0].entry);
-      wr_data[b] = port_wr_i[0].data;
-      wr_err[b] = port_wr_i[0].err;
-      cache_grant[b] = '0;
-      found = 1'b0;
       for (int p = 0; p < 2; p++) begin
-        if (port_active[p] && bank_of(port_wr_i[p].entry) == BankW'(b)) begin
-          wr_en[b] = 1'b1;
-          wr_row[b] = row_of(port_wr_i[p].entry);
-          wr_data[b] = port_wr_i[p].data;
-          wr_err[b] = port_wr_i[p].err;
-          found = 1'b1;
-        end
+        port_hit[b][p] = port_active[p] && bank_of(port_wr_i[p].entry) == BankW'(b);
       end
-      for (int k = 0; k < CacheBanks; k++) begin
-        logic [BankW-1:0] c;
-        c = cache_rr_q[b] + BankW'(k);
-        if (!found && active_q && cache_wr_valid_i[c] && bank_of(
-                cache_wr_i[c].entry
-            ) == BankW'(b)) begin
-          wr_en[b] = 1'b1;
-          wr_row[b] = row_of(cache_wr_i[c].entry);
-          wr_data[b] = cache_wr_i[c].data;
-          wr_err[b] = cache_wr_i[c].err;
-          cache_grant[b][c] = 1'b1;
-          found = 1'b1;
-        end
+      cache_take[b] = active_q && cache_wr_valid_i[b] && port_hit[b] == '0;
+      wr_en[b] = port_hit[b] != '0 || cache_take[b];
+      if (port_hit[b][1]) begin
+        wr_row[b]  = row_of(port_wr_i[1].entry);
+        wr_data[b] = port_wr_i[1].data;
+        wr_err[b]  = port_wr_i[1].err;
+      end else if (port_hit[b][0]) begin
+        wr_row[b]  = row_of(port_wr_i[0].entry);
+        wr_data[b] = port_wr_i[0].data;
+        wr_err[b]  = port_wr_i[0].err;
+      end else begin
+        wr_row[b]  = row_of(cache_wr_i[b].entry);
+        wr_data[b] = cache_wr_i[b].data;
+        wr_err[b]  = cache_wr_i[b].err;
       end
     end
   end
 
-  always_comb begin
-    cache_wr_ready_o = '0;
-    for (int b = 0; b < Banks; b++) begin
-      cache_wr_ready_o = cache_wr_ready_o | cache_grant[b];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cache_rr_q <= '0;
-    end else begin
-      for (int b = 0; b < Banks; b++) begin
-        for (int c = 0; c < CacheBanks; c++) begin
-          if (cache_grant[b][c]) begin
-            cache_rr_q[b] <= BankW'(c + 1);
-          end
-        end
-      end
-    end
-  end
+  assign cache_wr_ready_o = cache_take;
 
   // select state
   logic [Banks-1:0] front_valid_q;
-  logic [Banks-1:0][BytesW-1:0] front_bytes_q;
+  logic [Banks-1:0][BytesW-1:0] bytes_here;
+  logic [Banks-1:0][BytesW-1:0] bytes_next;
+  logic [Banks-1:0][BytesW-1:0] bytes_after;
   logic [Banks-1:0] bank_take;
   row_t [Banks-1:0] cand_row;
   logic go;
@@ -186,14 +158,14 @@ module abx_neighbor_reorder
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [BankDepth-1:0] valid_q;
-    logic [BankDepth-1:0] valid_set;
     logic [BytesW-1:0] bytes_q[BankDepth];
     logic [BytesW-1:0] alloc_bytes;
     logic alloc_marker;
     row_t cand_row_q;
     row_t next_row_q;
-    logic [BytesW-1:0] bytes_here;
-    logic [BytesW-1:0] bytes_next;
+    row_t after_row;
+    logic valid_here;
+    logic valid_next;
 
     assign alloc_marker = alloc_bank_meta[b].kind == ENT_MARKER;
     assign alloc_bytes  = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
@@ -211,6 +183,7 @@ module abx_neighbor_reorder
     end
 
     assign cand_row[b] = cand_row_q;
+    assign after_row   = next_row_q + 1'b1;
 
     logic [BankW-1:0] head_lane;
     assign head_lane = BankW'(b) - head_q[BankW-1:0];
@@ -267,83 +240,169 @@ module abx_neighbor_reorder
     end
 
     // valid bits
-    always_comb begin
-      valid_set = valid_q;
-      if (wr_en[b]) begin
-        valid_set[wr_row[b]] = 1'b1;
-      end
-      if (alloc_hit[b] && alloc_marker) begin
-        valid_set[alloc_row[b]] = 1'b1;
-      end
-    end
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= '0;
       end else begin
-        valid_q <= valid_set;
+        if (wr_en[b]) begin
+          valid_q[wr_row[b]] <= 1'b1;
+        end
+        if (alloc_hit[b] && alloc_marker) begin
+          valid_q[alloc_row[b]] <= 1'b1;
+        end
         if (bank_take[b]) begin
           valid_q[cand_row[b]] <= 1'b0;
         end
       end
     end
 
-    // next candidate of this bank, one row on if it retires now
-    assign bytes_here = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
+    // the two rows that can be the candidate next cycle, with this cycle's
+    // writes passed through. a marker is not passed through, because the
+    // byte budget of the next cycle is formed now, before its bytes are in.
+    assign valid_here = valid_q[cand_row[b]] || wr_en[b] && wr_row[b] == cand_row[b];
+    assign valid_next = valid_q[next_row_q] || wr_en[b] && wr_row[b] == next_row_q;
+
+    assign bytes_here[b] = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
         : bytes_q[cand_row[b]];
-    assign bytes_next = (alloc_hit[b] && alloc_row[b] == next_row_q) ? alloc_bytes
+    assign bytes_next[b] = (alloc_hit[b] && alloc_row[b] == next_row_q) ? alloc_bytes
         : bytes_q[next_row_q];
+    assign bytes_after[b] = (alloc_hit[b] && alloc_row[b] == after_row) ? alloc_bytes
+        : bytes_q[after_row];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         front_valid_q[b] <= 1'b0;
-        front_bytes_q[b] <= '0;
       end else begin
-        front_valid_q[b] <= bank_take[b] ? valid_set[next_row_q] : valid_set[cand_row[b]];
-        front_bytes_q[b] <= bank_take[b] ? bytes_next : bytes_here;
+        front_valid_q[b] <= bank_take[b] ? valid_next : valid_here;
       end
     end
   end
 
-  // retire select, formed for every head position at once so that no
-  // rotation by the head sits in front of the byte sums
-  logic [Banks-1:0][RetireWidth-1:0] lane_ok_at;
-  logic [Banks-1:0][Banks-1:0] bank_ok_at;
+  // byte budget, one cycle ahead. the bytes of the sixteen entries from the
+  // head are held in lane order, and for every count the select may take now
+  // the lanes of the next cycle that fit in one beat are formed from them,
+  // so that the count only picks one set.
+  logic [3*Banks-1:0][BytesW-1:0] ahead_rows;
+  logic [Banks:0][2*Banks-1:0][BytesW-1:0] ahead_shift;
+  logic [2*Banks-1:0][BytesW-1:0] ahead_bytes_q;
+  logic [Banks:0][RetireWidth-1:0] fit_after;
+  logic [RetireWidth-1:0] fit_q;
+
+  always_comb begin
+    for (int k = 0; k < 3 * Banks; k++) begin
+      logic [BankW-1:0] b;
+      b = head_q[BankW-1:0] + BankW'(k);
+      if (k < Banks) begin
+        ahead_rows[k] = bytes_here[b];
+      end else if (k < 2 * Banks) begin
+        ahead_rows[k] = bytes_next[b];
+      end else begin
+        ahead_rows[k] = bytes_after[b];
+      end
+    end
+    for (int n = 0; n <= Banks; n++) begin
+      for (int m = 0; m < 2 * Banks; m++) begin
+        ahead_shift[n][m] = ahead_rows[n+m];
+      end
+    end
+  end
+
+  // window sums built from pairs and fours, so that no sum is a long chain
+  always_comb begin
+    logic [2*Banks-2:0][BytesW:0] pair;
+    logic [2*Banks-4:0][BytesW+1:0] four;
+    for (int m = 0; m < 2 * Banks - 1; m++) begin
+      pair[m] = (BytesW + 1)'(ahead_bytes_q[m]) + (BytesW + 1)'(ahead_bytes_q[m+1]);
+    end
+    for (int m = 0; m < 2 * Banks - 3; m++) begin
+      four[m] = (BytesW + 2)'(pair[m]) + (BytesW + 2)'(pair[m+2]);
+    end
+    for (int n = 0; n <= Banks; n++) begin
+      for (int i = 0; i < RetireWidth; i++) begin
+        logic [SumW-1:0] total;
+        case (i)
+          0: total = SumW'(ahead_bytes_q[n]);
+          1: total = SumW'(pair[n]);
+          2: total = SumW'(pair[n]) + SumW'(ahead_bytes_q[n+2]);
+          3: total = SumW'(four[n]);
+          4: total = SumW'(four[n]) + SumW'(ahead_bytes_q[n+4]);
+          5: total = SumW'(four[n]) + SumW'(pair[n+4]);
+          6: total = SumW'(four[n]) + SumW'(pair[n+4]) + SumW'(ahead_bytes_q[n+6]);
+          default: total = SumW'(four[n]) + SumW'(four[n+4]);
+        endcase
+        fit_after[n][i] = total <= SumW'(RetireBytes);
+      end
+    end
+  end
+
+  // retire select, rotated by a one-hot copy of the head so that the select
+  // does not share the fan-out of the head's low bits
+  logic [Banks-1:0] head_onehot_q;
+  logic [RetireWidth-1:0] lane_valid;
   logic [RetireWidth-1:0] lane_ok;
   logic [RetireWidth-1:0] take;
+  logic [Banks:0] take_onehot;
+  logic [Banks-1:0] head_onehot_next;
+  logic [RetireWidth-1:0] fit_next;
+  logic [2*Banks-1:0][BytesW-1:0] ahead_next;
 
-  // each byte total is its own sum, so that no total waits for the one before
   always_comb begin
-    for (int h = 0; h < Banks; h++) begin
-      logic all_ok;
-      all_ok = 1'b1;
-      bank_ok_at[h] = '0;
-      for (int i = 0; i < RetireWidth; i++) begin
+    logic all_valid;
+    all_valid = 1'b1;
+    for (int i = 0; i < RetireWidth; i++) begin
+      lane_valid[i] = 1'b0;
+      for (int h = 0; h < Banks; h++) begin
         logic [BankW-1:0] b;
-        logic [ SumW-1:0] total;
         b = BankW'(h + i);
-        total = '0;
-        for (int k = 0; k < RetireWidth; k++) begin
-          logic [BankW-1:0] term;
-          term = BankW'(h + k);
-          if (k <= i) begin
-            total = total + SumW'(front_bytes_q[term]);
-          end
-        end
-        all_ok = all_ok && front_valid_q[b];
-        lane_ok_at[h][i] = all_ok && total <= SumW'(RetireBytes);
-        bank_ok_at[h][b] = lane_ok_at[h][i];
+        lane_valid[i] = lane_valid[i] | head_onehot_q[h] & front_valid_q[b];
+      end
+      all_valid = all_valid && lane_valid[i];
+      lane_ok[i] = all_valid && fit_q[i];
+    end
+    take = go ? lane_ok : '0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_take[b] = 1'b0;
+      for (int h = 0; h < Banks; h++) begin
+        logic [BankW-1:0] lane;
+        lane = BankW'(b - h);
+        bank_take[b] = bank_take[b] | head_onehot_q[h] & take[lane];
       end
     end
-  end
-
-  always_comb begin
-    lane_ok = lane_ok_at[head_q[BankW-1:0]];
-    take = go ? lane_ok : '0;
-    bank_take = go ? bank_ok_at[head_q[BankW-1:0]] : '0;
     take_count = '0;
     for (int i = 0; i < RetireWidth; i++) begin
       take_count = take_count + (LaneW3 + 1)'(take[i]);
+    end
+  end
+
+  // the lanes taken are always a run from lane 0, so the count is also
+  // found one-hot from the run's end, without the adder
+  always_comb begin
+    take_onehot[0] = !take[0];
+    for (int n = 1; n < Banks; n++) begin
+      take_onehot[n] = take[n-1] && !take[n];
+    end
+    take_onehot[Banks] = take[Banks-1];
+    head_onehot_next = '0;
+    fit_next = '0;
+    ahead_next = '0;
+    for (int n = 0; n <= Banks; n++) begin
+      if (take_onehot[n]) begin
+        head_onehot_next = head_onehot_next | Banks'({head_onehot_q, head_onehot_q} >> (Banks - n));
+        fit_next = fit_next | fit_after[n];
+        ahead_next = ahead_next | ahead_shift[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_q <= '1;
+      ahead_bytes_q <= '0;
+      head_onehot_q <= Banks'(1);
+    end else begin
+      head_onehot_q <= head_onehot_next;
+      fit_q <= fit_next;
+      ahead_bytes_q <= ahead_next;
     end
   end
 
@@ -400,6 +459,28 @@ module abx_neighbor_reorder
 
   assign first_slot = rd_meta[s1_head_q].slot;
 
+  // slot table writes, registered at the border because the walker's load
+  // enable arrives late and fans out to every row; an entry of the slot
+  // retires several cycles after its load in any case
+  logic slot_wr_valid_q;
+  slot_t slot_wr_slot_q;
+  slot_info_t slot_wr_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wr_valid_q <= 1'b0;
+    end else begin
+      slot_wr_valid_q <= slot_info_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_info_valid_i) begin
+      slot_wr_slot_q <= slot_info_slot_i;
+      slot_wr_info_q <= slot_info_i;
+    end
+  end
+
   // slot table, banked by slot number because one beat spans at most eight
   // consecutive slots
   for (genvar sb = 0; sb < Banks; sb++) begin : g_slot_bank
@@ -410,8 +491,8 @@ module abx_neighbor_reorder
     assign read_lane = BankW'(sb) - first_slot[BankW-1:0];
 
     always_ff @(posedge clk_i) begin
-      if (slot_info_valid_i && slot_info_slot_i[BankW-1:0] == BankW'(sb)) begin
-        rows_q[slot_info_slot_i[BankW+:SlotRowW]] <= slot_info_i;
+      if (slot_wr_valid_q && slot_wr_slot_q[BankW-1:0] == BankW'(sb)) begin
+        rows_q[slot_wr_slot_q[BankW+:SlotRowW]] <= slot_wr_info_q;
       end
     end
 
@@ -426,7 +507,7 @@ module abx_neighbor_reorder
   end
 
   // slot numbers are wider than the table at small sizes
-  assign unused_slot_bits = ^{slot_info_slot_i, first_slot};
+  assign unused_slot_bits = ^{slot_wr_slot_q, first_slot};
 
   // two-beat output buffer, sized so that the read never waits on ready
   logic [1:0][RetireWidth-1:0] buf_valid_q;
@@ -481,6 +562,8 @@ module abx_neighbor_reorder
   `ABX_ASSERT_NEVER(
       AllocLanesGap,
       alloc_valid_i[1] && !alloc_valid_i[0] || alloc_valid_i[2] && !alloc_valid_i[1] || alloc_valid_i[3] && !alloc_valid_i[2])
+  `ABX_ASSERT(HeadOneHot, head_onehot_q == Banks'(1) << head_q[BankW-1:0])
+  `ABX_ASSERT(TakeIsRun, $onehot(take_onehot))
   `ABX_ASSERT_NEVER(BufferOverflow, 3'(buf_count_q) + 3'(inflight_q) > 3'd2 + 3'(pop))
   `ABX_ASSERT_HANDSHAKE(RetireStable, retire_valid_o[0], retire_ready_i, retire_valid_o)
   `ABX_ASSERT_IMPLIES(RetireLanesFromZero, retire_valid_o != '0, retire_valid_o[0])
@@ -491,14 +574,12 @@ module abx_neighbor_reorder
 
   for (genvar c = 0; c < CacheBanks; c++) begin : g_cache_checks
     `ABX_ASSERT_HANDSHAKE(CacheWriteStable, cache_wr_valid_i[c], cache_wr_ready_o[c], cache_wr_i[c])
+    `ABX_ASSERT_IMPLIES(CacheWriteInBank, cache_wr_valid_i[c],
+                        bank_of(cache_wr_i[c].entry) == BankW'(c))
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
     `ABX_ASSERT(BankTakeIsRotatedTake, bank_take[b] == take[BankW'(b)-head_q[BankW-1:0]])
-    `ABX_ASSERT_NEVER(CacheGrantsTwo, !$onehot0(cache_grant[b]))
-    `ABX_ASSERT_NEVER(CacheBeatsPort, cache_grant[b] != '0 && (port_active[0] && bank_of(
-                      port_wr_i[0].entry) == BankW'(b) || port_active[1] && bank_of(
-                      port_wr_i[1].entry) == BankW'(b)))
   end
 
   for (genvar i = 1; i < RetireWidth; i++) begin : g_lane_checks
@@ -510,7 +591,8 @@ module abx_neighbor_reorder
                         : prev_slot + 1'b1))
   end
 
-  if (DestSlots % Banks != 0 || RobEntries % Banks != 0 || (1 << IdxW) != RobEntries)
+  if (DestSlots % Banks != 0 || RobEntries % Banks != 0 || (1 << IdxW) != RobEntries
+      || CacheBanks != Banks)
   begin : g_bad_size
     $error("reorder sizes must be powers of two and slots a multiple of eight");
   end

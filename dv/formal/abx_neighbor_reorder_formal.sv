@@ -124,6 +124,7 @@ module abx_neighbor_reorder_formal
                 && cache_err_i[c] == cache_err_q[c]);
       end else if (cache_valid_i[c]) begin
         assume (writable(cache_entry_i[c]));
+        assume (cache_entry_i[c][2:0] == 3'(c));
         for (int d = 0; d < CacheBanks; d++) begin
           if (d != c && cache_valid_i[d]) begin
             assume (cache_entry_i[d] != cache_entry_i[c]);

@@ -204,7 +204,7 @@ class Bench:
                     port = item.index & 1 if self.ports > 1 else 0
                     self.port_pending[port].append(item)
                 else:
-                    self.cache_pending[self.rng.randrange(CACHE_BANKS)].append(item)
+                    self.cache_pending[item.index % CACHE_BANKS].append(item)
         self.allocated += count
         self.most_in_use = max(self.most_in_use, self.allocated - self.retired_reported)
         dut.alloc_valid_i.value = valid
