@@ -113,28 +113,50 @@ module abx_feature_cache_mshr
     look_full_o = look_found_o && !room_o[look_mshr_o];
   end
 
-  // next fill: lowest returned MSHR, once the previous one has sent every target
+  // next fill: lowest returned MSHR, picked a cycle ahead so that the fill
+  // line and the victim search start from flops. a returned MSHR stays so
+  // until its fill is taken, and the delivery that follows holds off the
+  // next fill until the pick has been made again.
+  logic pick_valid;
+  logic [MshrW-1:0] pick;
+  logic pick_valid_q;
+  logic [MshrW-1:0] pick_q;
+  logic [LineAddrW-1:0] pick_line_q;
   logic fill_valid;
   logic [MshrW-1:0] fill_mshr;
   logic fill_take;
 
   always_comb begin
-    fill_valid = 1'b0;
-    fill_mshr  = '0;
+    pick_valid = 1'b0;
+    pick = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (state_q[m] == M_RETURNED) begin
-        fill_valid = 1'b1;
-        fill_mshr  = MshrW'(m);
+        pick_valid = 1'b1;
+        pick = MshrW'(m);
       end
-    end
-    if (deliver_busy_q) begin
-      fill_valid = 1'b0;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+    end else begin
+      pick_valid_q <= pick_valid;
+      pick_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_line_q <= line_q[pick];
+  end
+
+  assign fill_valid = pick_valid_q && !deliver_busy_q;
+  assign fill_mshr = pick_q;
+
   // an errored fill skips the array write and needs no free data port
   assign fill_ready_o = fill_valid && !err_q[fill_mshr];
-  assign fill_line_o = line_q[fill_mshr];
+  assign fill_line_o = pick_line_q;
   assign fill_data_o = data_q[fill_mshr];
   assign fill_write_o = fill_ready_o && !fill_block_i;
   assign fill_take = fill_valid && (err_q[fill_mshr] || !fill_block_i);
@@ -241,6 +263,8 @@ module abx_feature_cache_mshr
   `ABX_ASSERT_IMPLIES(DeliverInRange, deliver_busy_q, sent_q < count_q[deliver_mshr_q])
   `ABX_ASSERT_IMPLIES(DeliverState, deliver_busy_q, state_q[deliver_mshr_q] == M_DELIVER)
   `ABX_ASSERT_NEVER(ErroredFillWrite, fill_write_o && err_q[fill_mshr])
+  `ABX_ASSERT_IMPLIES(FillReturned, fill_valid, state_q[fill_mshr] == M_RETURNED)
+  `ABX_ASSERT_IMPLIES(FillLineHeld, fill_valid, fill_line_o == line_q[fill_mshr])
   `ABX_ASSERT_HANDSHAKE(DeliverStable, deliver_valid_o, deliver_ready_i, deliver_o)
 
 `ifndef SYNTHESIS
