@@ -355,29 +355,59 @@ module abx_gather_issue
   logic [Lanes4:0][2:0] walk_next_lane;
   logic [Lanes4:0][EntriesW-1:0] walk_next_line;
 
+  // the walk in closed form: the steps left in each lane from the cursor on,
+  // capped at five, are summed, and step j lies in the first lane whose sum
+  // passes j. a lane without entries ends the walk.
   always_comb begin
-    logic [2:0] lane;
-    logic [EntriesW-1:0] line;
-    lane = cursor_lane_q;
-    line = cursor_line_q;
-    walk_next_lane[0] = lane;
-    walk_next_line[0] = line;
+    logic [Lanes4-1:0][EntriesW-1:0] ahead;
+    logic [Lanes4-1:0][2:0] steps;
+    logic [Lanes4-1:0][4:0] upto;
+    logic [4:0] sum;
+    logic open;
+    open = 1'b1;
+    sum = '0;
+    for (int k = 0; k < Lanes4; k++) begin
+      logic [2:0] lane;
+      logic [EntriesW-1:0] left;
+      lane = cursor_lane_q + 3'(k);
+      ahead[k] = (lane < 3'(Lanes4)) ? s_entries_q[lane[1:0]] : '0;
+      left = (k == 0) ? ahead[k] - cursor_line_q : ahead[k];
+      open = open && ahead[k] != '0;
+      steps[k] = !open ? 3'd0 : (left > EntriesW'(5)) ? 3'd5 : 3'(left);
+      sum = sum + 5'(steps[k]);
+      upto[k] = sum;
+    end
+    walk_next_lane[0] = cursor_lane_q;
+    walk_next_line[0] = cursor_line_q;
     for (int j = 0; j < Lanes4; j++) begin
-      walk_valid[j] = lane < 3'(Lanes4) && s_entries_q[lane[1:0]] != '0;
-      walk_lane[j]  = lane[1:0];
-      walk_line[j]  = line;
-      walk_final[j] = 1'b0;
-      if (walk_valid[j]) begin
-        if (line + EntriesW'(1) == s_entries_q[lane[1:0]]) begin
-          walk_final[j] = lane == 3'(Lanes4 - 1) || s_entries_q[lane[1:0]+2'd1] == '0;
-          lane = lane + 3'd1;
-          line = '0;
-        end else begin
-          line = line + EntriesW'(1);
+      logic [1:0] offset;
+      logic [4:0] passed;
+      logic ends;
+      logic [2:0] lane;
+      offset = '0;
+      for (int k = Lanes4 - 2; k >= 0; k--) begin
+        if (5'(j) < upto[k+1]) begin
+          offset = 2'(k + 1);
         end
       end
-      walk_next_lane[j+1] = lane;
-      walk_next_line[j+1] = line;
+      if (5'(j) < upto[0]) begin
+        offset = '0;
+      end
+      passed = (offset == '0) ? 5'd0 : upto[offset-2'd1];
+      lane = cursor_lane_q + 3'(offset);
+      ends = 5'(j + 1) == upto[offset];
+      walk_valid[j] = 5'(j) < upto[Lanes4-1];
+      walk_lane[j] = lane[1:0];
+      walk_line[j] = (offset == '0) ? cursor_line_q + EntriesW'(j) : EntriesW'(5'(j) - passed);
+      walk_final[j] = walk_valid[j] && ends
+          && (lane == 3'(Lanes4 - 1) || offset == 2'(Lanes4 - 1) || ahead[offset+2'd1] == '0);
+      if (walk_valid[j]) begin
+        walk_next_lane[j+1] = ends ? lane + 3'd1 : lane;
+        walk_next_line[j+1] = ends ? '0 : walk_line[j] + EntriesW'(1);
+      end else begin
+        walk_next_lane[j+1] = walk_next_lane[j];
+        walk_next_line[j+1] = walk_next_line[j];
+      end
     end
   end
 
@@ -468,20 +498,33 @@ module abx_gather_issue
   // reorder entries of this cycle
   rob_meta_t [Lanes4-1:0] emit_meta;
 
+  // per lane, the bytes of the first line and the row's end counted from the
+  // first line's start, formed beside the walk so that only a compare on the
+  // walked line is left after it
+  logic [Lanes4-1:0][6:0] first_len;
+  logic [Lanes4-1:0][RowBytesW:0] row_end;
+
+  always_comb begin
+    for (int l = 0; l < Lanes4; l++) begin
+      logic [6:0] room;
+      room = 7'(LineBytes) - 7'(s_offset_q[l]);
+      row_end[l] = (RowBytesW + 1)'(s_row_bytes) + (RowBytesW + 1)'(s_offset_q[l]);
+      first_len[l] = (s_row_bytes < RowBytesW'(room)) ? 7'(s_row_bytes) : room;
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < Lanes4; j++) begin
       logic [1:0] lane;
       logic [1:0] edge_lane;
       logic [EntriesW-1:0] line;
       logic [RowBytesW-1:0] row_off;
-      logic [RowBytesW-1:0] left;
-      logic [6:0] room;
+      logic full_line;
       lane = walk_lane[j];
       edge_lane = s_lane_q[lane];
       line = walk_line[j];
       row_off = '0;
-      left = '0;
-      room = '0;
+      full_line = (RowBytesW + 1)'(line) < (row_end[lane] >> 6);
       emit_meta[j] = '0;
       if (3'(edge_lane) < s_head_q.split || s_head_q.kind != ITEM_NODE) begin
         emit_meta[j].slot = s_head_q.slot;
@@ -504,10 +547,14 @@ module abx_gather_issue
         emit_meta[j].edge_last = line + EntriesW'(1) == s_entries_q[lane];
         emit_meta[j].byte_lo = (line == '0) ? s_offset_q[lane] : 6'd0;
         row_off = (line == '0) ? '0 : RowBytesW'({line, 6'd0}) - RowBytesW'(s_offset_q[lane]);
-        left = s_row_bytes - row_off;
-        room = 7'(LineBytes) - 7'(emit_meta[j].byte_lo);
         emit_meta[j].row_off = row_off;
-        emit_meta[j].byte_len = (left < RowBytesW'(room)) ? 7'(left) : room;
+        if (line == '0) begin
+          emit_meta[j].byte_len = first_len[lane];
+        end else if (full_line) begin
+          emit_meta[j].byte_len = 7'(LineBytes);
+        end else begin
+          emit_meta[j].byte_len = 7'(row_end[lane][5:0]);
+        end
       end
     end
   end

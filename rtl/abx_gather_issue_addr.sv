@@ -58,13 +58,41 @@ module abx_gather_issue_addr
     end
   end
 
-  // base and both halves
+  // base and both halves: one carry-save step, then 16-bit blocks whose
+  // upper two are formed for both carries in, so that no carry ripples
+  // through all 48 bits
+  addr_t save_sum;
+  addr_t save_carry;
+  logic [16:0] block0;
+  logic [1:0][16:0] block1;
+  logic [1:0][AddrW-33:0] block2;
+  logic carry1;
+  logic carry2;
+  addr_t row_addr;
+
+  always_comb begin
+    addr_t high_part;
+    addr_t low_part;
+    high_part = {high_q, 16'd0};
+    low_part = AddrW'(low_q);
+    save_sum = base2_q ^ high_part ^ low_part;
+    save_carry = ((base2_q & high_part) | (base2_q & low_part) | (high_part & low_part)) << 1;
+    block0 = 17'(save_sum[15:0]) + 17'(save_carry[15:0]);
+    for (int c = 0; c < 2; c++) begin
+      block1[c] = 17'(save_sum[31:16]) + 17'(save_carry[31:16]) + 17'(c);
+      block2[c] = save_sum[AddrW-1:32] + save_carry[AddrW-1:32] + (AddrW - 32)'(c);
+    end
+    carry1 = block0[16];
+    carry2 = block1[carry1][16];
+    row_addr = {block2[carry2], block1[carry1][15:0], block0[15:0]};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_addr_o <= '0;
       in_range_o <= 1'b0;
     end else begin
-      row_addr_o <= base2_q + {high_q, 16'd0} + AddrW'(low_q);
+      row_addr_o <= row_addr;
       in_range_o <= range2_q;
     end
   end
