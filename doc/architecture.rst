@@ -451,7 +451,9 @@ takes it, because the setting cannot change while ``cache_busy`` shows it.
 A bank handles one fill at a time. It delivers the line to the targets of
 the current fill one per cycle, in merge order, from a fill register, and
 only when no delivery is left does it take the next returned fill, lowest
-MSHR number first. An OKAY fill writes data and tag in one
+MSHR number first. That fill and its line are picked a cycle ahead into
+flops, so a read return reaches the arrays one cycle after the MSHR has
+recorded it. An OKAY fill writes data and tag in one
 cycle. The write waits while stage 3 holds a hit, because the data array has
 one port, or while stage 2 holds a request that hits the victim way. Stage 1
 takes no new request while the write waits, so the wait lasts at most two
@@ -510,10 +512,20 @@ another for metadata, with valid bits in flops. Port returns write their
 bank directly, and since port p only writes entries of parity p, each bank
 has at most one port writer. Cache outputs pass an 8 by 8 switch into small
 per-bank queues that lose to port writes and stall the cache pipeline when
-full. Retire reads up to 8 consecutive valid entries per cycle, one per bank,
-limited to 128 useful bytes, attaches the slot facts from the slot table and
-hands the beat to unpack. The slot table is replicated per retire lane
-because eight entries of eight different slots can retire in one cycle.
+full. Queue b holds entries of reorder bank b only, so each bank takes its
+own queue without a further choice. Retire reads up to 8 consecutive valid
+entries per cycle, one per bank, limited to 128 useful bytes, attaches the
+slot facts from the slot table and hands the beat to unpack. The slot table
+is replicated per retire lane because eight entries of eight different slots
+can retire in one cycle, and it is written one cycle after the walker's
+``slot_info``.
+
+The 128-byte limit is evaluated a cycle ahead. The byte counts of the 16
+entries from the head are held in flops in lane order, and for each of the
+nine counts that the select can take, the lanes that fit in the next beat
+are formed from them. The count taken then picks one of the nine results.
+A written entry can retire in the cycle after its write, and a marker in
+the second cycle after its allocation.
 
 Each entry that carries a read is written exactly once, by stage 4 of a
 cache bank (hit), by a fill delivery (MSHR target) or by its port
