@@ -244,8 +244,13 @@ module abx_neighbor_reorder
       if (!rst_ni) begin
         valid_q <= '0;
       end else begin
-        if (wr_en[b]) begin
-          valid_q[wr_row[b]] <= 1'b1;
+        for (int p = 0; p < 2; p++) begin
+          if (port_hit[b][p]) begin
+            valid_q[row_of(port_wr_i[p].entry)] <= 1'b1;
+          end
+        end
+        if (cache_take[b]) begin
+          valid_q[row_of(cache_wr_i[b].entry)] <= 1'b1;
         end
         if (alloc_hit[b] && alloc_marker) begin
           valid_q[alloc_row[b]] <= 1'b1;
@@ -257,10 +262,20 @@ module abx_neighbor_reorder
     end
 
     // the two rows that can be the candidate next cycle, with this cycle's
-    // writes passed through. a marker is not passed through, because the
-    // byte budget of the next cycle is formed now, before its bytes are in.
-    assign valid_here = valid_q[cand_row[b]] || wr_en[b] && wr_row[b] == cand_row[b];
-    assign valid_next = valid_q[next_row_q] || wr_en[b] && wr_row[b] == next_row_q;
+    // writes passed through, each source compared on its own so that the
+    // write select is not in the way. a marker is not passed through,
+    // because the byte budget of the next cycle is formed now, before its
+    // bytes are in.
+    always_comb begin
+      valid_here = valid_q[cand_row[b]]
+          || cache_take[b] && row_of(cache_wr_i[b].entry) == cand_row[b];
+      valid_next = valid_q[next_row_q]
+          || cache_take[b] && row_of(cache_wr_i[b].entry) == next_row_q;
+      for (int p = 0; p < 2; p++) begin
+        valid_here = valid_here || port_hit[b][p] && row_of(port_wr_i[p].entry) == cand_row[b];
+        valid_next = valid_next || port_hit[b][p] && row_of(port_wr_i[p].entry) == next_row_q;
+      end
+    end
 
     assign bytes_here[b] = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
         : bytes_q[cand_row[b]];
