@@ -33,3 +33,6 @@ SYN_SCRIPT := tools/synth.tcl
 syn_run = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_PARAMETERS='$(patsubst -G%,%,$(2))' \
   gatesyn $(SYN_SCRIPT) $(1) > $(1)/log.txt 2>&1 \
   || { tail -n 20 $(1)/log.txt; exit 1; }
+
+# netlist runs take the platform's cell models without their timing
+SIM_NETLIST_OPTIONS := -nospecify
