@@ -101,12 +101,17 @@ module abx_tb_top
     output logic irq
 );
 
+  // a synthesized netlist has its build fixed and no parameters
+`ifdef ABX_NETLIST
+  abx_top u_dut (
+`else
   abx_top #(
       .DEST_SLOTS(DEST_SLOTS),
       .CACHE_KB(CACHE_KB),
       .FEAT_OUTSTANDING(FEAT_OUTSTANDING),
       .FEAT_PORTS(FEAT_PORTS)
   ) u_dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .s_axil_awaddr_i(s_axil_awaddr),
