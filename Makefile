@@ -119,7 +119,7 @@ model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/syn build/pycache build/coverage build/ci
+	rm -rf build/test build/verilator build/elab build/syn build/netlist build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/

@@ -1,0 +1,3 @@
+../../rtl/abx_pkg.sv
+abx_tb_hold_check.sv
+abx_tb_top.sv
