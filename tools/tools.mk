@@ -35,4 +35,4 @@ syn_run = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_PARAMETERS='$(patsubst -G%,%,$(2
   || { tail -n 20 $(1)/log.txt; exit 1; }
 
 # netlist runs take the platform's cell models without their timing
-SIM_NETLIST_OPTIONS := -nospecify
+SIM_NETLIST_OPTIONS := -nospecify --build-threads 2
