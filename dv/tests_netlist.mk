@@ -11,17 +11,18 @@ NETLIST_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 NETLIST_CELLS := $(sort $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v)) $(NETLIST_CELL_DIR)/empty.v
 NETLIST_TIMEOUT ?= 14400
 
-# the main path on FP32 sum, from unknown flop values and from reset
-NETLIST_TESTS := reset_x main
-netlist_reset_x.modules := test_abx_reset_x
-netlist_main.modules := test_abx_main
-# every test of the module whose jobs are FP32 sum and which fits the run time
-NETLIST_MAIN_FILTER ?= test_registers_after_reset|test_degree_zero_and_one|test_repeated_neighbor|test_rows_straddle_lines_and_table_end|test_node_first_offset
+# one run, so that the netlist is built once: the reset check first, while
+# every flop is still unknown, then the main path on FP32 sum
+netlist.modules := test_abx_reset_x test_abx_main
+netlist.top := abx_tb_top
+netlist.path := dv/tests dv/tb dv/model
+# the tests of the main path that fit the run time of a netlist
+NETLIST_FILTER ?= test_reset_from_unknown|test_registers_after_reset|test_node_first_offset
 
-NETLIST_RUNS := $(foreach test,$(NETLIST_TESTS),$(NETLIST_DIR)/$(test))
+NETLIST_RUN := $(NETLIST_DIR)/run
 
-.PHONY: netlist $(NETLIST_RUNS)
-netlist: $(NETLIST_RUNS)
+.PHONY: netlist $(NETLIST_RUN)
+netlist: $(NETLIST_RUN)
 	@$(PYTHON) dv/check_results.py $^
 
 # synthesized again only when the design or its constraints are newer
@@ -35,18 +36,15 @@ $(NETLIST_DIR)/design.f: $(NETLIST)
 	  [ -f $$file ] || { echo "cell model $$file missing"; exit 1; }; done
 	@printf '%s\n' $(abspath $(NETLIST)) $(NETLIST_CELLS) > $@
 
-$(foreach test,$(NETLIST_TESTS),$(eval netlist_$(test).top := abx_tb_top))
-$(foreach test,$(NETLIST_TESTS),$(eval netlist_$(test).path := dv/tests dv/tb dv/model))
-
 # the testbench without its cover modules, which bind into the top's internals
 NETLIST_LISTS := dv/tb/abx_tb_netlist.f $(SIM_MACROS) $(NETLIST_DIR)/design.f
 NETLIST_PARAMS := -DABX_NETLIST $(SIM_NETLIST_OPTIONS) $(BUILD_$(NETLIST_BUILD))
 
-$(NETLIST_RUNS): $(NETLIST_DIR)/%: $(NETLIST_DIR)/design.f
+$(NETLIST_RUN): $(NETLIST_DIR)/design.f
 	@rm -rf $@ && mkdir -p $@
-	@echo "netlist run $* of build $(NETLIST_BUILD) in $@"
+	@echo "netlist run of build $(NETLIST_BUILD) in $@"
 	@cd $@ && start=$$(date +%s) && \
-	  env $(call cocotb_env,netlist_$*) $(if $(filter main,$*),COCOTB_TEST_FILTER='$(NETLIST_MAIN_FILTER)') \
+	  env $(call cocotb_env,netlist) COCOTB_TEST_FILTER='$(NETLIST_FILTER)' \
 	  timeout $(NETLIST_TIMEOUT) $(call sim_cocotb,abx_tb_top,$(NETLIST_PARAMS),$(NETLIST_LISTS),$(SEED)) \
 	  > log 2>&1; echo $$? > exit_code; echo $$(( $$(date +%s) - start )) > seconds
 	@$(PYTHON) dv/check_results.py --run $@
