@@ -208,6 +208,40 @@ lines starting with ``MEASURE``. The runs ``top_short_rows``,
 for a reason listed in Known Issues are named in ``dv/known_failures.txt``
 and reported apart.
 
+``test_abx_reset_x`` (run ``top_reset_x``, on the simulator only) starts the
+design with every flop unknown and ``rst_n`` low from time 0, with the
+handshake inputs low and every other input unknown. It fails if a valid,
+ready or interrupt output is high or unknown during reset, or unknown in any
+of the 64 idle cycles after the release. From the third cycle after the
+release it also expects every RREADY and BREADY high and every valid output
+and ``irq`` low. The outputs that still hold X are printed (the AR and W
+payloads of idle channels). It then reads ID and VERSION.
+
+``dv/regs/test_abx_regs_h.py`` (run ``regs_header``) checks
+``sw/include/abx_regs.h`` against this specification. It reads the register
+map, the field tables, the counter table and the SPLIT section from
+``doc/interface.rst`` and compares them with the values that the C compiler
+computes from the header (offsets of every register, ring and counter, field
+shifts and masks, reset values of ID, VERSION and SPLIT, counter indices).
+``test_registers_after_reset`` in ``test_abx_main`` reads VERSION as
+0x00010000 (interface version 1.0) on the design.
+
+Netlist runs
+------------
+
+``make netlist`` runs the synthesized top in the simulator with the
+platform's standard-cell models (``*RVT*.v`` and ``empty.v`` of
+``verilog/stdcell``, without timing) and the macro models of
+``rtl/abx_macros_sim.f``. It takes the netlist of ``NETLIST_BUILD``
+(``nocache`` unless given) from ``build/syn/BUILD/abx_top.v`` and synthesizes
+the build first where the netlist is missing or older than the design. The
+run is one simulation, every flop starting unknown, of
+``test_reset_from_unknown`` first and then the tests of ``test_abx_main``
+named by ``NETLIST_FILTER``. The testbench is compiled with ``ABX_NETLIST``
+defined, which instantiates the top without parameters, and without the
+cover modules of ``dv/tb/abx_tb.f``, which bind into the top's internals. The
+design's own assertions are not in a netlist. It runs outside CI.
+
 Formal proofs
 =============
 
