@@ -233,7 +233,7 @@ Netlist runs
 platform's standard-cell models (``*RVT*.v`` and ``empty.v`` of
 ``verilog/stdcell``, without timing) and the macro models of
 ``rtl/abx_macros_sim.f``. It takes the netlist of ``NETLIST_BUILD``
-(``nocache`` unless given) from ``build/syn/BUILD/abx_top.v`` and synthesizes
+(``default`` unless given, ``nocache`` needing about a third less memory) from ``build/syn/BUILD/abx_top.v`` and synthesizes
 the build first where the netlist is missing or older than the design. The
 run is one simulation, every flop starting unknown, of
 ``test_reset_from_unknown`` first and then the tests of ``test_abx_main``

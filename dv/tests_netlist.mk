@@ -4,7 +4,7 @@ $(eval $(call cocotb_test,top_reset_x,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,te
 # make netlist: the synthesized top of one build in the simulator, from unknown
 # flop values, with the platform's cell models. It runs outside CI and
 # synthesizes the build first where its netlist is missing.
-NETLIST_BUILD ?= nocache
+NETLIST_BUILD ?= default
 NETLIST := build/syn/$(NETLIST_BUILD)/abx_top.v
 NETLIST_DIR := build/netlist/$(NETLIST_BUILD)
 NETLIST_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
