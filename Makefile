@@ -120,7 +120,7 @@ model:
 	bash dv/protocol/run_models.sh
 
 clean:
-	rm -rf build/test build/verilator build/elab build/syn build/pnr build/pycache build/coverage build/ci
+	rm -rf build/test build/verilator build/elab build/syn build/pnr build/netlist build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
 # tree in build/mutants/

@@ -48,3 +48,6 @@ pnr_equiv = SYN_STUBS=$(abspath $(SYN_STUBS)) SYN_FILE_LISTS='$(abspath $(SYN_FI
   SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   EQUIV_BUDGET_S=$(PNR_EQUIV_BUDGET_S) EQUIV_THREADS=$(PNR_CORES) \
   bash tools/pnr_equiv.sh $(1) $(2) '$(patsubst -G%,%,$(3))' $(4) $(5)
+
+# netlist runs take the platform's cell models without their timing
+SIM_NETLIST_OPTIONS := -nospecify --build-threads 2
