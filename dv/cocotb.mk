@@ -6,6 +6,8 @@ SIMS := $(SIM_MAIN) verilator
 SEED ?= 1
 TEST_TIMEOUT ?= 3000
 VERILATOR_BUILD_JOBS ?= 2
+# large generated functions are split so that they compile in parallel
+VERILATOR_SPLIT_CFUNCS ?= 2000
 # every Verilator build counts line, branch and cover point hits, so make
 # coverage reads the data of the test runs themselves
 VERILATOR_COVERAGE ?= --coverage-line --coverage-user
@@ -32,9 +34,15 @@ cocotb_env = COCOTB_TOPLEVEL=$($(1).top) \
   PYTHONPATH=$(subst $(space),:,$(abspath $($(1).path))) \
   PYTHONPYCACHEPREFIX=$(CURDIR)/build/pycache
 
+# cocotb reaches only the toplevel's own signals and parameters and the few
+# internal ones in dv/cocotb_public.vlt, so only those are public. making the
+# whole design public kept every net and made the top's C++ take most of an
+# hour to compile.
 # $(call verilator_build,directory,top,parameters,file lists)
-verilator_build = verilator --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
-  --vpi --public-flat-rw --assert $(VERILATOR_COVERAGE) --timescale 1ns/1ps \
+verilator_build = printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $(2) > $(1)/public.vlt && \
+  verilator --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
+  --vpi $(1)/public.vlt $(abspath dv/cocotb_public.vlt) --output-split 20000 --output-split-cfuncs $(VERILATOR_SPLIT_CFUNCS) \
+  --assert $(VERILATOR_COVERAGE) --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module $(2) $(3) $(addprefix -F ,$(abspath $(4))) \
   -Mdir $(1) --prefix Vtop -o Vtop \
