@@ -26,7 +26,7 @@ ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.csv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
-COPIED = ["Makefile", "tools", "syn", "dv", "rtl"]
+COPIED = ["Makefile", "tools", "syn", "pnr", "dv", "rtl"]
 SKIPPED = shutil.ignore_patterns("build", "__pycache__", "sim_build", "results.xml", "*.pyc")
 FAILED_TEST = re.compile(r"cocotb\.regression\s+(\S+) failed")
 # the lines that dv/check_results.py counts as an HDL error, such as a failed assertion
