@@ -244,7 +244,7 @@ Command processor
 The command processor owns the register file, the four rings and the four
 job contexts. Selection is a priority pick with one rotation pointer per
 priority level. The selected ring's descriptor is read with one descriptor
-port request, checked in four cycles (the fit check uses one 32 by 16 bit
+port request, checked in five cycles (the fit check uses one 32 by 16 bit
 multiply), and either dispatched, held in the ring's own descriptor buffer
 for a fence, or turned into an INVALID or fetch-error job. Dispatch loads a
 context (decoded fields, chunk count, row slot, rows per group, partial

@@ -43,6 +43,8 @@ module abx_cmd_check
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
+  logic s4_valid_q;
+  logic [3:0][23:0] part_q;
   logic [39:0] prod_lo_q;
   logic [39:0] prod_hi_q;
   logic [BadBits-1:0] bad_q;
@@ -110,8 +112,9 @@ module abx_cmd_check
   // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
   // rows * stride + row_bytes <= lines * 64 + stride, so the product needs no
   // decrement in front of it. the multiplier operands are registered first, away
-  // from the ring select, and the 32 x 16 product is split into two 32 x 8 halves
-  // to keep each stage within the clock.
+  // from the ring select, and the 32 x 16 product is formed from four 16 x 8
+  // parts, summed into two 32 x 8 halves a stage later, to keep each stage
+  // within the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q  <= 1'b0;
@@ -120,6 +123,8 @@ module abx_cmd_check
       s1_valid_q  <= 1'b0;
       s2_valid_q  <= 1'b0;
       s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
+      part_q      <= '0;
       prod_lo_q   <= '0;
       prod_hi_q   <= '0;
       bad_q       <= '0;
@@ -132,6 +137,7 @@ module abx_cmd_check
       s1_valid_q <= s0_valid_q;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
 
       if (in_valid_i) begin
         rows_q   <= desc.feat_rows;
@@ -140,20 +146,28 @@ module abx_cmd_check
 
       // stage 1: partial products and early checks
       if (s0_valid_q) begin
-        prod_lo_q   <= 40'(rows_q) * 40'(stride_q[7:0]);
-        prod_hi_q   <= 40'(rows_q) * 40'(stride_q[15:8]);
+        part_q[0]   <= 24'(rows_q[15:0]) * 24'(stride_q[7:0]);
+        part_q[1]   <= 24'(rows_q[31:16]) * 24'(stride_q[7:0]);
+        part_q[2]   <= 24'(rows_q[15:0]) * 24'(stride_q[15:8]);
+        part_q[3]   <= 24'(rows_q[31:16]) * 24'(stride_q[15:8]);
         bad_q       <= bad_early;
         rows_zero_q <= desc.feat_rows == '0;
       end
 
-      // stage 2: sums
+      // stage 2: halves
       if (s1_valid_q) begin
+        prod_lo_q <= 40'(part_q[0]) + (40'(part_q[1]) << 16);
+        prod_hi_q <= 40'(part_q[2]) + (40'(part_q[3]) << 16);
+      end
+
+      // stage 3: sums
+      if (s2_valid_q) begin
         need_q <= ProdW'(prod_lo_q) + (ProdW'(prod_hi_q) << 8) + ProdW'(row_bytes);
         room_q <= (RoomW'(desc.feat_lines) << 6) + RoomW'(desc.feat_stride);
       end
 
-      // stage 3: fit and context
-      if (s2_valid_q) begin
+      // stage 4: fit and context
+      if (s3_valid_q) begin
         ctx_q <= ctx_d;
       end
     end
@@ -200,9 +214,9 @@ module abx_cmd_check
     end
   end
 
-  assign out_valid_o = s3_valid_q;
+  assign out_valid_o = s4_valid_q;
   assign ctx_o = ctx_q;
 
-  `ABX_ASSERT_NEVER(OverlappingChecks, in_valid_i && (s0_valid_q || s1_valid_q || s2_valid_q))
+  `ABX_ASSERT_NEVER(OverlappingChecks, in_valid_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q))
 
 endmodule
