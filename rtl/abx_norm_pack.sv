@@ -129,9 +129,12 @@ module abx_norm_pack
   assign cur_half = cur_short && cur_q.lane_base[5];
   assign cur_entries = cur_row && cur_wide ? 2'd2 : 2'd1;
 
-  // rows of a failed or aborted job are dropped here, their words released
+  // rows of a failed or aborted job are dropped here, their words released.
+  // an abort is taken only between chunks, because a chunk cut after its even
+  // partial would leave that partial held in the pairing stages.
   assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
-      && cur_q.partials_used != '0 && !failed_q[cur_q.info.tag] && !job_abort_i[cur_q.info.tag];
+      && cur_q.partials_used != '0 && !failed_q[cur_q.info.tag]
+      && !(job_abort_i[cur_q.info.tag] && cur_partial_q == '0);
   assign cur_zeros = cur_q.info.kind == ITEM_ZERO && !failed_q[cur_q.info.tag]
       && !job_abort_i[cur_q.info.tag];
   assign cur_end = cur_q.info.kind == ITEM_JOB_END;
