@@ -24,10 +24,16 @@ Features not yet built
      - Normalization emits one row per output piece, so rows shorter than a
        line (an 8-element FP32 row is 32 bytes) leave at one row per cycle
        and use only part of the write port.
-   * - place and route, equivalence, netlist simulation
-     - ``make synth`` synthesizes and times both builds at full size. No
-       layout, equivalence check or gate-level run exists, and no netlist has
-       been started from X.
+   * - layout of the reduction tree and normalization
+     - ``make pnr`` holds both units in its list and synthesizes them (339,000
+       and 420,000 cells), but neither has been taken through the router, so
+       no layout, timing or equivalence figure exists for them. Their lane
+       count is a package constant, so a reduced-size run needs an RTL change.
+   * - netlist runs beyond the main path
+     - ``make netlist`` runs the reset check from unknown values and two tests
+       of the main path on the synthesized top. The rest of the top-level
+       tests were not run on a netlist, because the netlist simulates at
+       about 1.5 to 2 cycles a second.
 
 Targets missed
 ==============
@@ -41,32 +47,31 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - default build on main: -889 ps on the layout estimate (3,389 ps),
-       -997 ps with ideal clocks, TNS -8,306 ns. Before the edge-beat join,
-       the filled max and min groups, the abort hold and the access-side
-       restructuring were merged, the same flow reached -111 ps (2,611 ps)
-       and -171 ps.
+     - default build: -27.0 ps on the layout estimate (2,527 ps, 396 MHz),
+       -89.6 ps with ideal clocks, TNS -7.0 ns over 257 endpoints. The run
+       before the last normalization change gave +2.0 ps and -48.9 ps over 21
+       endpoints. Before this attempt: -889 ps and -997 ps.
      - 2,500 ps
-     - The worst paths run from the index streamer's demand pointer through
-       the edge-beat join into the beat register and into the 64-bit
-       index-stall counter in writeback (about 50 levels), and through
-       unpack's row counting of the filled groups. The synthesis tool
-       relaxes the whole clock when one path misses by far, so every unit
-       reads worse in that run. Earlier attempts fixed the reorder retire
-       select, the FP32 adder and multiplier stages, the writeback row
-       offset, the gather issue multiply, the walker and the cache switch.
-       Still open besides: the scaler's rounding and product sum, the degree
-       reciprocal and the FP32 multiplier's rounding stage.
-   * - CI run time
-     - 61 minutes on 8 cores (``.ci/run`` from a clean clone, of which the
-       top's Verilator build took 58)
-     - half an hour
-     - The top's Verilator build with coverage puts most of the design into a
-       few very large C++ files, which compile on one core each. The other
-       steps ran beside it, the longest being the reduction harness's
-       Verilator build (29 minutes). Making only the
-       testbench top public to the VPI would shrink the generated code by
-       about a third, which was not tried.
+     - Second attempt on the merged design. The remaining failing
+       endpoints are the reduction's fill flags into the node-result queue
+       entries (about 42 levels), the index streamer's allocation pointer
+       into its read flags, and in the other run the walker's start path
+       (context select of the started job, then the first and final
+       row-pointer addresses, two 48-bit adds, into the request line). The
+       edge-beat join, the index-stall counter, unpack's row counting,
+       normalization's multipliers and reciprocal, the reorder retire
+       select, the cache fill pick, gather's line walk and the fit check's
+       multiply were restructured and now meet. Results move by about 50
+       ps between runs of the synthesis tool.
+   * - layout passes at both corners (``make pnr``)
+     - neighbor reorder: worst hold slack -107.9 ps at the write-data pins of
+       the fakeregfile_128x64 macros after global routing and 27,054 hold
+       buffers, worst setup +48.1 ps; not detail-routed
+     - no negative slack, every net routed, no DRC violation
+     - One attempt. The clock tree reached 428 to 784 ps of latency with
+       356 ps of skew over 21 levels. A second attempt would lower the
+       utilization or density for this unit to give the hold buffers room.
+       The feature-cache bank passes.
 
 Weaknesses
 ==========
@@ -93,16 +98,38 @@ Weaknesses
      - The constraints do not time asynchronous clear pins, because the reset
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
-   * - access-side timing fixes
-     - The gather issue multiply, index streamer limit, walker line count and
-       split decision, and cache switch pick were restructured without added
-       latency and synthesized unit by unit. Gather issue's stride register
-       still drives every product of its lane, and the walker's start path
-       (two 48-bit adds behind the start-tag select) missed by 51 ps when the
-       walker was synthesized alone.
-   * - normalization file size
-     - ``abx_norm_pack.sv`` holds about 720 lines of logic, past the 600-line
-       guide.
+   * - unit port paths
+     - Synthesized alone against the 600 ps port budget, a few port paths
+       miss: unpack's retire input into its queue (-81 ps), the reduction's
+       group input into the node-result queue (-232 ps), the walker's context
+       input (-62 ps). The reduction's group ready and the index streamer's
+       item ready are combinational from their inputs. In the full design
+       these ports are driven from registers, and only the reduction's queue
+       path remains among the failing endpoints.
+   * - timing by structure
+     - Several adders are written as prefix or carry-select adders in the RTL
+       (normalization's multipliers, gather's row address, writeback's
+       counters), because synthesis otherwise builds ripple chains once its
+       own estimate is met. Small equivalent rewrites of gather issue moved
+       one path by 145 ps.
+   * - simulation-only invariants of the timing changes
+     - The index streamer compares a looked-up line with the allocation
+       frontier on 8 bits, which holds only while a line is at most 64 lines
+       behind and one ahead. The counter halves assume that the lower-half
+       wrap flag agrees with the count. Both are checked by assertions in
+       simulation and are not proved. The counter carry is tested by setting
+       the counter flops from the testbench.
+   * - normalization area and file size
+     - The multipliers' plain AND-array rows added 7% to normalization's
+       area. ``abx_norm_pack.sv`` still holds about 700 lines, past the
+       600-line guide.
+   * - abort inside a chunk
+     - Normalization takes an abort only between chunks. A job aborted while
+       a chunk's partials are being read finishes that chunk's reads, so one
+       more output entry of the aborted job can reach writeback. Before this
+       rule a chunk cut after its even partial left the partial held in the
+       pairing stages, which the pairing assertions caught in
+       ``top_errors`` test_abort.
    * - odd partial counts on long rows
      - A chunk of more than 32 lanes with an odd number of partials in use
        takes one cycle more than its reads in normalization.
@@ -126,8 +153,8 @@ Weaknesses
        range out only once 80 to 95 nodes of the current job are left
        (design review R3-4), so low-degree jobs still lose part of a round
        trip at each boundary. ``make test-top_max_pooling_low_degrees``
-       prints the stall share on 300-node max-pooling jobs: 8.9% of cycles at
-       average degree 8 and 25.6% at degree 5, with 3.32 and 2.71 edges per
+       prints the stall share on 300-node max-pooling jobs: 9.6% of cycles at
+       average degree 8 and 25.6% at degree 5, with 3.39 and 2.70 edges per
        cycle.
    * - edge beats of short nodes
      - A beat holds at most two slots, and an item that finds the beat
@@ -170,5 +197,37 @@ Weaknesses
        ReturnWasOutstanding assertion, runs on the simulator only.
    * - new top-level runs on one simulator
      - The short-row mixes, the held port-1 change, dispatch priority,
-       low-degree pooling and the abort-with-reads-held runs are registered
-       on the simulator only.
+       low-degree pooling, the abort-with-reads-held runs and the RTL reset
+       check from unknown values are registered on the simulator only.
+   * - package functions not in coverage
+     - The Verilator builds make only the testbench top and three named
+       signals public to the VPI, which cut the top's build from about an
+       hour to a quarter of an hour. Without whole-design access Verilator
+       folds the package's functions into their callers and records no line
+       or branch of ``abx_pkg.sv`` (42 lines and 18 branches in a
+       ``top_ops`` run before the change, 34 and 9 of them hit).
+   * - waived loop-bound mutant
+     - Row m023 of the mutation table (deliberate test bugs) lets unpack's
+       beat loop run one pass past the last lane, which writes only outside
+       the array. Its unit test failed on the mutated copy in two runs and
+       passed in a later one, so the row is waived rather than counted as
+       killed or equivalent.
+   * - layout constraints and models
+     - Unit port delays are relative to the ideal clock at the port, while
+       the unit's flops see 300 to 800 ps of clock-tree latency, so input
+       hold and output setup are pessimistic and input setup and output hold
+       optimistic. The fakeram7 and fakeregfile macros have one Liberty model,
+       used at both corners. Units are laid out alone, so paths between units
+       are not checked in layout.
+   * - equivalence scope
+     - The layout equivalence check lets registers merge or duplicate, treats
+       glitches on a best-effort basis and has no clock-crossing sign-off.
+   * - netlist run memory
+     - ``make netlist`` needs about 14 GB for the default build (10 GB for the
+       cache-less build). On a shared machine the kernel ended several runs.
+   * - register header check
+     - ``make test-regs_header`` compares the header with the specification's
+       register tables only, not the descriptor, completion-record, error or
+       status encodings. The specification's SPLIT register says bits 31:6
+       hold T, and the check reads T as the unshifted register value, which
+       the reset value 0x800 fits.

@@ -439,6 +439,13 @@ so the generate branches of parameter sets that run on the simulator alone
 (no cache, 16 and 128 slots, one feature port, 32 and 256 reads outstanding)
 appear only where a unit test builds them.
 
+Each Verilator build makes public to the VPI only the signals and parameters
+of its toplevel and the few internal signals that tests read, which are named
+in ``dv/cocotb_public.vlt``. With the whole design public, most of the logic
+became one very large function that took most of an hour to compile. Without
+it, Verilator folds the package's functions into their callers, so
+``abx_pkg.sv`` has no lines or branches of its own in the figures.
+
 Exclusions
 ----------
 

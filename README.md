@@ -84,16 +84,16 @@ make target.
 | Use case | Figure | Requirement | Make target |
 |---|---|---|---|
 | 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 2.000 | at least 1.8 | `make test-top_usecase_1_bypass` |
-| 1, the same with the cache on, cold | 1.994 | at least 1.8 | `make test-top_usecase_1_cached` |
+| 1, the same with the cache on, cold | 1.996 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
 | 2, max pooling on 16-element BF16 rows, edges per cycle | 3.90 | at least 3.5 | `make test-top_usecase_2` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.32 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 2.71 | none | `make test-top_max_pooling_low_degrees` |
-| 3, tree busy cycles on R-MAT with one feature port | 94.7% | at least 85% | `make test-top_usecase_3` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.39 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 2.70 | none | `make test-top_max_pooling_low_degrees` |
+| 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
 
-Coverage of `rtl/` from the Verilator runs of `make test`: 98.6% of lines
-and 96.2% of branches, and all 52 cover points and covergroup bins hit
+Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
+and 96.7% of branches, and all 52 cover points and covergroup bins hit
 (`make coverage`).
 
 ## Synthesis
@@ -102,15 +102,47 @@ and 96.2% of branches, and all 52 cover points and covergroup bins hit
 slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
-synthesis tool's layout estimate with a 5% derate. The default build as on
-main gave the figures below, and the 400 MHz target is missed.
+synthesis tool's layout estimate with a 5% derate. `make synth-default` on
+main gave the figures below, which miss 400 MHz by 27 ps on the estimate and
+by 90 ps with ideal clocks, on 257 endpoints in the reduction's node-result
+queue and the index streamer. Results move by about 50 ps between runs: the
+same target on the commit before the last normalization change gave +2 ps on
+the estimate and -49 ps with ideal clocks. The misses are listed in the known
+issues.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | -889 ps | 3,389 ps (295 MHz) | -997 ps | -8,306 ns | 2,165,114 | 404,952 | 311,120 um2 | 405,863 um2 |
+| default | -27.0 ps | 2,527 ps (396 MHz) | -89.6 ps | -7.0 ns | 2,119,333 | 407,302 | 305,054 um2 | 399,797 um2 |
 
 The macros used are 16 fakeram7_256x256, 64 fakeregfile_128x64, 154
-fakeregfile_32x46 and 89 fakeregfile_64x64. No layout figure exists yet.
+fakeregfile_32x46 and 89 fakeregfile_64x64.
+
+## Place and route
+
+`make pnr` lays out units one by one at full size: each is synthesized on its
+own, taken through the stock OpenROAD flow scripts on ASAP7 by the router at
+the WC and BC corners with its SRAM macros, and its routed netlist is proved
+equal to its RTL by the equivalence checker. `make pnr-UNIT` runs one unit.
+Settings, constraints and pass criteria are in
+[doc/implementation.rst](doc/implementation.rst). The list holds the neighbor
+reorder buffer, a feature-cache bank, the reduction tree and normalization.
+
+| Unit | Cells | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|
+| feature-cache bank | 84,884 | 16,878 um2 | 679.8 / 61.6 ps | 1,032.3 / 13.6 ps | 0 | 0 | proved | `make pnr-feature_cache_bank` |
+
+The neighbor reorder misses hold and was not detail-routed, and the reduction
+tree and normalization have not been laid out (see the known issues).
+
+## Netlist checks
+
+`make netlist` synthesizes the default build if its netlist is out of date and
+runs it in the simulator with the platform's cell models, every flop starting
+unknown. The reset check requires every valid, ready and interrupt output of
+the top to be known and idle out of reset. Two main-path tests follow, the
+register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
+against the model. On the default build of main (2.12 million cells) all
+three passed in 475 seconds, in about 14 GB of memory.
 
 ## Layout
 
@@ -122,6 +154,7 @@ fakeregfile_32x46 and 89 fakeregfile_64x64. No layout figure exists yet.
 | `dv/` | the reference model (`dv/model`), the top-level testbench (`dv/tb`) and tests (`dv/tests`), unit tests (`dv/unit`), the formal harnesses (`dv/formal`), the coverage report and exclusions (`dv/coverage`), the protocol models (`dv/protocol`) and the mutation table (`dv/mutants`) |
 | `doc/` | interface specification, architecture, implementation, design review, verification plan, protocol models, known issues |
 | `syn/` | synthesis constraints, settings and the report summary script |
+| `pnr/` | layout configuration, constraints, final-report script and the report reader |
 | `sw/include/abx_regs.h` | register and memory-format header |
 | `tools/` | everything specific to the team's simulator, synthesis tool, router and equivalence checker; see [tools/README.rst](tools/README.rst) |
 
@@ -154,4 +187,6 @@ CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. `make synth` and `make model` run outside CI.
+with the machine. A clean `.ci/run` with an empty HOME took 25 minutes on 8
+cores.
+`make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
