@@ -200,7 +200,7 @@ Channels
      - 8 valids, one ready for the beat
    * - ``grp``
      - unpack, reduction
-     - ``lane_group_t`` (2,565 bits)
+     - ``lane_group_t`` (3,774 bits)
      - valid/ready
    * - ``node``
      - reduction, normalization
@@ -529,10 +529,10 @@ per-bank queues that lose to port writes and stall the cache pipeline when
 full. Queue b holds entries of reorder bank b only, so each bank takes its
 own queue without a further choice. Retire reads up to 8 consecutive valid
 entries per cycle, one per bank, limited to 128 useful bytes, attaches the
-slot facts from the slot table and hands the beat to unpack. The slot table
-is replicated per retire lane because eight entries of eight different slots
-can retire in one cycle, and it is written one cycle after the walker's
-``slot_info``.
+slot facts from the slot table and hands the beat to unpack. The eight
+entries of a beat belong to at most eight consecutive slots, so the slot
+table is split into eight banks by slot number bits 2:0, each read once per
+cycle. It is written one cycle after the walker's ``slot_info``.
 
 The 128-byte limit is evaluated a cycle ahead. The byte counts of the 16
 entries from the head are held in flops in lane order, and for each of the
@@ -716,68 +716,200 @@ bits 31:4 predicts, so a read always sees the whole count.
 Storage
 =======
 
-Every array above 4,096 bits sits behind ``abx_ram_1p`` (one port) or
-``abx_ram_1r1w`` (one read, one write port). The wrappers tile the array over
-the platform macro shape that wastes the fewest bits (fewest tiles on a tie)
-and keep smaller arrays in flops. One-port arrays map to fakeram7 macros,
+Arrays that are written and read one word at a time sit behind the RAM
+wrappers ``abx_ram_1p`` (one port) and ``abx_ram_1r1w`` (one read and one
+write port). Queues use ``abx_fifo``, which keeps its words in
+``abx_ram_1r1w``. A wrapper keeps an array of up to 4,096 bits in flops and
+tiles a larger one over the platform macro shape that wastes the fewest bits,
+the fewest tiles deciding a tie. One-port arrays map to fakeram7 macros and
 two-port arrays to fakeregfile macros. The shape tables and the tiling choice
-are kept once, in the package ``abx_ram_pkg``, for both wrappers. A flop
-array or FIFO whose depth is not a power of two (the ID tables and ID free
-lists at 192 entries) reads 0 for an address past its end, so synthesis and
-simulation agree on every read. Mapping at the default build:
+are kept once, in the package ``abx_ram_pkg``, for both wrappers. A queue in
+macros also holds two words in output flops, because the macro answers one
+cycle after the read. A flop array or queue whose depth is not a power of two
+(the ID tables and ID free lists at 192 entries) reads 0 for an address past
+its end, so synthesis and simulation agree on every read.
+
+Arrays that take or give several words in one cycle are flop arrays of their
+unit, whatever their size: the job contexts, the row-pointer window, the
+MSHRs, the slot table, the reorder byte counts and output buffer, unpack's
+input queue, the reduction's node-result queue and the counters.
+
+The default build places these arrays in macros. ``make synth-default``
+lists the same 323 macros: 64 fakeregfile_128x64, 154 fakeregfile_32x46, 89
+fakeregfile_64x64 and 16 fakeram7_256x256.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 14 36
+   :widths: 30 16 14 14 26
 
    * - Array
-     - Size
-     - Wrapper
-     - Macros
+     - Unit
+     - Words x bits
+     - Ports
+     - Macros per array
    * - reorder data, per bank (8)
+     - neighbor reorder
      - 128 x 512
-     - 1r1w
-     - 8 fakeregfile 128x64
+     - 1 read, 1 write
+     - 8 fakeregfile_128x64
    * - reorder metadata, per bank (8)
+     - neighbor reorder
      - 128 x 142
-     - 1r1w
-     - 16 fakeregfile 32x46
+     - 1 read, 1 write
+     - 16 fakeregfile_32x46
    * - cache data, per bank (8)
+     - feature cache
      - 256 x 512
-     - 1p
-     - 2 fakeram7 256x256
-   * - cache tags, per bank (8)
-     - 32 x 272
-     - 1p
-     - 13 fakeram7 64x21
+     - 1
+     - 2 fakeram7_256x256
+   * - index buffer, per stream (2) and beat half (2)
+     - index streamer
+     - 64 x 256
+     - 1 read, 1 write
+     - 4 fakeregfile_64x64
    * - accumulator pool, two copies
+     - reduction
      - 64 x 2,048
-     - 1r1w
-     - 32 fakeregfile 64x64 each
-   * - index buffer, per stream (2)
-     - 128 x 256
-     - 1r1w
-     - 4 fakeregfile 128x64
-   * - slot table, per retire lane (8)
-     - 64 x 110
-     - 1r1w
-     - 2 fakeregfile 64x64
-   * - MSHR targets and fill register, per bank
-     - under 4,096 bits
-     - flops
-     - none
-   * - ID tables, feature ports
-     - 192 x 11
-     - flops
-     - none
-   * - job contexts
-     - 4 x 536
-     - flops
-     - none
+     - 1 read, 1 write
+     - 32 fakeregfile_64x64
+   * - entry queue
+     - normalization
+     - 32 x 1,192
+     - 1 read, 1 write
+     - 26 fakeregfile_32x46
+   * - line queue
+     - writeback
+     - 64 x 576
+     - 1 read, 1 write
+     - 9 fakeregfile_64x64
 
-With a 32 KB cache a data bank is 64 x 512 (2 fakeram7 64x256) and a tag bank
-8 x 288 bits in flops. With 256 reorder entries a data bank is 32 x 512
-(12 fakeregfile 32x46).
+The flop arrays of about 1,000 bits or more at the default build are listed
+below. Pipeline and holding registers are not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 14 26 14
+
+   * - Array
+     - Unit
+     - Words x bits
+     - Ports
+     - Written as
+   * - descriptor buffer, per ring (4) and beat (2)
+     - command processor
+     - 4 x 256
+     - 1 read, 1 write
+     - wrapper
+   * - job contexts
+     - command processor
+     - 4 x 536
+     - 1 write, every word read
+     - unit
+   * - row-pointer window
+     - CSR walker
+     - 8 x 512
+     - 1 write of 256 bits, two 32-bit reads, one line read
+     - unit
+   * - edge-beat queue
+     - index streamer
+     - 4 x 386
+     - 1 read, 1 write
+     - queue
+   * - request queue
+     - gather issue
+     - 8 x 453
+     - 1 read, 1 write
+     - queue
+   * - ID table, per feature port (2)
+     - AXI read manager
+     - 192 x 12
+     - 1 read, 1 write
+     - wrapper
+   * - ID free list, per feature port (2)
+     - AXI read manager
+     - 192 x 8
+     - 1 read, 1 write
+     - queue
+   * - tags, per bank (8) and way (8)
+     - feature cache
+     - 32 x 34
+     - 1
+     - wrapper
+   * - MSHR line data, per bank (8)
+     - feature cache
+     - 8 x 512
+     - 2 writes (one per port), 2 reads
+     - unit
+   * - MSHR targets, per bank (8)
+     - feature cache
+     - 64 x 10
+     - 1 read, 1 write
+     - unit
+   * - hit queue, per bank (8)
+     - feature cache
+     - 4 x 523
+     - 1 read, 1 write
+     - queue
+   * - reorder write queue, per bank (8)
+     - feature cache
+     - 2 x 523
+     - 1 read, 1 write
+     - queue
+   * - slot table, per slot bank (8)
+     - neighbor reorder
+     - 8 x 110
+     - 1 read, 1 write
+     - unit
+   * - byte counts, per bank (8)
+     - neighbor reorder
+     - 128 x 7
+     - 3 reads, 1 write
+     - unit
+   * - output buffer
+     - neighbor reorder
+     - 2 x 6,120 (8 entries)
+     - 1 read, 1 write
+     - unit
+   * - input queue
+     - unpack
+     - 2 x 6,336 (8 pieces)
+     - 1 read, 1 write
+     - unit
+   * - node-result queue
+     - reduction
+     - 32 x 173
+     - 1 read, up to 9 writes
+     - unit
+   * - node queue
+     - normalization
+     - 8 x 173
+     - 1 read, 1 write
+     - queue
+   * - factor queue
+     - normalization
+     - 32 x 68
+     - 1 read, 1 write
+     - queue
+   * - event counters
+     - writeback
+     - 24 x 64
+     - 1 read, every counter stepped
+     - unit
+
+The MSHR targets, the reorder byte counts and the slot table are smaller
+than 1,000 bits per array, but take 5,120, 7,168 and 7,040 bits in all. The
+cache valid bits (256 per bank), the pseudo-LRU state (32 x 7 per bank), the
+reorder valid bits (128 per bank) and error bits (128 x 1 per bank, in the
+wrapper) are flops as well.
+
+The sizes follow the build parameters. With a 32 KB cache a data bank is
+64 x 512 (2 fakeram7_64x256) and a tag array 8 x 36 bits in flops. With 256
+reorder entries a reorder bank is 32 deep, its data in 12 fakeregfile_32x46
+and its metadata in 4. With one feature port and 192 reads outstanding the
+reorder buffer has 512 entries, and a bank takes 8 fakeregfile_64x64 for data
+and 8 fakeregfile_32x46 for metadata. At 256 reads outstanding the ID table
+(256 x 12) and free list (256 x 8) stay in flops. The slot table has
+``DEST_SLOTS / 8`` rows per bank.
 
 Flow control
 ============
