@@ -244,8 +244,8 @@ Command processor
 The command processor owns the register file, the four rings and the four
 job contexts. Selection is a priority pick with one rotation pointer per
 priority level. The selected ring's descriptor is read with one descriptor
-port request, checked in five cycles (the fit check uses one 32 by 16 bit
-multiply), and either dispatched, held in the ring's own descriptor buffer
+port request, checked in five cycles (the fit check forms its 32 by 16 bit
+product from four 16 by 8 bit parts), and either dispatched, held in the ring's own descriptor buffer
 for a fence, or turned into an INVALID or fetch-error job. Dispatch loads a
 context (decoded fields, chunk count, row slot, rows per group, partial
 count, element shifts) and starts the walker with the job tag. INVALID and
@@ -305,7 +305,7 @@ Index streamer
 --------------
 
 Each of the two streams (column indices and, for a weighted sum, weights)
-keeps a window of up to 64 lines in its half of the index buffer. Lines are
+keeps a window of up to 64 lines in its own line buffer. Lines are
 allocated in stream order and released when the consumer leaves them.
 Lookups compare against the lines of the window and the lines in flight
 (the outstanding-request list), so a demand for a line already requested is
@@ -315,7 +315,8 @@ the line at the run-ahead distance. A demand miss, the opening of a stream
 and any rise of the distance prefetch every line up to the distance, one or
 two lookups per cycle. The distance is the product of a smoothed round-trip
 measurement and the consumption rate counted over cycles without a demand
-stall, formed with shifts and one small multiply, and clamped to 64 lines.
+stall, formed with shifts and one small multiply. Four lines are added as a
+margin, and the result is clamped to 63 lines.
 
 The next job's stream opens as soon as the walker sends its edge range, but
 it allocates buffer lines only once the current job's last line of the same
@@ -393,7 +394,8 @@ four-entry queues, one per bank. Each bank pipeline has four stages:
 1. tag and MSHR lookup;
 2. hit, miss or merge decision and way choice, pseudo-LRU update;
 3. data array read, or miss issue;
-4. output to the bank's reorder write queue.
+4. output to the bank's hit queue of four entries, which the switch drains
+   into the reorder write queues.
 
 An MSHR is idle, waiting for its read, holding returned fill data not yet
 written, or delivering. It owns its line from allocation until the fill
@@ -448,10 +450,10 @@ non-allocating read goes into the request's own reorder entry and is sent by
 entry parity like a bypassed line. No lookup waits for an MSHR or a target
 slot.
 
-Apart from a full reorder write queue (see Neighbor reorder), the pipeline
-stalls only when the request in stage 3 needs a read (a miss or a
-non-allocating read) and its port has no free ID, or the read is held back
-during a port-1 change (below). Stages 1 to 3 then hold while stage 4
+The pipeline stalls only when a hit in stage 3 finds no room in the hit
+queue (see Neighbor reorder), or the request in stage 3 needs a read (a miss
+or a non-allocating read) and its port has no free ID, or the read is held
+back during a port-1 change (below). Stages 1 to 3 then hold while stage 4
 drains, and the fill engine and releases go on.
 
 Fills of bank b use feature port b mod 2, or port 0 when port 1 is not
