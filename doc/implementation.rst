@@ -4,9 +4,10 @@ Abbeyleix-GNN Implementation
 
 The block is synthesized whole, at full size, on the ASAP7 platform of
 OpenROAD-flow-scripts. Standard cells come from the RVT libraries at the slow
-corner (SS, 0.63 V, 100 C), and every array above 4,096 bits is a fakeram7 or
-fakeregfile macro chosen by the RAM wrappers. Smaller arrays are built from
-flops. ``make synth`` synthesizes each shipped build (the default build and
+corner (SS, 0.63 V, 100 C). Every array above 4,096 bits behind the RAM
+wrappers is a fakeram7 or fakeregfile macro chosen by the wrapper, and every
+other array is built from flops (Abbeyleix-GNN Architecture, section
+Storage). ``make synth`` synthesizes each shipped build (the default build and
 the cache-less build) and prints its figures.
 
 Synthesis
@@ -124,7 +125,10 @@ The summary also lists the ten worst paths by start and end point with their
 levels of logic, the failing endpoints per unit instance, standard-cell area
 and flop count per unit, and every macro with its count. The script fails
 when a report or one of its sections is missing or holds a line that it
-cannot read, so a summary is never made from part of a run.
+cannot read, so a summary is never made from part of a run. The memory
+report ``memories.rpt`` of the same folder lists every array that synthesis
+recognized as a memory and built from flops, with its words, width and ports.
+The summary does not read it.
 
 Layout
 ======
