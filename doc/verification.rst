@@ -185,26 +185,28 @@ fixed per test and can be changed with ``ABX_SEED``.
 Running
 =======
 
-The model's unit tests run under pytest::
-
-   build/venv/bin/python -m pytest -q dv/model/tests
+The model's unit tests run under pytest (``make test-model``, on
+``dv/model/tests``).
 
 The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
 ``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
-``test_abx_review``, ``test_abx_short_rows`` and ``test_abx_dispatch``) with
-toplevel ``abx_tb_top``, the
-file lists ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
-``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and run
-by ``make test``. The throughput test prints a line starting with
+``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
+``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``
+and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
+``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
+``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
 ``THROUGHPUT`` with the measured beats per cycle, and does not fail on the
 figure alone. The use-case module ``test_abx_usecases`` is registered in
 ``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
-lines starting with ``MEASURE``. The runs ``top_short_rows``,
-``top_short_rows_slots16``, ``top_port1_held``, ``top_dispatch`` and
-``top_max_pooling_low_degrees`` go on the simulator only. Tests that fail
+lines starting with ``MEASURE``. The use-case runs, the parameter ends and
+the runs ``top_control_slots16``, ``top_short_rows``,
+``top_short_rows_slots16``, ``top_port1_held``, ``top_dispatch``,
+``top_abort_reads``, ``top_review_partial_row`` and
+``top_review_next_stream`` go on the simulator only. Tests that fail
 for a reason listed in Known Issues are named in ``dv/known_failures.txt``
 and reported apart.
 
@@ -403,7 +405,7 @@ fault, and failed:
      - a lookup that saw an MSHR merges without checking it is still live
      - a merge joins a live MSHR (cycle 8)
 
-``make ci`` runs the steps mutants, lint, elab, test, coverage and
+``make ci`` runs the steps mutants, lint, elab, formal, test, coverage and
 coverage-target under one make. Each step records its exit code, log and
 time in ``build/ci/STEP``, so a failing step never stops the others. The top's
 Verilator build and its runs go to a second make that shares the job slots,
@@ -736,6 +738,28 @@ Errors and abort
      - ``test_abort_split_hub``
      - SPLIT 64, hubs of 3,000 and 2,500 edges
      - written
+   * - abort with the job's row-pointer or index lines still in flight
+     - ``test_abort_with_pointer_lines_held``,
+       ``test_abort_with_prefetched_index_lines_held``,
+       ``test_abort_with_stream_opened_early`` (``make test-top_abort_reads``)
+     - held lines answered 400 cycles after their read, the abort while the
+       first is in flight, every read returned before the record, at most 6 index or weight reads per stream
+       and 10 per job issued after the abort
+     - written
+   * - range opened for a job that then fails at ``node_first``
+     - ``test_first_pointer_at_line_end`` (``make test-top_abort_reads``)
+     - ``rowptr[node_first]`` ending a line, the next pointer below it
+     - written
+   * - failing node whose first rows are ready ahead of its error
+     - ``test_failing_node_writes_no_partial_row``
+       (``make test-top_review_partial_row``)
+     - failing edge last in its node, rows 2 KB into a 4 KB page
+     - written
+   * - next job's index stream behind a hub that fills the index buffer
+     - ``test_next_job_waits_for_hub_index_stream``
+       (``make test-top_review_next_stream``)
+     - cached 64-row table, fixed index latency
+     - written
    * - completion record write error and CPL_ERR
      - ``test_completion_write_error``, ``test_completion_write_error_twice``
      - SLVERR on a record, one and two slots
@@ -763,26 +787,28 @@ Counters and performance
        and ``test_use_case_1_bf16_cached`` (BF16 rows of 128 elements,
        bypass and cold cache)
      - 20,000-cycle window at a 150-cycle fixed latency
-     - written, 2.000, 1.990 and 1.990
+     - written, 2.000 (``make test-top_perf``), 2.000
+       (``make test-top_usecase_1_bypass``) and 1.996
+       (``make test-top_usecase_1_cached``)
    * - use case 2: 3.5 edges per cycle on cached max pooling
      - ``test_use_case_2_max_pooling``
      - hot set in the cache, 16-element BF16 rows, results against the model
        and ``maximum.reduceat``
-     - written, 3.25, fails on the figure (known issue)
+     - written, 3.90 (``make test-top_usecase_2``)
    * - max pooling at average degree 8 and at degree 5
      - ``test_max_pooling_low_degrees`` (``make test-top_max_pooling_low_degrees``)
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle
        printed on ``MEASURE`` lines and not held to a target, results against
        ``maximum.reduceat``
-     - written, 3.10 and 2.19
+     - written, 3.39 and 2.70
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
-     - written, 94.1%
+     - written, 94.8% (``make test-top_usecase_3``)
    * - use case 6: index demand stalls under 1%
      - ``test_use_case_6_counters``
      - sequential streams, back-to-back jobs, exact counters against the model
-     - written, 0.76%
+     - written, 0.77% (``make test-top_usecase_6``)
 
 Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
 classification and the prefetch accounting other than N) are checked only
