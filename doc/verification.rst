@@ -569,10 +569,11 @@ Main path
      - output at out_base + n * out_stride
      - written
    * - random initial state
-     - ``test_random_start`` (registered with the simulator's random
-       two-state start)
+     - ``test_random_start`` (``make test-top_main``)
      - reset from random flop contents
-     - written
+     - written. Random contents come only from the Verilator run, which
+       starts every flop at a random value. The simulator's run starts from
+       unknown values, because no run selects its random two-state start
    * - output port held off under rows of 1,024 elements
      - ``test_output_stall_fills_reorder`` (module ``test_abx_backpressure``,
        registered in ``dv/tests_backpressure.mk``)
