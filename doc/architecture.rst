@@ -786,7 +786,8 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - 9 fakeregfile_64x64
 
 The flop arrays of about 1,000 bits or more at the default build are listed
-below. Pipeline and holding registers are not.
+below, each built in a RAM wrapper, as a queue (``abx_fifo``) or directly in
+its unit. Pipeline and holding registers are not listed.
 
 .. list-table::
    :header-rows: 1
