@@ -107,7 +107,7 @@ Units
    * - 10
      - ``abx_norm_pack``
      - partial combine, mean, INT8 scale, ReLU, output conversion
-     - 64 lanes per cycle
+     - 32 lanes combined and one 64-byte output piece per cycle
    * - 11
      - ``abx_writeback``
      - write combining, output write manager, completion records, counters
