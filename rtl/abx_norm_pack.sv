@@ -7,9 +7,9 @@ module abx_norm_pack
     input  logic                                  rst_ni,
     input  job_ctx_t     [NumJobs-1:0]            job_ctx_i,
     input  logic         [NumJobs-1:0]            job_abort_i,
-    input  logic                                  node_valid_i,
-    output logic                                  node_ready_o,
-    input  node_result_t                          node_i,
+    input  logic         [ NodesPerBeat-1:0]      node_valid_i,
+    output logic         [ NodesPerBeat-1:0]      node_ready_o,
+    input  node_result_t [ NodesPerBeat-1:0]      node_i,
     output logic                                  pool_rd_en_o,
     output logic         [        5:0]            pool_rd_addr_o,
     input  logic         [  Lanes-1:0][LaneW-1:0] pool_rd_data_i,
@@ -27,6 +27,8 @@ module abx_norm_pack
   localparam int unsigned CombineLatency = Levels * OpLatency + Levels - 1;
   localparam int unsigned NodeQueueDepth = 8;
   localparam int unsigned NodeCountW = $clog2(NodeQueueDepth + 1);
+  localparam int unsigned NodeTakeW = $clog2(NodesPerBeat + 1);
+  localparam int unsigned SlotUnits = HalfLanes / 8;
   localparam int unsigned EntryQueueDepth = 32;
   localparam int unsigned EntryCountW = $clog2(EntryQueueDepth + 1);
 
@@ -42,8 +44,9 @@ module abx_norm_pack
     job_tag_t tag;
     node_t node;
     logic [RowLenW-1:0] elem;
-    logic [4:0] lane_off;
+    logic [SlotUnits-1:0][1:0] unit_sel;
     logic [5:0] lanes;
+    logic [1:0] extra_rows;
     logic row_first;
     logic row_last;
     logic [31:0] count;
@@ -65,32 +68,105 @@ module abx_norm_pack
   edge_idx_t [NumJobs-1:0] fail_edge_q;
 
   // node results in front of the reader
-  logic head_valid;
+  logic [NodesPerBeat-1:0] head_valid;
+  node_result_t [NodesPerBeat-1:0] head;
   logic head_pop;
-  node_result_t head;
-  // waiver: the fill level is not needed, the queue has its own ready
+  logic [NodeTakeW-1:0] head_take;
+  logic [NodeTakeW-1:0] node_push_count;
+  logic [NodeCountW-1:0] node_free;
+  // waiver: the fill level is not needed, the free count gives the ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NodeCountW-1:0] node_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  abx_fifo #(
-      .Width($bits(node_result_t)),
-      .Depth(NodeQueueDepth)
+  always_comb begin
+    node_push_count = '0;
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      node_ready_o[lane] = 32'(node_free) > lane;
+      node_push_count = node_push_count + NodeTakeW'(node_valid_i[lane] && node_ready_o[lane]);
+    end
+  end
+
+  abx_reduce_queue #(
+      .Depth (NodeQueueDepth),
+      .Pushes(NodesPerBeat),
+      .Pops  (NodesPerBeat)
   ) u_node_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(node_valid_i),
-      .push_ready_o(node_ready_o),
+      .push_count_i(node_push_count),
       .push_data_i (node_i),
+      .free_o      (node_free),
       .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
+      .pop_count_i (head_take),
       .pop_data_o  (head),
       .count_o     (node_count)
   );
 
-  // node being read
+  // jobs whose short rows may share an entry: whole row slots laid back to
+  // back in memory, one line holding two or four of them, and no mean, which
+  // takes one reciprocal per cycle
+  logic [NumJobs-1:0] packed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packed_q <= '0;
+    end else begin
+      for (int job = 0; job < NumJobs; job++) begin
+        packed_q[job] <= job_ctx_i[job].op != OP_MEAN && job_ctx_i[job].row_slot != '0
+            && RowLenW'(job_ctx_i[job].row_slot) == job_ctx_i[job].row_len
+            && (job_ctx_i[job].out_row_bytes == RowBytesW'(16)
+                || job_ctx_i[job].out_row_bytes == RowBytesW'(32))
+            && 16'(job_ctx_i[job].out_row_bytes) == job_ctx_i[job].out_stride
+            && (job_ctx_i[job].out_base[4:0] & (5'(job_ctx_i[job].out_row_bytes) - 5'd1)) == '0;
+      end
+    end
+  end
+
+  // consecutive nodes that end in the same half of one pool word with a
+  // single partial are read together, at most one half word of rows
+  logic [NodesPerBeat-1:0] head_alone;
+  logic [NodesPerBeat-1:0] head_join;
+  logic [6:0] head_release;
+
+  always_comb begin
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      head_alone[lane] = head[lane].info.kind != ITEM_NODE || head[lane].err != ERR_NONE
+          || head[lane].info.err != ERR_NONE || head[lane].partials_used != 4'd1
+          || !packed_q[head[lane].info.tag];
+    end
+  end
+
+  always_comb begin
+    logic chain;
+    chain = 1'b1;
+    head_join[0] = 1'b1;
+    for (int lane = 1; lane < NodesPerBeat; lane++) begin
+      chain = chain && head_valid[lane] && !head_alone[0]
+          && !head_alone[lane] && head[lane].info.tag == head[0].info.tag
+          && head[lane].pool_base == head[0].pool_base
+          && head[lane].lane_base[5] == head[0].lane_base[5]
+          && head[lane-1].release_words == '0
+          && head[lane].info.node == head[lane-1].info.node + node_t'(1);
+      head_join[lane] = chain;
+    end
+    head_take = '0;
+    head_release = '0;
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      head_take = head_take + NodeTakeW'(head_join[lane]);
+      head_release = head_release | (head_join[lane] ? head[lane].release_words : '0);
+    end
+    if (!head_pop) begin
+      head_take = '0;
+    end
+  end
+
+  // node being read, with the nodes that share its entry
   logic cur_valid_q;
   node_result_t cur_q;
+  logic [1:0] cur_extra_q;
+  logic [NodesPerBeat-1:0][1:0] cur_units_q;
+  logic [SlotUnits-1:0][1:0] cur_unit_sel;
   logic [3:0] cur_chunk_q;
   logic [2:0] cur_partial_q;
 
@@ -157,7 +233,7 @@ module abx_norm_pack
   end
 
   assign start_entry = cur_valid_q && !blocked && cur_needs_entry && credit_ok;
-  assign head_pop = head_valid && (!cur_valid_q || cur_done);
+  assign head_pop = head_valid[0] && (!cur_valid_q || cur_done);
 
   assign pool_rd_en_o = read;
   always_comb begin
@@ -196,7 +272,25 @@ module abx_norm_pack
 
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
-      cur_q <= head;
+      cur_q <= head[0];
+      cur_q.release_words <= head_release;
+      cur_extra_q <= 2'(head_take - NodeTakeW'(1));
+      for (int lane = 0; lane < NodesPerBeat; lane++) begin
+        cur_units_q[lane] <= head_join[lane] ? head[lane].lane_base[4:3] : head[0].lane_base[4:3];
+      end
+    end
+  end
+
+  // 8-lane units of the combined half that the entry keeps, in order
+  always_comb begin
+    for (int unit = 0; unit < SlotUnits; unit++) begin
+      if (!cur_short || cur_ctx.row_slot == 6'd32) begin
+        cur_unit_sel[unit] = 2'(unit);
+      end else if (cur_ctx.row_slot == 6'd16) begin
+        cur_unit_sel[unit] = {cur_units_q[unit/2][1], 1'(unit % 2)};
+      end else begin
+        cur_unit_sel[unit] = cur_units_q[unit];
+      end
     end
   end
 
@@ -212,8 +306,9 @@ module abx_norm_pack
     new_meta.node = cur_q.info.node;
     new_meta.count = cur_q.info.zero_run;
     new_meta.elem = cur_short ? '0 : RowLenW'({cur_chunk_q, 6'd0});
-    new_meta.lane_off = cur_short ? cur_q.lane_base[4:0] : '0;
-    new_meta.lanes = cur_wide ? 6'(HalfLanes) : 6'(cur_left);
+    new_meta.unit_sel = cur_unit_sel;
+    new_meta.extra_rows = cur_extra_q;
+    new_meta.lanes = cur_wide ? 6'(HalfLanes) : 6'(cur_left) * (6'(cur_extra_q) + 6'd1);
     new_meta.row_first = cur_short || cur_chunk_q == '0;
     new_meta.row_last = !cur_wide && 5'(cur_chunk_q) == cur_chunks - 5'd1;
     if (cur_zeros) begin
@@ -587,9 +682,11 @@ module abx_norm_pack
   logic [HalfLanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
 
-  // a short row moves down from its slot to lane 0
+  // short rows move down from their slots to lane 0, one after another
   always_ff @(posedge clk_i) begin
-    post_q <= stage_data[Levels] >> {tree_meta.lane_off[4:3], 8'd0};
+    for (int unit = 0; unit < SlotUnits; unit++) begin
+      post_q[8*unit+:8] <= stage_data[Levels][8*tree_meta.unit_sel[unit]+:8];
+    end
     post_integer_q <= stage_kind[Levels][2];
   end
 
@@ -671,6 +768,7 @@ module abx_norm_pack
       .entry_node_i     (queue_head.meta.node),
       .entry_elem_i     (queue_head.meta.elem),
       .entry_lanes_i    (queue_head.meta.lanes),
+      .entry_extra_rows_i(queue_head.meta.extra_rows),
       .entry_row_first_i(queue_head.meta.row_first),
       .entry_row_last_i (queue_head.meta.row_last),
       .entry_count_i    (queue_head.meta.count),
@@ -686,17 +784,23 @@ module abx_norm_pack
 
   `ABX_ASSERT_KNOWN(NodeValidKnown, node_valid_i)
   `ABX_ASSERT_KNOWN(OutReadyKnown, out_ready_i)
-  `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_i, node_ready_o, node_i)
+  `ABX_ASSERT_NEVER(NodeValidGaps, ((node_valid_i + 1'b1) & node_valid_i) != '0)
+  `ABX_ASSERT_IMPLIES(SharedRowsSlotted, cur_valid_q && cur_extra_q != '0,
+                      cur_short && packed_q[cur_q.info.tag] && cur_q.partials_used == 4'd1)
+  `ABX_ASSERT_IMPLIES(SharedRowsFitHalf, cur_valid_q && cur_extra_q != '0,
+                      32'(cur_ctx.row_slot) * (32'(cur_extra_q) + 1) <= HalfLanes)
   `ABX_ASSERT_IMPLIES(QueueHasRoom, push_valid, queue_push_ready)
   `ABX_ASSERT_IMPLIES(TreeResultInStep, tree_valid && tree_meta.kind == ENTRY_CHUNK,
                       stage_valid[Levels] && stage_last[Levels])
   `ABX_ASSERT_IMPLIES(TreeResultExpected, stage_valid[Levels] && stage_last[Levels],
                       tree_valid && tree_meta.kind == ENTRY_CHUNK)
-  `ABX_ASSERT_IMPLIES(PartialsFit, node_valid_i, node_i.partials_used <= 4'd8)
+  for (genvar lane = 0; lane < NodesPerBeat; lane++) begin : g_node_check
+    `ABX_ASSERT_IMPLIES(PartialsFit, node_valid_i[lane], node_i[lane].partials_used <= 4'd8)
+    `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_i[lane], node_ready_o[0], node_i[lane])
+  end
+  `ABX_COVER(SeveralRowsShared, head_pop && head_take > NodeTakeW'(2))
   `ABX_ASSERT_NEVER(FactorsOutnumberEntries, factor_count > in_flight_q)
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
-  `ABX_ASSERT_IMPLIES(SlotInHalf, tree_valid && tree_meta.kind == ENTRY_CHUNK,
-                      tree_meta.lane_off[2:0] == '0)
   `ABX_ASSERT_IMPLIES(
       LaneBaseFits, cur_valid_q && cur_row,
       cur_short ? (cur_q.lane_base & (cur_ctx.row_slot - 6'd1)) == '0 : cur_q.lane_base == '0)

@@ -14,6 +14,7 @@ module abx_norm_pack_out
     input  node_t                               entry_node_i,
     input  logic       [RowLenW-1:0]            entry_elem_i,
     input  logic       [        5:0]            entry_lanes_i,
+    input  logic       [        1:0]            entry_extra_rows_i,
     input  logic                                entry_row_first_i,
     input  logic                                entry_row_last_i,
     input  logic       [       31:0]            entry_count_i,
@@ -32,7 +33,7 @@ module abx_norm_pack_out
   localparam logic [1:0] EntryEnd = 2'd2;
   localparam int unsigned PieceBytes = LineBytes;
   localparam int unsigned EntryLanes = Lanes / 2;
-  localparam int unsigned PieceLanes = LineW / LaneW;
+  localparam int unsigned PieceUnits = LineBytes / 16;
 
   // waiver: only the output settings of the job are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,6 +43,14 @@ module abx_norm_pack_out
   logic [RowBytesW-1:0] span_bytes;
   logic [RowBytesW-1:0] left_bytes;
   logic [RowBytesW-1:0] offset_q;
+  logic shared;
+  node_t row_node;
+  node_t row_node_q;
+  logic [5:0] line_off;
+  logic [RowBytesW-1:0] room_bytes;
+  logic [RowBytesW-1:0] piece_bytes;
+  logic [2:0] piece_rows;
+  logic [2:0] room_rows;
   logic [31:0] zero_index_q;
   logic skip_q;
   logic row_start;
@@ -58,7 +67,19 @@ module abx_norm_pack_out
       ? RowBytesW'(entry_lanes_i) * RowBytesW'(elem_bytes)
       : RowBytesW'(ctx.row_len) * RowBytesW'(elem_bytes);
   assign left_bytes = span_bytes - offset_q;
-  assign span_end = left_bytes <= RowBytesW'(PieceBytes);
+
+  // an entry of several rows is cut at line ends, so each piece holds whole
+  // rows of one line. Such rows are 16 or 32 bytes and start at a multiple
+  // of their size, so the line offset needs only the low node bits.
+  assign shared = entry_kind_i == EntryChunk && entry_extra_rows_i != '0;
+  assign row_node = offset_q == '0 ? entry_node_i : row_node_q;
+  assign line_off = ctx.out_base[5:0]
+      + (ctx.out_row_bytes[4] ? {row_node[1:0], 4'd0} : {row_node[0], 5'd0});
+  assign room_bytes = shared ? RowBytesW'(PieceBytes) - RowBytesW'(line_off) : RowBytesW'(PieceBytes);
+  assign span_end = left_bytes <= room_bytes;
+  assign piece_bytes = span_end ? left_bytes : room_bytes;
+  assign piece_rows = ctx.out_row_bytes[4] ? piece_bytes[6:4] : {1'b0, piece_bytes[6:5]};
+  assign room_rows = ctx.out_row_bytes[4] ? room_bytes[6:4] : {1'b0, room_bytes[6:5]};
 
   // the abort is sampled only where a row begins, so no row is cut short
   assign row_start = offset_q == '0 && (entry_kind_i == EntryZeros || entry_row_first_i);
@@ -91,7 +112,7 @@ module abx_norm_pack_out
         offset_q <= '0;
         zero_index_q <= zero_index_q + 32'd1;
       end else begin
-        offset_q <= offset_q + RowBytesW'(PieceBytes);
+        offset_q <= offset_q + piece_bytes;
       end
       if (entry_kind_i == EntryChunk && row_start) begin
         skip_q <= drop && !entry_row_last_i;
@@ -111,22 +132,39 @@ module abx_norm_pack_out
     if (advance && span_end && !entry_ready_o) begin
       zero_node_q <= piece.node + node_t'(1);
     end
+    // a piece that does not end the entry fills its line, so the node step
+    // is taken from the room alone, off the span compare
+    if (advance && !span_end) begin
+      row_node_q <= row_node + node_t'(room_rows);
+    end
   end
 
   always_comb begin
     piece = '0;
     piece.tag = entry_tag_i;
     piece.node = entry_node_i;
-    piece.nbytes = span_end ? 7'(left_bytes) : 7'(PieceBytes);
+    piece.nbytes = 7'(piece_bytes);
     piece.status = STATUS_OK;
     piece.err = ERR_NONE;
     // zero and end entries carry a zero payload
-    piece.data = entry_payload_i[offset_q[6]*PieceLanes+:PieceLanes];
+    // the unit index wraps at the entry size, so it is formed in its own
+    // 3-bit variable ahead of the part-select
+    for (int unit = 0; unit < PieceUnits; unit++) begin
+      logic [2:0] source;
+      source = offset_q[6:4] + 3'(unit);
+      piece.data[128*unit+:128] = entry_payload_i[4*source+:4];
+    end
     unique case (entry_kind_i)
       EntryChunk: begin
         piece.kind = OUT_ROW;
         piece.row_off = RowBytesW'(entry_elem_i) * RowBytesW'(elem_bytes) + offset_q;
         piece.row_last = entry_row_last_i && span_end;
+        if (shared) begin
+          piece.node = row_node;
+          piece.row_off = '0;
+          piece.row_last = 1'b1;
+          piece.extra_rows = 2'(piece_rows - 3'd1);
+        end
       end
       EntryZeros: begin
         piece.kind = OUT_ROW;
@@ -177,5 +215,11 @@ module abx_norm_pack_out
                       entry_count_i != '0)
   `ABX_ASSERT_IMPLIES(ChunkNotEmpty, entry_valid_i && entry_kind_i == EntryChunk,
                       entry_lanes_i != '0 && entry_lanes_i <= 6'(EntryLanes))
+  `ABX_ASSERT_IMPLIES(SharedRowsWhole, entry_valid_i && shared,
+                      (ctx.out_row_bytes == RowBytesW'(16) || ctx.out_row_bytes == RowBytesW'(32))
+                      && line_off[3:0] == '0 && (ctx.out_row_bytes[4] || !line_off[4])
+                      && (piece_bytes & (ctx.out_row_bytes - RowBytesW'(1))) == '0
+                      && 32'(span_bytes) == 32'(ctx.out_row_bytes) * (32'(entry_extra_rows_i) + 1))
+  `ABX_COVER(SharedRowsSplitAtLine, entry_valid_i && shared && !span_end)
 
 endmodule

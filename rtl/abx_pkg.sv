@@ -345,7 +345,11 @@ package abx_pkg;
     edge_idx_t err_edge;
   } node_result_t;
 
-  // normalization to writeback: up to one line of one output row
+  // results handed to normalization per cycle, enough for one half word of short rows
+  localparam int unsigned NodesPerBeat = 4;
+
+  // normalization to writeback: up to one line of one output row, or whole
+  // rows that lie back to back in one line
   typedef enum logic [1:0] {
     OUT_ROW     = 2'd0,
     OUT_JOB_END = 2'd1
@@ -359,6 +363,7 @@ package abx_pkg;
     logic [6:0] nbytes;
     line_t data;
     logic row_last;
+    logic [1:0] extra_rows;
     status_e status;
     err_e err;
     node_t err_node;

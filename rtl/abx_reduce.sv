@@ -9,9 +9,9 @@ module abx_reduce
     input  logic                                  grp_valid_i,
     output logic                                  grp_ready_o,
     input  lane_group_t                           grp_i,
-    output logic                                  node_valid_o,
-    input  logic                                  node_ready_i,
-    output node_result_t                          node_o,
+    output logic         [ NodesPerBeat-1:0]      node_valid_o,
+    input  logic         [ NodesPerBeat-1:0]      node_ready_i,
+    output node_result_t [ NodesPerBeat-1:0]      node_o,
     input  logic                                  pool_rd_en_i,
     input  logic         [        5:0]            pool_rd_addr_i,
     output logic         [  Lanes-1:0][LaneW-1:0] pool_rd_data_o,
@@ -213,7 +213,9 @@ module abx_reduce
 
   // node results wait here until their last write has landed
   logic queue_ready;
-  logic queue_pop_valid;
+  logic [NodesPerBeat-1:0] queue_pop_valid;
+  logic [NodesPerBeat-1:0] node_taken;
+  logic [$clog2(NodesPerBeat+1)-1:0] node_take_count;
   logic [ResultsW-1:0] queue_push_count;
   node_result_t [Results-1:0] queue_push_data;
   logic [NodeQueueCountW-1:0] queue_free;
@@ -757,7 +759,7 @@ module abx_reduce
       .push_data_i (queue_push_data),
       .free_o      (queue_free),
       .pop_valid_o (queue_pop_valid),
-      .pop_ready_i (node_valid_o && node_ready_i),
+      .pop_count_i (node_take_count),
       .pop_data_o  (node_o),
       .count_o     (queue_count)
   );
@@ -766,14 +768,23 @@ module abx_reduce
 
   assign sum_lands = acc_meta_q[AccLatency-1].valid;
   assign fill_lands = fill_meta_q.valid;
-  assign node_valid_o = queue_pop_valid && landed_q != '0;
+
+  // several results leave per cycle, the first ones that have landed
+  always_comb begin
+    node_take_count = '0;
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      node_valid_o[lane] = queue_pop_valid[lane] && 32'(landed_q) > lane;
+      node_taken[lane] = node_valid_o[lane] && node_ready_i[lane];
+      node_take_count = node_take_count + $bits(node_take_count)'(node_taken[lane]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       landed_q <= '0;
     end else begin
       landed_q <= landed_q + LandedW'(acc_meta_q[AccLatency-1].results)
-          + LandedW'(fill_meta_q.results) - LandedW'(node_valid_o && node_ready_i);
+          + LandedW'(fill_meta_q.results) - LandedW'(node_take_count);
     end
   end
 
@@ -799,7 +810,10 @@ module abx_reduce
                       ctx == job_info_of(job_ctx_i[grp_i.info.tag]))
   `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
-  `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o, node_ready_i, node_o)
+  `ABX_ASSERT_NEVER(NodeReadyGaps, ((node_ready_i + 1'b1) & node_ready_i) != '0)
+  for (genvar lane = 0; lane < NodesPerBeat; lane++) begin : g_node_check
+    `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o[lane], node_taken[0], node_o[lane])
+  end
   `ABX_ASSERT_NEVER(ReadAfterWriteHazard, acc_read && read_hazard)
   `ABX_ASSERT_NEVER(WriteFirstHazard,
                     acc_in.has_data && acc_in.first && !acc_in.fill && read_hazard)

@@ -5,8 +5,10 @@ module abx_reduce_queue
 #(
     parameter  int unsigned Depth  = 32,
     parameter  int unsigned Pushes = MaxRowsPerGroup + 1,
+    parameter  int unsigned Pops   = NodesPerBeat,
     localparam int unsigned CountW = $clog2(Depth + 1),
-    localparam int unsigned PushW  = $clog2(Pushes + 1)
+    localparam int unsigned PushW  = $clog2(Pushes + 1),
+    localparam int unsigned PopW   = $clog2(Pops + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,9 +17,11 @@ module abx_reduce_queue
     input  node_result_t [Pushes-1:0] push_data_i,
     output logic         [CountW-1:0] free_o,
 
-    output logic         pop_valid_o,
-    input  logic         pop_ready_i,
-    output node_result_t pop_data_o,
+    // pop_valid_o[i] holds while more than i entries wait; the pops taken are
+    // always the first pop_count_i of them
+    output logic         [  Pops-1:0] pop_valid_o,
+    input  logic         [  PopW-1:0] pop_count_i,
+    output node_result_t [  Pops-1:0] pop_data_o,
 
     output logic [CountW-1:0] count_o
 );
@@ -28,9 +32,6 @@ module abx_reduce_queue
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
   logic [CountW-1:0] count_q;
-  logic pop;
-
-  assign pop = pop_valid_o && pop_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,9 +39,9 @@ module abx_reduce_queue
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      head_q  <= head_q + IndexW'(pop);
+      head_q  <= head_q + IndexW'(pop_count_i);
       tail_q  <= tail_q + IndexW'(push_count_i);
-      count_q <= count_q + CountW'(push_count_i) - CountW'(pop);
+      count_q <= count_q + CountW'(push_count_i) - CountW'(pop_count_i);
     end
   end
 
@@ -59,15 +60,21 @@ module abx_reduce_queue
     end
   end
 
-  assign pop_valid_o = count_q != '0;
-  assign pop_data_o = entries_q[head_q];
-  assign free_o = CountW'(Depth) - count_q;
+  for (genvar pop = 0; pop < Pops; pop++) begin : g_pop
+    assign pop_valid_o[pop] = 32'(count_q) > pop;
+    assign pop_data_o[pop]  = entries_q[head_q+IndexW'(pop)];
+  end
+
+  assign free_o  = CountW'(Depth) - count_q;
   assign count_o = count_q;
 
   `ABX_ASSERT_KNOWN(PushCountKnown, push_count_i)
+  `ABX_ASSERT_KNOWN(PopCountKnown, pop_count_i)
   `ABX_ASSERT_NEVER(PushOverflow, 32'(push_count_i) > 32'(free_o))
   `ABX_ASSERT_NEVER(TooManyPushes, 32'(push_count_i) > Pushes)
+  `ABX_ASSERT_NEVER(PopUnderflow, 32'(pop_count_i) > 32'(count_q))
   `ABX_ASSERT_NEVER(CountOverflow, count_q > CountW'(Depth))
   `ABX_COVER(SeveralPushes, push_count_i > PushW'(1))
+  `ABX_COVER(SeveralPops, pop_count_i > PopW'(1))
 
 endmodule

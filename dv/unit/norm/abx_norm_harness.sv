@@ -14,6 +14,8 @@ module abx_norm_harness
     input logic [NumJobs-1:0][RowLenW-1:0] ctx_row_len_i,
     input logic [NumJobs-1:0][       31:0] ctx_int8_scale_i,
     input logic [NumJobs-1:0][        3:0] ctx_wfrac_i,
+    input logic [NumJobs-1:0][       15:0] ctx_out_stride_i,
+    input logic [NumJobs-1:0][        5:0] ctx_out_base_i,
     input logic [NumJobs-1:0]              abort_i,
 
     // pool words written by the testbench
@@ -21,19 +23,19 @@ module abx_norm_harness
     input logic [            5:0] pool_wr_addr_i,
     input logic [Lanes*LaneW-1:0] pool_wr_data_i,
 
-    // node result
-    input  logic        node_valid_i,
-    output logic        node_ready_o,
-    input  logic [ 1:0] node_kind_i,
-    input  logic [ 1:0] node_tag_i,
-    input  logic [31:0] node_node_i,
-    input  logic [31:0] node_degree_i,
-    input  logic [31:0] node_zero_run_i,
-    input  logic [ 5:0] node_pool_base_i,
-    input  logic [ 5:0] node_lane_base_i,
-    input  logic [ 3:0] node_partials_used_i,
-    input  logic [ 6:0] node_release_words_i,
-    input  logic [ 7:0] node_err_i,
+    // node results, lane 0 first
+    input  logic [NodesPerBeat-1:0]       node_valid_i,
+    output logic [NodesPerBeat-1:0]       node_ready_o,
+    input  logic [NodesPerBeat-1:0][ 1:0] node_kind_i,
+    input  logic [NodesPerBeat-1:0][ 1:0] node_tag_i,
+    input  logic [NodesPerBeat-1:0][31:0] node_node_i,
+    input  logic [NodesPerBeat-1:0][31:0] node_degree_i,
+    input  logic [NodesPerBeat-1:0][31:0] node_zero_run_i,
+    input  logic [NodesPerBeat-1:0][ 5:0] node_pool_base_i,
+    input  logic [NodesPerBeat-1:0][ 5:0] node_lane_base_i,
+    input  logic [NodesPerBeat-1:0][ 3:0] node_partials_used_i,
+    input  logic [NodesPerBeat-1:0][ 6:0] node_release_words_i,
+    input  logic [NodesPerBeat-1:0][ 7:0] node_err_i,
 
     output logic       pool_release_valid_o,
     output logic [6:0] pool_release_words_o,
@@ -48,12 +50,13 @@ module abx_norm_harness
     output logic [          6:0] out_nbytes_o,
     output logic [    LineW-1:0] out_data_o,
     output logic                 out_row_last_o,
+    output logic [          1:0] out_extra_rows_o,
     output logic [          3:0] out_status_o,
     output logic [          7:0] out_err_o
 );
 
   job_ctx_t [NumJobs-1:0] job_ctx;
-  node_result_t node;
+  node_result_t [NodesPerBeat-1:0] node;
   logic pool_rd_en;
   logic [5:0] pool_rd_addr;
   logic [Lanes-1:0][LaneW-1:0] pool_rd_data;
@@ -78,24 +81,30 @@ module abx_norm_harness
       job_ctx[tag].row_slot = slot;
       job_ctx[tag].rows_per_group = (slot == 6'd0) ? 4'd1 : 4'(7'd64 / 7'(slot));
       job_ctx[tag].partials = partials_of(chunks, slot != 6'd0);
+      job_ctx[tag].out_row_bytes = RowBytesW'(ctx_row_len_i[tag])
+          << (out_fmt_e'(ctx_out_fmt_i[tag]) == OUT_BF16 ? 1 : 2);
+      job_ctx[tag].out_stride = ctx_out_stride_i[tag];
+      job_ctx[tag].out_base = AddrW'(ctx_out_base_i[tag]);
     end
   end
 
   always_comb begin
     node = '0;
-    node.info.kind = item_kind_e'(node_kind_i);
-    node.info.tag = node_tag_i;
-    node.info.node = node_node_i;
-    node.info.degree = node_degree_i;
-    node.info.zero_run = node_zero_run_i;
-    node.info.seg_first = 1'b1;
-    node.info.seg_last = 1'b1;
-    node.info.err = err_e'(node_err_i);
-    node.pool_base = node_pool_base_i;
-    node.lane_base = node_lane_base_i;
-    node.partials_used = node_partials_used_i;
-    node.release_words = node_release_words_i;
-    node.err = err_e'(node_err_i);
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      node[lane].info.kind = item_kind_e'(node_kind_i[lane]);
+      node[lane].info.tag = node_tag_i[lane];
+      node[lane].info.node = node_node_i[lane];
+      node[lane].info.degree = node_degree_i[lane];
+      node[lane].info.zero_run = node_zero_run_i[lane];
+      node[lane].info.seg_first = 1'b1;
+      node[lane].info.seg_last = 1'b1;
+      node[lane].info.err = err_e'(node_err_i[lane]);
+      node[lane].pool_base = node_pool_base_i[lane];
+      node[lane].lane_base = node_lane_base_i[lane];
+      node[lane].partials_used = node_partials_used_i[lane];
+      node[lane].release_words = node_release_words_i[lane];
+      node[lane].err = err_e'(node_err_i[lane]);
+    end
   end
 
   abx_ram_1r1w #(
@@ -136,6 +145,7 @@ module abx_norm_harness
   assign out_nbytes_o = piece.nbytes;
   assign out_data_o = piece.data;
   assign out_row_last_o = piece.row_last;
+  assign out_extra_rows_o = piece.extra_rows;
   assign out_status_o = piece.status;
   assign out_err_o = piece.err;
 

@@ -8,6 +8,7 @@
 ../../../rtl/arith/abx_mul_split.sv
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
+../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_scale.sv
 ../../../rtl/abx_norm_pack.sv

@@ -12,6 +12,7 @@ OUT_ROW, OUT_JOB_END = range(2)
 STATUS_OK = 0
 LANES = 64
 POOL_WORDS = 64
+NODES_PER_BEAT = 4
 
 
 class Stimulus:
@@ -36,9 +37,12 @@ class Stimulus:
         return np.array([self.value(integer, special_rate) for _ in range(LANES)], dtype=np.uint32)
 
     def job(self, tag, op, row_len, in_fmt=model.IN_FP32, out_fmt=model.OUT_FP32, relu=0, int8_scale=0x3F800000,
-            wfrac=0):
+            wfrac=0, out_stride=None, out_base=0):
+        """A job; rows are laid back to back in memory unless out_stride says otherwise."""
+        row_bytes = row_len * (2 if out_fmt == model.OUT_BF16 else 4)
         return {"tag": tag, "op": op, "in_fmt": in_fmt, "out_fmt": out_fmt, "relu": relu, "row_len": row_len,
-                "int8_scale": int8_scale, "wfrac": wfrac, "items": []}
+                "int8_scale": int8_scale, "wfrac": wfrac, "items": [],
+                "out_stride": row_bytes if out_stride is None else out_stride, "out_base": out_base}
 
     def add_set(self, job, used, slots=None, special_rate=0.02, degree=None):
         """One set of pool words, shared by nodes in the given row slots (short rows) or one long row."""
@@ -92,7 +96,7 @@ def expected_rows(job):
 
 def ctx_ports(jobs):
     ports = {"ctx_op_i": 0, "ctx_in_fmt_i": 0, "ctx_out_fmt_i": 0, "ctx_relu_i": 0, "ctx_row_len_i": 0,
-             "ctx_int8_scale_i": 0, "ctx_wfrac_i": 0}
+             "ctx_int8_scale_i": 0, "ctx_wfrac_i": 0, "ctx_out_stride_i": 0, "ctx_out_base_i": 0}
     for job in jobs:
         tag = job["tag"]
         ports["ctx_op_i"] |= job["op"] << (3 * tag)
@@ -102,6 +106,8 @@ def ctx_ports(jobs):
         ports["ctx_row_len_i"] |= job["row_len"] << (11 * tag)
         ports["ctx_int8_scale_i"] |= job["int8_scale"] << (32 * tag)
         ports["ctx_wfrac_i"] |= job["wfrac"] << (4 * tag)
+        ports["ctx_out_stride_i"] |= job["out_stride"] << (16 * tag)
+        ports["ctx_out_base_i"] |= job["out_base"] << (6 * tag)
     return ports
 
 
@@ -135,8 +141,17 @@ def schedule(jobs):
     return sets, results
 
 
-RESULT_PORTS = ["node_kind_i", "node_tag_i", "node_node_i", "node_degree_i", "node_zero_run_i", "node_pool_base_i",
-                "node_lane_base_i", "node_partials_used_i", "node_release_words_i", "node_err_i"]
+RESULT_PORTS = {"node_kind_i": 2, "node_tag_i": 2, "node_node_i": 32, "node_degree_i": 32, "node_zero_run_i": 32,
+                "node_pool_base_i": 6, "node_lane_base_i": 6, "node_partials_used_i": 4, "node_release_words_i": 7,
+                "node_err_i": 8}
+
+
+def shared_piece_allowed(job):
+    """Whether the job's short rows may leave several to a piece."""
+    chunks, slot, _, _ = model.row_shape(job["row_len"])
+    row_bytes = job["row_len"] * model.output_elem_bytes(job)
+    return (job["op"] != model.OP_MEAN and slot == job["row_len"] and row_bytes <= 32
+            and job["out_stride"] == row_bytes and job["out_base"] % row_bytes == 0)
 
 
 async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
@@ -148,6 +163,8 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
     dut.abort_i.value = 0
     dut.rst_ni.value = 0
     dut.node_valid_i.value = 0
+    for name in RESULT_PORTS:
+        getattr(dut, name).value = 0
     dut.pool_wr_en_i.value = 0
     dut.out_ready_i.value = 0
     await ClockCycles(dut.clk_i, 3)
@@ -164,10 +181,11 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
     writing = []
     write_at = 0
     index = 0
-    offered = False
+    offered = 0
     got_rows = {}
+    pieces = []
+    jobs_by_tag = {job["tag"]: job for job in jobs}
     partial_rows = {}
-    piece_cycles = {}
     ends = []
     cycle = 0
     idle = 0
@@ -190,24 +208,35 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
             dut.pool_wr_data_i.value = pack_lanes(writing.pop(0))
             write_at = (write_at + 1) % POOL_WORDS
 
-        driving = False
-        if index < len(results):
-            set_id, ports = results[index]
-            written = set_id is None or (set_id in bases and bases[set_id][1] <= cycle)
-            driving = written and (offered or rng.random() >= bubble_rate)
-            if driving:
-                ports = dict(ports)
-                if set_id is not None:
-                    ports["node_pool_base_i"] = bases[set_id][0]
-                for name in RESULT_PORTS:
-                    getattr(dut, name).value = ports.get(name, 0)
-        offered = driving
-        dut.node_valid_i.value = int(driving)
+        # up to four results a cycle; lanes not taken stay offered
+        ready = [index + lane < len(results) and (results[index + lane][0] is None
+                 or (results[index + lane][0] in bases and bases[results[index + lane][0]][1] <= cycle))
+                 for lane in range(NODES_PER_BEAT)]
+        written = 0
+        while written < NODES_PER_BEAT and ready[written]:
+            written += 1
+        count = max(offered, written if bubble_rate == 0 else min(written, rng.randrange(1, NODES_PER_BEAT + 1)))
+        if not offered and rng.random() < bubble_rate:
+            count = 0
+        lane_values = {name: 0 for name in RESULT_PORTS}
+        for lane in range(count):
+            set_id, ports = results[index + lane]
+            ports = dict(ports)
+            if set_id is not None:
+                ports["node_pool_base_i"] = bases[set_id][0]
+            for name, width in RESULT_PORTS.items():
+                lane_values[name] |= (ports.get(name, 0) & ((1 << width) - 1)) << (width * lane)
+        for name, value in lane_values.items():
+            getattr(dut, name).value = value
+        dut.node_valid_i.value = (1 << count) - 1
         dut.out_ready_i.value = int(rng.random() >= stall_rate)
         await ReadOnly()
-        if driving and int(dut.node_ready_o.value):
-            index += 1
-            offered = False
+        taken = 0
+        node_ready = int(dut.node_ready_o.value)
+        while taken < count and (node_ready >> taken) & 1:
+            taken += 1
+        index += taken
+        offered = count - taken
         if int(dut.pool_release_valid_o.value):
             words = int(dut.pool_release_words_o.value)
             free += words
@@ -218,18 +247,32 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
             if int(dut.out_kind_o.value) == OUT_JOB_END:
                 ends.append((int(dut.out_tag_o.value), int(dut.out_status_o.value)))
             else:
-                node = int(dut.out_node_o.value)
+                first = int(dut.out_node_o.value)
                 offset = int(dut.out_row_off_o.value)
-                count = int(dut.out_nbytes_o.value)
-                data = int(dut.out_data_o.value).to_bytes(64, "little")[:count]
-                assert node not in got_rows, f"node {node} written twice"
-                row = partial_rows.setdefault(node, {})
-                assert offset not in row, f"node {node} offset {offset} written twice"
-                row[offset] = data
-                piece_cycles.setdefault(node, []).append(cycle)
-                if int(dut.out_row_last_o.value):
-                    got_rows[node] = b"".join(row[key] for key in sorted(row))
-                    del partial_rows[node]
+                nbytes = int(dut.out_nbytes_o.value)
+                data = int(dut.out_data_o.value).to_bytes(64, "little")[:nbytes]
+                extra = int(dut.out_extra_rows_o.value)
+                pieces.append((cycle, extra + 1))
+                if extra:
+                    job = jobs_by_tag[int(dut.out_tag_o.value)]
+                    row_bytes = job["row_len"] * model.output_elem_bytes(job)
+                    assert shared_piece_allowed(job), f"rows of node {first} share a piece in a job that forbids it"
+                    assert offset == 0 and int(dut.out_row_last_o.value), f"shared piece at node {first} not whole"
+                    assert nbytes == (extra + 1) * row_bytes, f"shared piece at node {first} holds {nbytes} bytes"
+                    line_offset = (job["out_base"] + first * job["out_stride"]) % 64
+                    assert line_offset + nbytes <= 64, f"shared piece at node {first} crosses a line"
+                    split = [(first + row, 0, data[row * row_bytes:(row + 1) * row_bytes])
+                             for row in range(extra + 1)]
+                else:
+                    split = [(first, offset, data)]
+                for node, row_offset, row_data in split:
+                    assert node not in got_rows, f"node {node} written twice"
+                    row = partial_rows.setdefault(node, {})
+                    assert row_offset not in row, f"node {node} offset {row_offset} written twice"
+                    row[row_offset] = row_data
+                    if int(dut.out_row_last_o.value):
+                        got_rows[node] = b"".join(row[key] for key in sorted(row))
+                        del partial_rows[node]
         else:
             idle += 1
             assert idle < 2000, f"no output for 2000 cycles, {index} of {len(results)} results sent"
@@ -251,8 +294,8 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
                                      f"got {got_rows[node][first & ~3:(first & ~3) + 8].hex()} "
                                      f"want {data[first & ~3:(first & ~3) + 8].hex()}")
             checked += 1
-    dut._log.info("%d rows checked over %d jobs", checked, len(jobs))
-    return piece_cycles
+    dut._log.info("%d rows checked over %d jobs, %d pieces", checked, len(jobs), len(pieces))
+    return pieces
 
 
 @cocotb.test()
@@ -307,22 +350,72 @@ async def long_rows_every_partial_count(dut):
 
 
 async def piece_rate(dut, job, seed):
-    piece_cycles = await run_jobs(dut, [job], seed=seed, bubble_rate=0.0, stall_rate=0.0)
-    cycles = sorted(c for node_cycles in piece_cycles.values() for c in node_cycles)
-    span = cycles[-1] - cycles[0] + 1
-    dut._log.info("%d pieces over %d cycles", len(cycles), span)
-    return len(cycles) / span
+    """Pieces and rows per cycle from the first piece to the last, with no bubbles or stalls."""
+    pieces = await run_jobs(dut, [job], seed=seed, bubble_rate=0.0, stall_rate=0.0)
+    span = pieces[-1][0] - pieces[0][0] + 1
+    rows = sum(count for _, count in pieces)
+    dut._log.info("%d pieces and %d rows over %d cycles", len(pieces), rows, span)
+    print(f"MEASURE {job['row_len']}-element rows: {len(pieces) / span:.3f} pieces and {rows / span:.3f} rows "
+          f"per cycle")
+    return len(pieces) / span, rows / span
 
 
 @cocotb.test()
 async def one_piece_per_cycle_short(dut):
-    """Single-partial 8-element rows, eight to a word, leave at one row per cycle."""
+    """Single-partial 8-element rows, eight to a word, leave at one line per cycle."""
     stimulus = Stimulus(331)
     job = stimulus.job(0, model.OP_SUM, 8, out_fmt=model.OUT_BF16)
     for _ in range(24):
         stimulus.add_set(job, 1, slots=list(range(8)))
-    rate = await piece_rate(dut, job, 332)
-    assert rate >= 0.95, f"{rate:.3f} pieces per cycle"
+    pieces, rows = await piece_rate(dut, job, 332)
+    assert pieces >= 0.95 and rows >= 3.8, f"{pieces:.3f} pieces and {rows:.3f} rows per cycle"
+
+
+@cocotb.test()
+async def short_fp32_rows_two_per_cycle(dut):
+    """Degree-1 max nodes on 8-element FP32 rows, eight to a word, leave two to a line per cycle."""
+    stimulus = Stimulus(361)
+    job = stimulus.job(0, model.OP_MAX, 8)
+    for _ in range(24):
+        stimulus.add_set(job, 1, slots=list(range(8)), degree=1)
+    pieces, rows = await piece_rate(dut, job, 362)
+    assert pieces >= 0.95 and rows >= 1.9, f"{pieces:.3f} pieces and {rows:.3f} rows per cycle"
+
+
+@cocotb.test()
+async def short_rows_unpacked_stride(dut):
+    """Rows with a gap between them, or whose line offset is not a multiple of their size, leave one to a piece."""
+    stimulus = Stimulus(371)
+    jobs = [stimulus.job(0, model.OP_MAX, 8, out_stride=48),
+            stimulus.job(1, model.OP_SUM, 8, out_fmt=model.OUT_BF16, out_base=8),
+            stimulus.job(2, model.OP_MEAN, 8),
+            stimulus.job(3, model.OP_MIN, 7)]
+    for job in jobs:
+        for _ in range(6):
+            stimulus.add_set(job, 1, slots=list(range(8)))
+    pieces = await run_jobs(dut, jobs, seed=372)
+    assert all(count == 1 for _, count in pieces), "rows shared a piece"
+
+
+@cocotb.test()
+async def short_rows_shared_pieces(dut):
+    """Rows of 16 and 32 bytes at every line offset share pieces, cut at line ends and at partial counts."""
+    stimulus = Stimulus(381)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MAX, 8, out_base=32),
+            stimulus.job(1, model.OP_SUM, 8, out_fmt=model.OUT_BF16, out_base=48),
+            stimulus.job(2, model.OP_MIN, 16, out_fmt=model.OUT_BF16, relu=1),
+            stimulus.job(3, model.OP_WSUM, 8, in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32)]
+    for job in jobs:
+        per_word = model.row_shape(job["row_len"])[2]
+        for _ in range(20):
+            slots = sorted(rng.sample(range(per_word), rng.randrange(1, per_word + 1)))
+            stimulus.add_set(job, 1 if rng.random() < 0.8 else rng.randrange(2, 9), slots=slots,
+                             special_rate=0.05)
+            if rng.random() < 0.1:
+                stimulus.add_zeros(job, rng.randrange(1, 3))
+    pieces = await run_jobs(dut, jobs, seed=382)
+    assert any(count > 2 for _, count in pieces), "no piece held more than two rows"
 
 
 @cocotb.test()
@@ -332,8 +425,8 @@ async def one_piece_per_cycle_long(dut):
     job = stimulus.job(0, model.OP_SUM, 64, out_fmt=model.OUT_BF16)
     for _ in range(48):
         stimulus.add_set(job, 1)
-    rate = await piece_rate(dut, job, 342)
-    assert rate >= 0.95, f"{rate:.3f} pieces per cycle with one partial"
+    pieces, _ = await piece_rate(dut, job, 342)
+    assert pieces >= 0.95, f"{pieces:.3f} pieces per cycle with one partial"
 
 
 @cocotb.test()
@@ -342,5 +435,5 @@ async def one_piece_per_cycle_three_partials(dut):
     job = stimulus.job(0, model.OP_SUM, 64)
     for _ in range(32):
         stimulus.add_set(job, 3)
-    rate = await piece_rate(dut, job, 352)
-    assert rate >= 0.95, f"{rate:.3f} pieces per cycle with three partials"
+    pieces, _ = await piece_rate(dut, job, 352)
+    assert pieces >= 0.95, f"{pieces:.3f} pieces per cycle with three partials"

@@ -59,9 +59,9 @@ module abx_reduce_harness
 
   job_ctx_t [NumJobs-1:0] job_ctx;
   lane_group_t grp;
-  logic node_valid;
-  logic node_ready;
-  node_result_t node;
+  logic [NodesPerBeat-1:0] node_valid;
+  logic [NodesPerBeat-1:0] node_ready;
+  node_result_t [NodesPerBeat-1:0] node;
   logic pool_rd_en;
   logic [5:0] pool_rd_addr;
   logic [Lanes-1:0][LaneW-1:0] pool_rd_data;
