@@ -42,6 +42,7 @@ module abx_writeback_combine
     job_tag_t   tag;
     node_t      node;
     logic       row_last;
+    logic [1:0] extra_rows;
     logic       row_start;
     logic [6:0] nbytes;
     status_e    status;
@@ -123,6 +124,7 @@ module abx_writeback_combine
   logic [5:0] merged_rows;
   logic lo_row_end;
   logic hi_row_end;
+  logic [5:0] lo_rows;
 
   logic emit;
   logic emit_end;
@@ -177,6 +179,7 @@ module abx_writeback_combine
       s1_info_q.tag <= out_i.tag;
       s1_info_q.node <= out_i.node;
       s1_info_q.row_last <= out_i.row_last;
+      s1_info_q.extra_rows <= out_i.extra_rows;
       s1_info_q.row_start <= out_i.row_off == '0;
       s1_info_q.nbytes <= out_i.nbytes;
       s1_info_q.status <= out_i.status;
@@ -258,6 +261,7 @@ module abx_writeback_combine
   assign match = open_valid_q && open_tag_q == s4_info_q.tag && open_line_q == s4_line_q;
   assign lo_row_end = s4_info_q.row_last && !s4_has_hi_q;
   assign hi_row_end = s4_info_q.row_last;
+  assign lo_rows = lo_row_end ? 6'(s4_info_q.extra_rows) + 6'd1 : 6'd0;
 
   // bytes outside the strobes are zero, in the open line and on the output
   always_comb begin
@@ -267,7 +271,7 @@ module abx_writeback_combine
       merged_data[8*i+:8] = (s4_lo_strb_q[i] && !replay_q) ? s4_rot_q[8*i+:8] : open_data_q[8*i+:8];
     end
     merged_strb = open_strb_q | s4_lo_strb_q;
-    merged_rows = open_rows_q + 6'(lo_row_end && !replay_q);
+    merged_rows = open_rows_q + (replay_q ? 6'd0 : lo_rows);
   end
 
   // a piece that both closes a different open line and fills its own first line
@@ -325,7 +329,7 @@ module abx_writeback_combine
         emit_line = s4_line_q;
         emit_data = lo_data;
         emit_strb = s4_lo_strb_q;
-        emit_rows = 6'(lo_row_end);
+        emit_rows = lo_rows;
         emit_node = s4_info_q.node;
         emit_mid = !s4_info_q.row_start;
         take = 1'b1;
@@ -380,7 +384,7 @@ module abx_writeback_combine
           open_tag_q   <= s4_info_q.tag;
           open_line_q  <= s4_line_q;
           open_strb_q  <= s4_lo_strb_q;
-          open_rows_q  <= 6'(lo_row_end);
+          open_rows_q  <= lo_rows;
           open_node_q  <= s4_info_q.node;
           open_mid_q   <= !s4_info_q.row_start;
         end
@@ -427,6 +431,8 @@ module abx_writeback_combine
   `ABX_ASSERT_IMPLIES(PieceSize, out_valid_i && out_i.kind == OUT_ROW,
                       out_i.nbytes != '0 && out_i.nbytes <= 7'd64)
   `ABX_ASSERT_NEVER(EmptyLine, line_valid_o && !line_end_o && line_strb_o == '0)
+  `ABX_ASSERT_IMPLIES(SharedRowsInLine, s4_valid_q && !s4_info_q.is_end && s4_info_q.extra_rows != '0,
+                      s4_info_q.row_last && s4_info_q.row_start && !s4_has_hi_q)
   `ABX_ASSERT_NEVER(
       OverlapInLine,
       s4_valid_q && match && !replay_q && !s4_info_q.is_end && (open_strb_q & s4_lo_strb_q) != '0)

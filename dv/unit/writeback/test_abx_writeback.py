@@ -22,7 +22,7 @@ JOB_CTX = [
 ]
 OUT_PIECE = [
     ("kind", 2), ("tag", 2), ("node", 32), ("row_off", 13), ("nbytes", 7), ("data", 512),
-    ("row_last", 1), ("status", 4), ("err", 8), ("err_node", 32), ("err_edge", 32),
+    ("row_last", 1), ("extra_rows", 2), ("status", 4), ("err", 8), ("err_node", 32), ("err_edge", 32),
 ]
 CPL_DONE = [
     ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
@@ -83,7 +83,10 @@ class Job:
     def row_addr(self, node):
         return self.ctx["out_base"] + node * self.ctx["out_stride"]
 
-    def pieces(self, rng, size=None):
+    def pieces(self, rng, size=None, shared=False):
+        """Pieces of each row; with shared, whole rows of one line are also sent several to a piece."""
+        if shared:
+            return self.shared_pieces(rng)
         out = []
         for node, data in self.rows.items():
             offset = 0
@@ -93,6 +96,24 @@ class Job:
                                 data=int.from_bytes(data[offset:offset + take], "little"),
                                 row_last=int(offset + take == len(data))))
                 offset += take
+        out.append(dict(kind=1, tag=self.tag, **self.end))
+        return out
+
+    def shared_pieces(self, rng, most=False):
+        row_bytes = self.ctx["out_row_bytes"]
+        assert row_bytes in (16, 32) and self.ctx["out_stride"] == row_bytes
+        assert self.ctx["out_base"] % row_bytes == 0
+        out = []
+        nodes = sorted(self.rows)
+        index = 0
+        while index < len(nodes):
+            room = (64 - self.row_addr(nodes[index]) % 64) // row_bytes
+            take = min(room, len(nodes) - index, 4 if most else rng.choice([1, 4, 4, 4]))
+            group = nodes[index:index + take]
+            data = b"".join(self.rows[n] for n in group)
+            out.append(dict(kind=0, tag=self.tag, node=group[0], row_off=0, nbytes=len(data),
+                            data=int.from_bytes(data, "little"), row_last=1, extra_rows=take - 1))
+            index += take
         out.append(dict(kind=1, tag=self.tag, **self.end))
         return out
 
@@ -386,9 +407,9 @@ async def special_jobs(dut):
     check_protocol(bench, jobs)
 
 
-async def run_write_error(dut, seed, stride, row_bytes, b_delay, aw_pause):
+async def run_write_error(dut, seed, stride, row_bytes, b_delay, aw_pause, base_offset=1000, shared=False):
     rng = random.Random(seed)
-    job = Job(rng, 2, 0x21, 0x8_0000_0000 + 1000, stride, row_bytes, 0, 200, 5)
+    job = Job(rng, 2, 0x21, 0x8_0000_0000 + base_offset, stride, row_bytes, 0, 200, 5)
     other = Job(rng, 3, 0x22, 0x9_0000_0000, 128, 128, 0, 50, 6)
     bursts = job.expected_bursts()
     failing = bursts[4]
@@ -396,7 +417,7 @@ async def run_write_error(dut, seed, stride, row_bytes, b_delay, aw_pause):
     bench = Bench(dut, seed, [job, other], error_lines={bad_line}, b_delay=b_delay,
                   aw_pause=aw_pause)
     await bench.start()
-    await bench.drive(job.pieces(rng))
+    await bench.drive(job.pieces(rng, shared=shared))
     await bench.drive(other.pieces(rng))
     await bench.wait_done(2)
     # first node with a byte in the failing burst
@@ -430,6 +451,64 @@ async def write_error_short_bursts(dut):
     # very cycle of the error response
     for seed in range(17, 21):
         await run_write_error(dut, seed, 128, 20, (8, 12), 0.0)
+
+
+# rows sent several to a piece count and fail by the same rules as rows sent
+# alone. each case is a test of its own, because a bench keeps running until
+# its test ends.
+@cocotb.test()
+async def write_error_shared_rows_32(dut):
+    await run_write_error(dut, 22, 32, 32, (8, 30), 0.1, base_offset=992, shared=True)
+
+
+@cocotb.test()
+async def write_error_shared_rows_16(dut):
+    """The failing burst is the last of the job."""
+    await run_write_error(dut, 23, 16, 16, (8, 30), 0.1, base_offset=1008, shared=True)
+
+
+@cocotb.test()
+async def write_error_shared_rows_aligned(dut):
+    await run_write_error(dut, 24, 32, 32, (8, 30), 0.0, base_offset=0, shared=True)
+
+
+@cocotb.test()
+async def shared_rows_records_and_bursts(dut):
+    """Whole rows of one line sent together merge with their neighbours and burst as rows sent alone."""
+    rng = random.Random(25)
+    jobs = [Job(rng, tag, 0x200 + tag, 0x1_0000_0000 * (tag + 1) + offset, row_bytes, row_bytes,
+                rng.randrange(0, 9), count, tag)
+            for tag, (row_bytes, offset, count) in enumerate([(32, 0, 300), (16, 48, 301), (32, 4064, 77),
+                                                              (16, 4080, 5)])]
+    bench = Bench(dut, 25, jobs)
+    await bench.start()
+    for job in jobs:
+        await bench.drive(job.pieces(rng, shared=True))
+    await bench.wait_done(len(jobs))
+    for job in jobs:
+        check_job(bench, job, STATUS_OK, 0, rows=job.count)
+        assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] == job.expected_bursts(), \
+            job.ctx["job_id"]
+    check_protocol(bench, jobs)
+
+
+@cocotb.test()
+async def full_rate_shared_rows(dut):
+    """32-byte rows two to a piece leave at one beat per cycle."""
+    rng = random.Random(26)
+    job = Job(rng, 1, 8, 0x2_0000_0000, 32, 32, 0, 800, 3)
+    bench = Bench(dut, 26, [job], aw_pause=0.0, w_pause=0.0, b_delay=(20, 20))
+    await bench.start()
+    pieces = job.shared_pieces(rng, most=True)
+    start = bench.cycle
+    await bench.drive(pieces, gap=0.0)
+    await bench.wait_done(1)
+    beats = sum(a["len"] + 1 for a in bench.aw_log)
+    cycles = bench.cycle - start
+    check_job(bench, job, STATUS_OK, 0, rows=800)
+    row_beats = sum(a["len"] + 1 for a in row_bursts(bench, job))
+    dut._log.info("%d rows in %d beats over %d cycles", 800, row_beats, cycles)
+    assert row_beats == 400 and cycles < beats + 120, (row_beats, cycles)
 
 
 @cocotb.test()
