@@ -202,17 +202,18 @@ Channels
      - unpack, reduction
      - ``lane_group_t`` (2,565 bits)
      - valid/ready
-   * - ``node``
+   * - ``node`` (4)
      - reduction, normalization
-     - ``node_result_t``
-     - valid/ready
+     - ``node_result_t`` per lane
+     - valid/ready per lane, both from lane 0 up
    * - ``pool_rd``, ``pool_release``
      - normalization, reduction
      - word address, 2,048-bit word
      - one-cycle read, in-order release
    * - ``out``
      - normalization, writeback
-     - ``out_piece_t``, up to 64 bytes of a row, or job end
+     - ``out_piece_t``, up to 64 bytes of a row, whole rows of one line,
+       or job end
      - valid/ready
    * - ``cpl_done``
      - writeback, command processor
@@ -608,13 +609,16 @@ release of the word. A node thus costs one pool write and one read whatever
 its degree, and a node that continues takes no word until it ends.
 
 Node results wait in a queue of 32 that takes up to nine results per cycle
-(one per node ending in the group and one for a marker) and hands one per
-cycle to normalization once the writes of its group have landed. An op
+(one per node ending in the group and one for a marker) and offers the first
+four to normalization once the writes of their groups have landed. An op
 counts as pending until it lands. A data op whose path (weights, tree depth
 or scan) differs from the ops in flight waits until they have landed, so
 the accumulate stage of the sums and the end of the scan never write the
-pool in the same cycle. Results pass to normalization in order, one node
-per cycle, with markers and failed nodes passing as results too.
+pool in the same cycle. Results pass to normalization in order, up to four
+per cycle on lanes that are valid from lane 0 up, with markers and failed
+nodes passing as results too. Normalization asserts ready on as many lanes
+as its own queue has room for, from lane 0 up, so the lanes taken are always
+the first ones.
 
 .. list-table::
    :header-rows: 1
@@ -644,7 +648,8 @@ Normalization and pack
 
 Normalization is sized to the write port, which drains one 64-byte line per
 cycle (16 FP32 or INT32 lanes, 32 BF16 lanes). Node results enter a queue of
-8, so a burst of finished nodes from the reduction does not hold the tree.
+8 that takes up to four per cycle, so a burst of finished nodes from the
+reduction does not hold the tree.
 A node starts only after its last entry has retired without error, so a
 failing node writes nothing.
 
@@ -659,6 +664,19 @@ nodes can therefore share one pool word, each reading it in turn. Every half
 chunk becomes one entry of at most 32 lanes, and the reader reserves space
 for it in a queue of 32 entries before the first read.
 
+Short rows that end in the same half word can share an entry, so that rows
+shorter than a line leave at up to one line per cycle. The reader takes up
+to four results from the head of its queue in one cycle when all of them
+are nodes of one job with one partial in use and no error, end in the same
+half of the same pool word, have consecutive node numbers, and only the last
+of them may release a word. The job must allow it as well. Its rows must fill
+their slot exactly (8 or 16 elements), an output row must be 16 or 32 bytes,
+the output stride must equal the row size, the output base must be a
+multiple of the row size, and the operation must not be mean, because the
+reciprocal unit forms one reciprocal per cycle. The half word is read once,
+and after the last level the 8-lane units of the rows are moved down to
+lane 0 one after another, so the entry holds the rows back to back.
+
 The second and third levels register their inputs, so the combine takes 14
 cycles. The degree reciprocal is formed from a table, two Newton-Raphson
 steps and a final correction (13 stages), so that it equals the integer
@@ -672,6 +690,33 @@ once to the output format, with ReLU applied before the rounding. Degree-0 runs 
 expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
 per cycle, so an entry leaves as one piece in BF16 and as two in FP32 or
 INT32.
+
+An entry of several rows is cut at line ends, so that each of its pieces
+holds whole rows of one line. The piece names its first node and gives the
+number of further rows in ``extra_rows``. Because such rows are 16 or 32
+bytes and start at a multiple of their size, the line offset of a row
+follows from the output base and the low bits of its node number, and no
+multiplier is needed. Pieces are not joined across entries, so an entry
+whose first row starts in the middle of a line leaves one piece more than
+its lines. The following rates were measured with results offered on every
+lane and no stalls (``make test-unit_norm``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Rows
+     - Pieces per cycle
+     - Rows per cycle
+   * - 8 BF16 elements, eight to a word, shared entries
+     - 1.00
+     - 4.00
+   * - 8 FP32 elements, eight to a word, shared entries (degree-1 max)
+     - 1.00
+     - 2.00
+   * - short rows that may not share an entry
+     - 1.00
+     - 1.00
 
 The combine takes the following cycles per chunk of a node with u partials in
 use.
@@ -703,7 +748,11 @@ Writeback combines pieces that fall in one line into one beat with strobes,
 and consecutive lines into INCR bursts of up to 16 beats that end at a 4 KB
 boundary, at a gap or at a job end. It holds a burst until its length is
 known, so burst boundaries never depend on timing. All writes use one AWID,
-and responses come back in order. After a job's end and its last row
+and responses come back in order. A piece that carries several whole rows
+of one line counts as all of those rows ending in that line, and the line's
+first node is the piece's first node. Rows written and the failing node of
+a write error therefore follow the same rules as for pieces of one row.
+After a job's end and its last row
 response it writes the completion record and reports the record response on
 ``cpl_done``. On a row error it starts no further burst of that job. The 24
 counters of 64 bits sit here, incremented from the ORed event strobes and
