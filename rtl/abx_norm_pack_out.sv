@@ -44,8 +44,8 @@ module abx_norm_pack_out
   logic [RowBytesW-1:0] left_bytes;
   logic [RowBytesW-1:0] offset_q;
   logic shared;
-  node_t row_node;
-  node_t row_node_q;
+  logic [2:0] rows_done_q;
+  logic [1:0] row_node_low;
   logic [5:0] line_off;
   logic [RowBytesW-1:0] room_bytes;
   logic [RowBytesW-1:0] piece_bytes;
@@ -72,9 +72,9 @@ module abx_norm_pack_out
   // rows of one line. Such rows are 16 or 32 bytes and start at a multiple
   // of their size, so the line offset needs only the low node bits.
   assign shared = entry_kind_i == EntryChunk && entry_extra_rows_i != '0;
-  assign row_node = offset_q == '0 ? entry_node_i : row_node_q;
+  assign row_node_low = entry_node_i[1:0] + rows_done_q[1:0];
   assign line_off = ctx.out_base[5:0]
-      + (ctx.out_row_bytes[4] ? {row_node[1:0], 4'd0} : {row_node[0], 5'd0});
+      + (ctx.out_row_bytes[4] ? {row_node_low, 4'd0} : {row_node_low[0], 5'd0});
   assign room_bytes = shared ? RowBytesW'(PieceBytes) - RowBytesW'(line_off) : RowBytesW'(PieceBytes);
   assign span_end = left_bytes <= room_bytes;
   assign piece_bytes = span_end ? left_bytes : room_bytes;
@@ -103,8 +103,12 @@ module abx_norm_pack_out
     if (!rst_ni) begin
       offset_q <= '0;
       zero_index_q <= '0;
+      rows_done_q <= '0;
       skip_q <= 1'b0;
     end else if (advance) begin
+      // a piece that does not end its entry fills its line, so the row
+      // count steps by the room alone, off the span compare
+      rows_done_q <= entry_ready_o ? '0 : rows_done_q + room_rows;
       if (entry_ready_o) begin
         offset_q <= '0;
         zero_index_q <= '0;
@@ -132,11 +136,6 @@ module abx_norm_pack_out
     if (advance && span_end && !entry_ready_o) begin
       zero_node_q <= piece.node + node_t'(1);
     end
-    // a piece that does not end the entry fills its line, so the node step
-    // is taken from the room alone, off the span compare
-    if (advance && !span_end) begin
-      row_node_q <= row_node + node_t'(room_rows);
-    end
   end
 
   always_comb begin
@@ -160,7 +159,7 @@ module abx_norm_pack_out
         piece.row_off = RowBytesW'(entry_elem_i) * RowBytesW'(elem_bytes) + offset_q;
         piece.row_last = entry_row_last_i && span_end;
         if (shared) begin
-          piece.node = row_node;
+          piece.node = entry_node_i + node_t'(rows_done_q);
           piece.row_off = '0;
           piece.row_last = 1'b1;
           piece.extra_rows = 2'(piece_rows - 3'd1);
