@@ -649,9 +649,8 @@ Normalization and pack
 Normalization is sized to the write port, which drains one 64-byte line per
 cycle (16 FP32 or INT32 lanes, 32 BF16 lanes). Node results enter a queue of
 8 that takes up to four per cycle, so a burst of finished nodes from the
-reduction does not hold the tree.
-A node starts only after its last entry has retired without error, so a
-failing node writes nothing.
+reduction does not hold the tree. A node starts only after its last entry
+has retired without error, so a failing node writes nothing.
 
 The node's words are read through the second copy of the pool, one word per
 cycle, and combined in the fixed order by three pairing levels of 32 lanes
