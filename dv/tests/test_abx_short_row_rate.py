@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from abx_model.desc import IN_FP32, OP_MAX, OUT_FP32
+from abx_model.desc import IN_BF16, IN_FP32, OP_MAX, OP_MIN, OUT_BF16, OUT_FP32
 from abx_tb import graphs
 from abx_tb.env import FILL
 from abx_tb.jobs import make_job
@@ -26,16 +26,13 @@ def line_aligned(env, desc):
     return desc.copy(out_base=base)
 
 
-@cocotb.test()
-async def test_degree_one_fp32_rows(dut):
-    """Degree-1 max nodes on 8-element FP32 rows written back to back from a line boundary.
-    Rows per cycle are read from the ROWS counter over the window and printed."""
+async def measure(dut, name, degree, row_len, op, in_fmt, out_fmt):
     env = await start(dut, budget=400_000)
 
     def make(_):
-        indptr, indices = graphs.from_degrees(np.ones(NODES, np.int64), TABLE_ROWS, env.rng)
-        desc = make_job(env, indptr, 8, indices=indices, rows=TABLE_ROWS, op=OP_MAX,
-                        in_fmt=IN_FP32, out_fmt=OUT_FP32)
+        indptr, indices = graphs.from_degrees(np.full(NODES, degree, np.int64), TABLE_ROWS, env.rng)
+        desc = make_job(env, indptr, row_len, indices=indices, rows=TABLE_ROWS, op=op,
+                        in_fmt=in_fmt, out_fmt=out_fmt)
         return line_aligned(env, desc)
 
     feeder = Feeder(env, make, depth=3)
@@ -45,8 +42,20 @@ async def test_degree_one_fp32_rows(dut):
     await ClockCycles(dut.clk, WINDOW)
     last = await sample(env, "ROWS")
     value, window = rate(first, last)
-    dut._log.info("degree-1 max on 8-element FP32 rows: %.3f rows per cycle over %d cycles",
-                  value, window)
-    print(f"MEASURE degree_1_fp32_8 rows_per_cycle={value:.4f} window={window}")
+    dut._log.info("%s: %.3f rows per cycle over %d cycles", name, value, window)
+    print(f"MEASURE {name} rows_per_cycle={value:.4f} window={window}")
     jobs = await feeder.finish()
     await finish_checks(env, jobs)
+
+
+@cocotb.test()
+async def test_degree_one_fp32_rows(dut):
+    """Degree-1 max nodes on 8-element FP32 rows written back to back from a line boundary.
+    Rows per cycle are read from the ROWS counter over the window and printed."""
+    await measure(dut, "degree_1_fp32_8", 1, 8, OP_MAX, IN_FP32, OUT_FP32)
+
+
+@cocotb.test()
+async def test_degree_two_bf16_rows(dut):
+    """Degree-2 min nodes on 16-element BF16 rows, two 32-byte rows to a line."""
+    await measure(dut, "degree_2_bf16_16", 2, 16, OP_MIN, IN_BF16, OUT_BF16)
