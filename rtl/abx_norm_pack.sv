@@ -67,42 +67,6 @@ module abx_norm_pack
   node_t [NumJobs-1:0] fail_node_q;
   edge_idx_t [NumJobs-1:0] fail_edge_q;
 
-  // node results in front of the reader
-  logic [NodesPerBeat-1:0] head_valid;
-  node_result_t [NodesPerBeat-1:0] head;
-  logic head_pop;
-  logic [NodeTakeW-1:0] head_take;
-  logic [NodeTakeW-1:0] node_push_count;
-  logic [NodeCountW-1:0] node_free;
-  // waiver: the fill level is not needed, the free count gives the ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NodeCountW-1:0] node_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    node_push_count = '0;
-    for (int lane = 0; lane < NodesPerBeat; lane++) begin
-      node_ready_o[lane] = 32'(node_free) > lane;
-      node_push_count = node_push_count + NodeTakeW'(node_valid_i[lane] && node_ready_o[lane]);
-    end
-  end
-
-  abx_reduce_queue #(
-      .Depth (NodeQueueDepth),
-      .Pushes(NodesPerBeat),
-      .Pops  (NodesPerBeat)
-  ) u_node_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_count_i(node_push_count),
-      .push_data_i (node_i),
-      .free_o      (node_free),
-      .pop_valid_o (head_valid),
-      .pop_count_i (head_take),
-      .pop_data_o  (head),
-      .count_o     (node_count)
-  );
-
   // jobs whose short rows may share an entry: whole row slots laid back to
   // back in memory, one line holding two or four of them, and no mean, which
   // takes one reciprocal per cycle
@@ -123,31 +87,97 @@ module abx_norm_pack
     end
   end
 
-  // consecutive nodes that end in the same half of one pool word with a
-  // single partial are read together, at most one half word of rows
-  logic [NodesPerBeat-1:0] head_alone;
-  logic [NodesPerBeat-1:0] head_join;
-  logic [6:0] head_release;
+  // a result that may share an entry with the one pushed before it is marked
+  // on the way in, so that the head takes only a chain of these marks
+  logic [NodesPerBeat-1:0] node_ready;
+  logic [NodeTakeW-1:0] node_push_count;
+  logic [NodeCountW-1:0] node_free;
+  logic [NodesPerBeat-1:0] node_alone;
+  logic [NodesPerBeat-1:0] node_link;
+  logic [$clog2(NodesPerBeat)-1:0] last_lane;
+  node_result_t last_push_q;
+  logic last_alone_q;
 
   always_comb begin
+    node_push_count = '0;
     for (int lane = 0; lane < NodesPerBeat; lane++) begin
-      head_alone[lane] = head[lane].info.kind != ITEM_NODE || head[lane].err != ERR_NONE
-          || head[lane].info.err != ERR_NONE || head[lane].partials_used != 4'd1
-          || !packed_q[head[lane].info.tag];
+      node_ready[lane] = 32'(node_free) > lane;
+      node_push_count = node_push_count + NodeTakeW'(node_valid_i[lane] && node_ready[lane]);
+      node_alone[lane] = node_i[lane].info.kind != ITEM_NODE || node_i[lane].err != ERR_NONE
+          || node_i[lane].info.err != ERR_NONE || node_i[lane].partials_used != 4'd1
+          || !packed_q[node_i[lane].info.tag];
+    end
+    for (int lane = 0; lane < NodesPerBeat; lane++) begin
+      node_result_t prior;
+      logic prior_alone;
+      prior = lane == 0 ? last_push_q : node_i[(lane+NodesPerBeat-1)%NodesPerBeat];
+      prior_alone = lane == 0 ? last_alone_q : node_alone[(lane+NodesPerBeat-1)%NodesPerBeat];
+      node_link[lane] = !node_alone[lane] && !prior_alone
+          && node_i[lane].info.tag == prior.info.tag
+          && node_i[lane].pool_base == prior.pool_base
+          && node_i[lane].lane_base[5] == prior.lane_base[5]
+          && prior.release_words == '0
+          && node_i[lane].info.node == prior.info.node + node_t'(1);
     end
   end
+
+  assign node_ready_o = node_ready;
+  assign last_lane = $bits(last_lane)'(node_push_count - NodeTakeW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_alone_q <= 1'b1;
+    end else if (node_push_count != '0) begin
+      last_alone_q <= node_alone[last_lane];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_push_count != '0) begin
+      last_push_q <= node_i[last_lane];
+    end
+  end
+
+  // node results in front of the reader
+  logic [NodesPerBeat-1:0] head_valid;
+  node_result_t [NodesPerBeat-1:0] head;
+  logic [NodesPerBeat-1:0] head_link;
+  logic head_pop;
+  logic [NodeTakeW-1:0] head_take;
+  // waiver: the fill level is not needed, the free count gives the ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NodeCountW-1:0] node_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  abx_reduce_queue #(
+      .Depth (NodeQueueDepth),
+      .Pushes(NodesPerBeat),
+      .Pops  (NodesPerBeat)
+  ) u_node_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_count_i(node_push_count),
+      .push_data_i (node_i),
+      .push_side_i (node_link),
+      .free_o      (node_free),
+      .pop_valid_o (head_valid),
+      .pop_count_i (head_take),
+      .pop_data_o  (head),
+      .pop_side_o  (head_link),
+      .count_o     (node_count)
+  );
+
+  // consecutive nodes that end in the same half of one pool word with a
+  // single partial are read together, at most one half word of rows
+  logic [NodesPerBeat-1:0] head_join;
+  logic [6:0] head_release;
 
   always_comb begin
     logic chain;
     chain = 1'b1;
     head_join[0] = 1'b1;
     for (int lane = 1; lane < NodesPerBeat; lane++) begin
-      chain = chain && head_valid[lane] && !head_alone[0]
-          && !head_alone[lane] && head[lane].info.tag == head[0].info.tag
-          && head[lane].pool_base == head[0].pool_base
-          && head[lane].lane_base[5] == head[0].lane_base[5]
-          && head[lane-1].release_words == '0
-          && head[lane].info.node == head[lane-1].info.node + node_t'(1);
+      chain = chain && head_valid[lane] && head_link[lane];
       head_join[lane] = chain;
     end
     head_take = '0;

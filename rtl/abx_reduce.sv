@@ -216,6 +216,10 @@ module abx_reduce
   logic [NodesPerBeat-1:0] queue_pop_valid;
   logic [NodesPerBeat-1:0] node_taken;
   logic [$clog2(NodesPerBeat+1)-1:0] node_take_count;
+  // waiver: the queue's side bits are used by normalization only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NodesPerBeat-1:0] queue_pop_side;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ResultsW-1:0] queue_push_count;
   node_result_t [Results-1:0] queue_push_data;
   logic [NodeQueueCountW-1:0] queue_free;
@@ -757,10 +761,12 @@ module abx_reduce
       .rst_ni      (rst_ni),
       .push_count_i(queue_push_count),
       .push_data_i (queue_push_data),
+      .push_side_i ('0),
       .free_o      (queue_free),
       .pop_valid_o (queue_pop_valid),
       .pop_count_i (node_take_count),
       .pop_data_o  (node_o),
+      .pop_side_o  (queue_pop_side),
       .count_o     (queue_count)
   );
 

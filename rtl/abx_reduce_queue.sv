@@ -6,6 +6,7 @@ module abx_reduce_queue
     parameter  int unsigned Depth  = 32,
     parameter  int unsigned Pushes = MaxRowsPerGroup + 1,
     parameter  int unsigned Pops   = NodesPerBeat,
+    parameter  int unsigned SideW  = 1,
     localparam int unsigned CountW = $clog2(Depth + 1),
     localparam int unsigned PushW  = $clog2(Pushes + 1),
     localparam int unsigned PopW   = $clog2(Pops + 1)
@@ -15,6 +16,7 @@ module abx_reduce_queue
 
     input  logic         [ PushW-1:0] push_count_i,
     input  node_result_t [Pushes-1:0] push_data_i,
+    input  logic [Pushes-1:0][SideW-1:0] push_side_i,
     output logic         [CountW-1:0] free_o,
 
     // pop_valid_o[i] holds while more than i entries wait; the pops taken are
@@ -22,6 +24,7 @@ module abx_reduce_queue
     output logic         [  Pops-1:0] pop_valid_o,
     input  logic         [  PopW-1:0] pop_count_i,
     output node_result_t [  Pops-1:0] pop_data_o,
+    output logic [Pops-1:0][SideW-1:0] pop_side_o,
 
     output logic [CountW-1:0] count_o
 );
@@ -29,6 +32,7 @@ module abx_reduce_queue
   localparam int unsigned IndexW = $clog2(Depth);
 
   node_result_t [Depth-1:0] entries_q;
+  logic [Depth-1:0][SideW-1:0] sides_q;
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
   logic [CountW-1:0] count_q;
@@ -55,6 +59,7 @@ module abx_reduce_queue
       for (int push = 0; push < Pushes; push++) begin
         if (32'(offset) == push && push < 32'(push_count_i)) begin
           entries_q[entry] <= push_data_i[push];
+          sides_q[entry] <= push_side_i[push];
         end
       end
     end
@@ -63,6 +68,7 @@ module abx_reduce_queue
   for (genvar pop = 0; pop < Pops; pop++) begin : g_pop
     assign pop_valid_o[pop] = 32'(count_q) > pop;
     assign pop_data_o[pop]  = entries_q[head_q+IndexW'(pop)];
+    assign pop_side_o[pop]  = sides_q[head_q+IndexW'(pop)];
   end
 
   assign free_o  = CountW'(Depth) - count_q;
