@@ -672,7 +672,9 @@ of them may release a word. The job must allow it as well. Its rows must fill
 their slot exactly (8 or 16 elements), an output row must be 16 or 32 bytes,
 the output stride must equal the row size, the output base must be a
 multiple of the row size, and the operation must not be mean, because the
-reciprocal unit forms one reciprocal per cycle. The half word is read once,
+reciprocal unit forms one reciprocal per cycle. Each result is compared with
+the one before it as it enters the queue, and the outcome is kept as a side
+bit of its entry, so the head only chains these bits. The half word is read once,
 and after the last level the 8-lane units of the rows are moved down to
 lane 0 one after another, so the entry holds the rows back to back.
 
