@@ -665,18 +665,18 @@ for it in a queue of 32 entries before the first read.
 
 Short rows that end in the same half word can share an entry, so that rows
 shorter than a line leave at up to one line per cycle. The reader takes up
-to four results from the head of its queue in one cycle when all of them
-are nodes of one job with one partial in use and no error, end in the same
-half of the same pool word, have consecutive node numbers, and only the last
-of them may release a word. The job must allow it as well. Its rows must fill
+to four results from the head of its queue in one cycle when all of them are
+nodes of one job with one partial in use and no error, end in the same half
+of the same pool word, have consecutive node numbers, and only the last of
+them may release a word. The job must allow it as well. Its rows must fill
 their slot exactly (8 or 16 elements), an output row must be 16 or 32 bytes,
 the output stride must equal the row size, the output base must be a
 multiple of the row size, and the operation must not be mean, because the
 reciprocal unit forms one reciprocal per cycle. Each result is compared with
 the one before it as it enters the queue, and the outcome is kept as a side
-bit of its entry, so the head only chains these bits. The half word is read once,
-and after the last level the 8-lane units of the rows are moved down to
-lane 0 one after another, so the entry holds the rows back to back.
+bit of its entry, so the head only chains these bits. The half word is read
+once, and after the last level the 8-lane units of the rows are moved down
+to lane 0 one after another, so the entry holds the rows back to back.
 
 The second and third levels register their inputs, so the combine takes 14
 cycles. The degree reciprocal is formed from a table, two Newton-Raphson
