@@ -264,17 +264,38 @@ machine and vary with its load.
      - 0
      - proved (116 s)
      - 943
+   * - ``reduce_tree``
+     - 444,408
+     - 0
+     - 54,822
+     - 53.6%
+     - 38.0
+     - 35.5
+     - 849.0
+     - 11.7
+     - 0
+     - 0
+     - proved (545 s)
+     - 1,077
 
 The feature-cache bank is bank 0 of the default 128 KB cache, and its two
 macros are fakeram7_256x256. It passes every criterion.
 
-The neighbor reorder (266,754 cells after synthesis), the reduction tree
-(338,994) and normalization (420,317) have not yet completed the flow. In the
-first run of the neighbor reorder the clock tree reached 428 to 784 ps of
-latency with 356 ps of skew, and hold repair after the clock tree started
-from a worst hold slack of -617 ps on 25,689 endpoints. After global routing
-and 27,054 hold buffers, the worst hold slack was still -107.9 ps, at the
-write-data pins of the fakeregfile_128x64 macros, with a worst setup slack
+The reduction tree has no macros and passes every criterion. Its clock tree
+reached 421 to 425 ps of latency with 3.5 ps of skew, and hold repair after
+the clock tree added 62,107 buffers. Of the 68,633 hold buffers in the routed
+netlist, 68,316 lie where an input port reaches with no register between,
+because the minimum input delay of 100 ps is counted from the ideal clock
+while the registers see over 420 ps of latency. These buffers make up 15% of
+the unit's cells. The reduction tree and normalization were run with
+``PNR_CORES=2`` side by side (``make pnr-reduce_tree PNR_CORES=2``), so their
+run times are for 2 threads.
+
+The neighbor reorder (266,754 cells after synthesis) has not yet completed the
+flow. In the first run of the neighbor reorder the clock tree reached 428 to
+784 ps of latency with 356 ps of skew, and hold repair after the clock tree
+started from a worst hold slack of -617 ps on 25,689 endpoints. After global
+routing and 27,054 hold buffers, the worst hold slack was still -107.9 ps, at
+the write-data pins of the fakeregfile_128x64 macros, with a worst setup slack
 of +48.1 ps. That run was stopped before detailed routing, so it has no DRC,
-routing or equivalence figure. The reduction tree and normalization were
-stopped in floorplanning, and no figure exists for them.
+routing or equivalence figure.
