@@ -23,10 +23,3 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final.tcl
-
-# normalization: hold is repaired to 15 ps past zero, because extraction of
-# the routed wires took 4 ps of hold from the fast corner at the write-data
-# pins of the fakeregfile_32x46 macros
-ifeq ($(PNR_UNIT),norm_pack)
-export HOLD_SLACK_MARGIN = 15
-endif
