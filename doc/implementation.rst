@@ -277,6 +277,19 @@ machine and vary with its load.
      - 0
      - proved (545 s)
      - 1,077
+   * - ``norm_pack``
+     - 547,897
+     - 26
+     - 75,605
+     - 49.4%
+     - 22.0
+     - 34.1
+     - 831.3
+     - -4.1
+     - 0
+     - 0
+     - proved (415 s)
+     - 1,563
 
 The feature-cache bank is bank 0 of the default 128 KB cache, and its two
 macros are fakeram7_256x256. It passes every criterion.
@@ -290,6 +303,22 @@ while the registers see over 420 ps of latency. These buffers make up 15% of
 the unit's cells. The reduction tree and normalization were run with
 ``PNR_CORES=2`` side by side (``make pnr-reduce_tree PNR_CORES=2``), so their
 run times are for 2 threads.
+
+Normalization misses hold at the fast corner by 4.1 ps, at a write-data pin of
+one of the fakeregfile_32x46 macros of its chunk queue, on a path of one
+inverter from a register. The macro's single Liberty model gives a hold time
+of 50 ps at both corners. Hold had been met on estimated wires after global
+routing (by 0.005 ps), and the miss appeared once the routed wires were
+extracted. Its clock tree reached 422 to 439 ps of latency with 16.2 ps of
+skew, and 43,888 of its 44,332 hold buffers lie where an input port reaches
+with no register between. A second attempt repaired hold 15 ps past zero
+(``HOLD_SLACK_MARGIN = 15`` for this unit). It met hold at both corners (+10.2
+ps at BC) but missed setup at WC by 54.6 ps, on a path from ``pool_rd_data_i``
+through 12 hold buffers ahead of the port's input buffer into a lane adder.
+The same port bit also reaches registers on short paths that need hold
+padding, and buffers ahead of the input buffer delay both. That setting was
+dropped again, and the table gives the first attempt. Both routed netlists
+were proved equal to the RTL.
 
 The neighbor reorder (266,754 cells after synthesis) has not yet completed the
 flow. In the first run of the neighbor reorder the clock tree reached 428 to
