@@ -84,6 +84,7 @@ module abx_index_streamer_stream
   localparam int unsigned CountW = PosW + 1;
   localparam int unsigned ReqFifoDepth = 4;
   localparam int unsigned NearW = PosW + 2;
+  localparam int unsigned WordsPerLine = LineBytes / 4;
 
   // open pipeline
   logic open_q;
@@ -130,7 +131,7 @@ module abx_index_streamer_stream
   assign open_span = open_edge_end_q - open_edge_first_q;
   assign open_empty = !open_used_q || open_edge_end_q <= open_edge_first_q;
 
-  // the last line takes a second cycle, being two carry chains deep
+  // the line count takes a second cycle, being two carry chains deep
   logic settle_q;
   logic [RecW-1:0] settle_rec_q;
   job_tag_t settle_tag_q;
@@ -138,8 +139,8 @@ module abx_index_streamer_stream
   logic [AddrHalfW-1:0] settle_high_q;
   logic [31:0] settle_span_q;
   logic settle_empty_q;
-  logic [32:0] open_last_word;
-  logic [LineNumW-1:0] open_last;
+  logic [32:0] open_lines_word;
+  logic [LineNumW-1:0] open_lines;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,18 +166,18 @@ module abx_index_streamer_stream
   assign open_addr = {
     settle_high_q + AddrHalfW'(settle_low_q[AddrHalfW]), settle_low_q[AddrHalfW-1:6]
   };
-  assign open_last_word = {1'b0, settle_span_q} + 33'(settle_low_q[5:2]) - 33'd1;
-  assign open_last = LineNumW'(open_last_word[32:4]);
+  assign open_lines_word = {1'b0, settle_span_q} + 33'(settle_low_q[5:2]) + 33'(WordsPerLine - 1);
+  assign open_lines = LineNumW'(open_lines_word[32:4]);
 
   logic unused_open;
 
-  assign unused_open = ^{settle_low_q[1:0], open_last_word[3:0]};
+  assign unused_open = ^{settle_low_q[1:0], open_lines_word[3:0]};
 
   // stream records
   logic [Recs-1:0] rec_valid_q;
   job_tag_t [Recs-1:0] rec_tag_q;
   logic [Recs-1:0][LineAddrW-1:0] rec_addr_q;
-  logic [Recs-1:0][LineNumW-1:0] rec_last_q;
+  logic [Recs-1:0][LineNumW-1:0] rec_lines_q;
   logic [Recs-1:0] rec_empty_q;
   logic [Recs-1:0][PosW-1:0] rec_base_q;
   logic [Recs-1:0][LineNumW-1:0] rec_count_q;
@@ -206,6 +207,7 @@ module abx_index_streamer_stream
   logic [LineNumW-1:0] demand_line_q;
   logic [LineNumW-1:0] limit_q;
   logic miss_pending_q;
+  logic [LineNumW-1:0] demand_lines_q;
 
   // ring positions of the beat in the lookup stage
   logic [PosW-1:0] pos_first_q;
@@ -250,6 +252,7 @@ module abx_index_streamer_stream
   logic [LineNumW-1:0] dm_count;
   logic [NearW-1:0] first_ahead;
   logic [NearW-1:0] last_ahead;
+  logic [NearW-1:0] target_ahead;
   logic first_allocated;
   logic first_ready;
   logic last_ready;
@@ -268,6 +271,7 @@ module abx_index_streamer_stream
   // whole line number
   assign first_ahead = NearW'(dm_count) - NearW'(dm_first_line_i);
   assign last_ahead = NearW'(dm_count) - NearW'(dm_last_line_i);
+  assign target_ahead = NearW'(dm_count) - NearW'(dm_target_i);
   assign first_allocated = first_ahead != '0 && !first_ahead[NearW-1];
   assign last_allocated = last_ahead != '0 && !last_ahead[NearW-1];
 
@@ -277,7 +281,10 @@ module abx_index_streamer_stream
   assign dm_err_first_o = err_q[pos_first_q];
   assign dm_err_second_o = err_q[pos_last_q];
 
-  assign target_allocated = dm_target_i < dm_count && dm_target_i <= rec_last_q[demand_ptr_q];
+  // the target runs at most the run-ahead distance past the last line, so it is
+  // compared on the same short difference
+  assign target_allocated = target_ahead != '0 && !target_ahead[NearW-1]
+      && dm_target_i < demand_lines_q;
   assign classify_enter = dm_valid_i && dm_classify_i && dm_enter_i;
   assign hit_untouched = last_allocated && untouched_q[pos_last_q];
   assign miss_now = classify_enter && !last_allocated;
@@ -288,7 +295,9 @@ module abx_index_streamer_stream
   logic alloc_started;
   logic [LineNumW-1:0] frontier;
   logic alloc_stop;
-  logic [LineNumW-1:0] alloc_limit;
+  logic [NearW-1:0] limit_ahead;
+  logic limit_ok;
+  logic fresh_ok;
   logic demand_alloc;
   logic prefetch_ok;
   logic ring_space;
@@ -301,16 +310,21 @@ module abx_index_streamer_stream
   assign frontier = rec_count_q[alloc_ptr_q];
   assign alloc_stop = rec_empty_q[alloc_ptr_q] || rec_closed_q[alloc_ptr_q]
       || job_abort_i[rec_tag_q[alloc_ptr_q]];
-  assign alloc_limit = (alloc_ptr_q == demand_ptr_q) ? limit_q
-      : LineNumW'(distance_i) - LineNumW'(1);
+  // the frontier of a live record never passes its line count, and on the
+  // demand record it stays within the ring of the run-ahead limit, so both
+  // checks avoid a full-width compare
+  assign limit_ahead = NearW'(limit_q) - NearW'(frontier);
+  assign fresh_ok = distance_i == '0
+      || (frontier[LineNumW-1:PosW] == '0 && frontier[PosW-1:0] < distance_i);
+  assign limit_ok = (alloc_ptr_q == demand_ptr_q) ? !limit_ahead[NearW-1] : fresh_ok;
   assign demand_alloc = miss_pending_q || miss_now;
-  assign prefetch_ok = !alloc_stop && frontier <= rec_last_q[alloc_ptr_q]
-      && frontier <= alloc_limit && !tagged_now;
+  assign prefetch_ok = !alloc_stop && frontier != rec_lines_q[alloc_ptr_q] && limit_ok
+      && !tagged_now;
   assign ring_space = occupancy_q < CountW'(IndexLines);
   assign alloc = alloc_live && alloc_started && (demand_alloc || prefetch_ok) && ring_space
       && req_push_ready;
   assign alloc_move_on = alloc_live && alloc_started && !demand_alloc
-      && (alloc_stop || frontier > rec_last_q[alloc_ptr_q]);
+      && (alloc_stop || frontier == rec_lines_q[alloc_ptr_q]);
 
   // release
   logic release_live;
@@ -360,7 +374,7 @@ module abx_index_streamer_stream
       rec_valid_q <= '0;
       rec_tag_q <= '0;
       rec_addr_q <= '0;
-      rec_last_q <= '0;
+      rec_lines_q <= '0;
       rec_empty_q <= '0;
       rec_base_q <= '0;
       rec_count_q <= '0;
@@ -387,7 +401,7 @@ module abx_index_streamer_stream
         rec_valid_q[settle_rec_q] <= 1'b1;
         rec_tag_q[settle_rec_q] <= settle_tag_q;
         rec_addr_q[settle_rec_q] <= open_addr;
-        rec_last_q[settle_rec_q] <= open_last;
+        rec_lines_q[settle_rec_q] <= open_lines;
         rec_empty_q[settle_rec_q] <= settle_empty_q;
         rec_count_q[settle_rec_q] <= '0;
         rec_started_q[settle_rec_q] <= 1'b0;
@@ -447,6 +461,23 @@ module abx_index_streamer_stream
   end
 
   assign rec_pop_o = release_pop ? Recs'(1) << release_ptr_q : '0;
+
+  // line count of the demand record, kept beside the records so that the
+  // target check needs no record select
+  logic [RecW-1:0] demand_next;
+
+  assign demand_next = demand_ptr_q + RecW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_lines_q <= '0;
+    end else if (dm_close_i) begin
+      demand_lines_q <= (settle_q && settle_rec_q == demand_next) ? open_lines
+          : rec_lines_q[demand_next];
+    end else if (settle_q && settle_rec_q == demand_ptr_q) begin
+      demand_lines_q <= open_lines;
+    end
+  end
 
   // the read line reaches the release check a cycle late, to keep the wide
   // load off the fire decision
@@ -526,7 +557,10 @@ module abx_index_streamer_stream
     end
   end
 
-  assign dm_settled_o = !rec_flight_q[dm_rec_i] && !(alloc && alloc_ptr_q == dm_rec_i);
+  // by the time a job end reaches the lookup its streams have taken every line
+  // up to the last or stopped, so only a pending miss can still allocate for
+  // its record; testing the miss keeps the allocation decision off the fire path
+  assign dm_settled_o = !rec_flight_q[dm_rec_i] && !(miss_pending_q && alloc_ptr_q == dm_rec_i);
 
   // requests
   desc_req_t req_push;
@@ -610,16 +644,24 @@ module abx_index_streamer_stream
   `ABX_ASSERT_IMPLIES(DemandWhenReady, dm_valid_i && dm_classify_i, dm_ready_o)
   `ABX_ASSERT_IMPLIES(MissAtFrontier, miss_now,
                       alloc_ptr_q == demand_ptr_q && dm_last_line_i == frontier)
-  `ABX_ASSERT_NEVER(MissPastLastLine, miss_now && dm_last_line_i > rec_last_q[demand_ptr_q])
+  `ABX_ASSERT_NEVER(MissPastLastLine, miss_now && dm_last_line_i >= rec_lines_q[demand_ptr_q])
   `ABX_ASSERT_NEVER(OpenBusyRecord, settle_q && rec_valid_q[settle_rec_q])
   `ABX_ASSERT_NEVER(PopWithLinesHeld, release_pop && release_line)
   `ABX_ASSERT_NEVER(ReadUnarrived, dm_read_i && dm_valid_i && !dm_arrived_o)
   `ABX_ASSERT_NEVER(ReqFifoCount, req_count > ($clog2(ReqFifoDepth + 1))'(ReqFifoDepth))
   `ABX_ASSERT_NEVER(CloseOpenMiss, dm_close_i && miss_pending_q)
+  `ABX_ASSERT_NEVER(CloseBesideAllocation, dm_close_i && alloc && alloc_ptr_q == demand_ptr_q)
   `ABX_ASSERT_NEVER(CloseUnopened, dm_close_i && !rec_valid_q[demand_ptr_q])
   `ABX_ASSERT_IMPLIES(FirstNearFrontier, dm_valid_i && dm_ready_o,
                       first_allocated == (dm_first_line_i < dm_count))
   `ABX_ASSERT_IMPLIES(LastNearFrontier, dm_valid_i && dm_ready_o,
                       last_allocated == (dm_last_line_i < dm_count))
+  `ABX_ASSERT_IMPLIES(TargetNearFrontier, dm_valid_i && dm_ready_o,
+                      (target_ahead != '0 && !target_ahead[NearW-1]) == (dm_target_i < dm_count))
+  `ABX_ASSERT(DemandLinesCopy, demand_lines_q == rec_lines_q[demand_ptr_q])
+  `ABX_ASSERT_IMPLIES(FrontierWithinLines, alloc_live && !rec_empty_q[alloc_ptr_q],
+                      frontier <= rec_lines_q[alloc_ptr_q])
+  `ABX_ASSERT_IMPLIES(LimitNearFrontier, alloc_live && alloc_ptr_q == demand_ptr_q,
+                      !limit_ahead[NearW-1] == (frontier <= limit_q))
 
 endmodule
