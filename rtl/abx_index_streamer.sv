@@ -159,7 +159,9 @@ module abx_index_streamer
   slot_t bg_slot_q;
   err_e bg_err_q;
   edge_idx_t bg_edge_q;
-  edge_idx_t bg_end_q;
+  logic [16:0] bg_end_low_q;
+  logic [1:0][15:0] bg_end_high_q;
+  edge_idx_t bg_end;
   logic [31:0] bg_pos_q;
   logic [31:0] bg_left_q;
   logic bg_first_q;
@@ -167,10 +169,14 @@ module abx_index_streamer
   logic bg_stream_q;
   logic [RecW-1:0] bg_ptr_q;
   logic bg_fresh_q;
+  logic bg_wait_q;
 
   logic item_match;
   logic item_ok;
   logic item_load;
+  logic wait_match;
+  logic bg_held;
+  logic bg_stream;
   logic src_valid;
   item_kind_e src_kind;
   job_tag_t src_tag;
@@ -211,23 +217,24 @@ module abx_index_streamer
   endfunction
 
   // the upper parts are stepped by plain gates and not by an adder, so that
-  // synthesis does not share one adder behind the late load select
-  function automatic logic [28:0] upper_up(input logic [28:0] value);
-    logic carry;
-    carry = 1'b1;
-    for (int i = 0; i < 29; i++) begin
-      upper_up[i] = value[i] ^ carry;
-      carry = carry & value[i];
+  // synthesis does not share one adder behind the late load select. the carry
+  // into each bit is a prefix AND of five levels, since a written chain stays
+  // 29 gates deep.
+  function automatic logic [28:0] ones_below(input logic [28:0] value);
+    logic [28:0] prefix;
+    prefix = value;
+    for (int span = 1; span < 29; span *= 2) begin
+      prefix = prefix & ((prefix << span) | ((29'(1) << span) - 29'(1)));
     end
+    return {prefix[27:0], 1'b1};
+  endfunction
+
+  function automatic logic [28:0] upper_up(input logic [28:0] value);
+    return value ^ ones_below(value);
   endfunction
 
   function automatic logic [28:0] upper_down(input logic [28:0] value);
-    logic borrow;
-    borrow = 1'b1;
-    for (int i = 0; i < 29; i++) begin
-      upper_down[i] = value[i] ^ borrow;
-      borrow = borrow & !value[i];
-    end
+    return value ^ ones_below(~value);
   endfunction
 
   logic [28:0] bg_edge_upper;
@@ -236,7 +243,6 @@ module abx_index_streamer
   logic [28:0] item_edge_upper;
   logic [28:0] item_pos_upper;
   logic [28:0] item_left_upper;
-  logic [2:0] load_step;
 
   assign bg_edge_upper = upper_up(bg_edge_q[31:3]);
   assign bg_pos_upper = upper_up(bg_pos_q[31:3]);
@@ -245,13 +251,16 @@ module abx_index_streamer
   assign item_pos_upper = upper_up(item_i.seg_pos[31:3]);
   assign item_left_upper = upper_down(item_i.seg_edges[31:3]);
 
-  // the item fields count only under a valid, so that the ready never follows
-  // stale or unknown data
+  // a node whose stream record is not open yet is taken into the generator and
+  // held there, so that the item ready depends on flops alone
   assign item_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == item_i.tag;
-  assign item_ok = !item_valid_i || item_i.kind != ITEM_NODE || item_match;
+  assign item_ok = item_i.kind != ITEM_NODE || item_match;
+  assign wait_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == bg_tag_q;
+  assign bg_held = bg_wait_q && !wait_match;
+  assign bg_stream = bg_stream_q || bg_wait_q;
 
   // an item that finds the generator empty is beaten out in the cycle it arrives
-  assign src_valid = bg_valid_q || (item_valid_i && item_ok);
+  assign src_valid = bg_valid_q ? !bg_held : item_valid_i && item_ok;
   assign src_kind = bg_valid_q ? bg_kind_q : item_i.kind;
   assign src_tag = bg_valid_q ? bg_tag_q : item_i.tag;
   assign src_slot = bg_valid_q ? bg_slot_q : item_i.slot;
@@ -261,7 +270,7 @@ module abx_index_streamer
   assign src_left = bg_valid_q ? bg_left_q : item_i.seg_edges;
   assign src_first = bg_valid_q ? bg_first_q : 1'b1;
   assign src_rec = bg_valid_q ? bg_rec_q : bg_ptr_q;
-  assign src_stream = bg_valid_q ? bg_stream_q : item_match;
+  assign src_stream = bg_valid_q ? bg_stream : item_match;
 
   // the first beat of a stream ends at its first line end, so that a beat
   // never enters two new lines of one stream
@@ -279,10 +288,14 @@ module abx_index_streamer
   assign bg_done = src_kind != ITEM_NODE || (src_left[31:3] == '0 && src_left[2:0] <= bg_count);
   assign bg_emit = src_valid && a_ready;
 
+  // the item's end edge is kept as two halves, the upper one formed for both
+  // carries, so that no 32-bit add follows the item port
+  assign bg_end = {bg_end_high_q[bg_end_low_q[16]], bg_end_low_q[15:0]};
+
   // the next node of the same job fills the lanes the current one leaves free
-  assign bg_join = bg_valid_q && bg_kind_q == ITEM_NODE && bg_stream_q && bg_err_q == ERR_NONE
+  assign bg_join = bg_valid_q && bg_kind_q == ITEM_NODE && bg_stream && bg_err_q == ERR_NONE
       && bg_count < 3'(bg_limit) && item_valid_i && item_i.kind == ITEM_NODE && item_match
-      && item_i.err == ERR_NONE && item_i.edge_base == bg_end_q;
+      && item_i.err == ERR_NONE && item_i.edge_base == bg_end;
 
   always_comb begin
     bg_take = 3'(bg_limit) - bg_count;
@@ -295,14 +308,14 @@ module abx_index_streamer
   end
 
   assign bg_join_done = bg_join && item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] == bg_take;
-  assign item_ready_o = item_ok && (!bg_valid_q || (bg_emit && bg_done));
+  assign item_ready_o = !bg_valid_q || (bg_emit && bg_done);
   assign item_load = item_valid_i && item_ready_o;
 
   // edges of the loaded item already sent, by a join or by the empty-generator
-  // path; the pipeline ready only picks the whole item, to keep it off the adders
+  // path; an item not sent on arrival is loaded whole, picked behind the step
+  // adders so that the record check stays off them
   assign load_skip  = bg_valid_q ? bg_take : bg_count;
-  assign load_whole = !bg_valid_q && !a_ready;
-  assign load_step  = load_whole ? 3'd0 : load_skip;
+  assign load_whole = !bg_valid_q && !bg_emit;
 
   always_comb begin
     bg_beat.kind = src_kind;
@@ -330,7 +343,8 @@ module abx_index_streamer
       bg_slot_q <= '0;
       bg_err_q <= ERR_NONE;
       bg_edge_q <= '0;
-      bg_end_q <= '0;
+      bg_end_low_q <= '0;
+      bg_end_high_q <= '0;
       bg_pos_q <= '0;
       bg_left_q <= '0;
       bg_first_q <= 1'b0;
@@ -338,12 +352,15 @@ module abx_index_streamer
       bg_stream_q <= 1'b0;
       bg_ptr_q <= '0;
       bg_fresh_q <= 1'b1;
+      bg_wait_q <= 1'b0;
     end else begin
       if (bg_emit) begin
-        bg_edge_q  <= step_up(bg_edge_q, bg_edge_upper, bg_count);
-        bg_pos_q   <= step_up(bg_pos_q, bg_pos_upper, bg_count);
-        bg_left_q  <= step_down(bg_left_q, bg_left_upper, bg_count);
+        bg_edge_q <= step_up(bg_edge_q, bg_edge_upper, bg_count);
+        bg_pos_q <= step_up(bg_pos_q, bg_pos_upper, bg_count);
+        bg_left_q <= step_down(bg_left_q, bg_left_upper, bg_count);
         bg_first_q <= 1'b0;
+        bg_stream_q <= src_stream;
+        bg_wait_q <= 1'b0;
         if (src_kind == ITEM_NODE && src_stream) begin
           bg_fresh_q <= 1'b0;
         end
@@ -357,13 +374,18 @@ module abx_index_streamer
         bg_tag_q <= item_i.tag;
         bg_slot_q <= item_i.slot;
         bg_err_q <= item_i.err;
-        bg_edge_q <= step_up(item_i.edge_base, item_edge_upper, load_step);
-        bg_end_q <= item_i.edge_base + item_i.seg_edges;
-        bg_pos_q <= step_up(item_i.seg_pos, item_pos_upper, load_step);
-        bg_left_q <= step_down(item_i.seg_edges, item_left_upper, load_step);
+        bg_edge_q <= load_whole ? item_i.edge_base
+            : step_up(item_i.edge_base, item_edge_upper, load_skip);
+        bg_end_low_q <= 17'(item_i.edge_base[15:0]) + 17'(item_i.seg_edges[15:0]);
+        bg_end_high_q[0] <= item_i.edge_base[31:16] + item_i.seg_edges[31:16];
+        bg_end_high_q[1] <= item_i.edge_base[31:16] + item_i.seg_edges[31:16] + 16'd1;
+        bg_pos_q <= load_whole ? item_i.seg_pos : step_up(item_i.seg_pos, item_pos_upper, load_skip);
+        bg_left_q <= load_whole ? item_i.seg_edges
+            : step_down(item_i.seg_edges, item_left_upper, load_skip);
         bg_first_q <= load_whole || load_skip == '0;
         bg_rec_q <= bg_ptr_q;
         bg_stream_q <= item_match;
+        bg_wait_q <= !item_ok;
         if (item_i.kind == ITEM_JOB_END && item_match) begin
           bg_ptr_q   <= bg_ptr_q + RecW'(1);
           bg_fresh_q <= 1'b1;
@@ -750,13 +772,13 @@ module abx_index_streamer
       d_word_q  <= '0;
       d_read_q  <= '0;
     end else begin
+      // the fields load in every cycle and count only under the valid, which
+      // keeps them off the fire net
       d_valid_q <= c_fire;
-      if (c_fire) begin
-        d_beat_q <= fire_beat;
-        d_read_q <= need;
-        for (int s = 0; s < Streams; s++) begin
-          d_word_q[s] <= c_lines_q[s].word;
-        end
+      d_beat_q  <= fire_beat;
+      d_read_q  <= need;
+      for (int s = 0; s < Streams; s++) begin
+        d_word_q[s] <= c_lines_q[s].word;
       end
     end
   end
@@ -859,6 +881,7 @@ module abx_index_streamer
       b_valid_q && c_ready && b_beat_q.stream && b_beat_q.count != '0 && prev_valid_q[0],
       b_lines[0].last_line == prev_line_q[0] || b_lines[0].last_line == prev_line_q[0] + LineNumW'(1))
   `ABX_ASSERT_NEVER(SpareWithoutBeat, b_spare_valid_q && !b_valid_q)
+  `ABX_ASSERT_NEVER(HeldWithoutNode, bg_wait_q && (!bg_valid_q || bg_kind_q != ITEM_NODE))
   `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_beat.count > 3'(EdgesPerBeat))
   `ABX_ASSERT_IMPLIES(JoinEndsFirstSlot, bg_emit && bg_join, bg_done && bg_count != '0)
   `ABX_ASSERT_IMPLIES(SplitWithinCount, edge_valid_o, edge_o.split <= edge_o.count)

@@ -50,7 +50,8 @@ class Memory:
 
 class Bench:
     def __init__(self, dut, jobs, rng, latency=150, jitter=0, interleave=False, edge_ready=1.0,
-                 item_rate=1.0, port_ready=1.0, err_lines=None, abort=None):
+                 item_rate=1.0, port_ready=1.0, err_lines=None, abort=None, early_items=False,
+                 open_rate=1.0):
         self.dut = dut
         self.jobs = jobs
         self.rng = rng
@@ -60,6 +61,9 @@ class Bench:
         self.item_rate = item_rate
         self.port_ready = port_ready
         self.abort = abort or {}
+        self.early_items = early_items
+        self.open_rate = open_rate
+        self.early_taken = 0
         self.trace = None
         self.events = {e: 0 for e in EVENTS}
         self.stall = 0
@@ -205,6 +209,7 @@ class Bench:
             self.items.extend((job, item) for item in job.items)
         so_pending = None
         item_pending = None
+        item_index = 0
         while self.cycles < max_cycles:
             await RisingEdge(dut.clk_i)
             self.cycles += 1
@@ -220,9 +225,12 @@ class Bench:
                     dut.job_abort_i.value = sum(1 << t for t in self.aborted_tags)
                     del self.abort[index]
 
-            # stream opens, at most four jobs in flight
+            # stream opens, at most four jobs in flight; with early items an open
+            # waits until the items of every earlier job are taken
+            items_ahead = self.items and self.jobs.index(self.items[0][0]) < self.so_next
             if so_pending is None and self.so_next < len(self.jobs) and \
-                    self.so_next - self.jobs_done < 4:
+                    self.so_next - self.jobs_done < 4 and rng.random() < self.open_rate and \
+                    not (self.early_items and items_ahead):
                 job = self.jobs[self.so_next]
                 self.set_context(job)
                 so_pending = job
@@ -232,11 +240,18 @@ class Bench:
                 dut.so_edge_first_i.value = so_pending.edge_first
                 dut.so_edge_end_i.value = so_pending.edge_end
 
-            # items follow their job's open
+            # items follow their job's open; with early items, the nodes and zero
+            # runs of the next job to open may come before its open, once the job
+            # four places back, which had its record and tag, is long done
             if item_pending is None and self.items and rng.random() < self.item_rate:
                 job, item = self.items[0]
-                if self.jobs.index(job) < self.so_done:
+                index = self.jobs.index(job)
+                early = self.early_items and index == self.so_done and item["kind"] != ITEM_JOB_END \
+                    and (index < 4 or (len(self.job_end_cycles) > index - 4
+                                       and now > self.job_end_cycles[index - 4] + 200))
+                if index < self.so_done or early:
                     item_pending = self.items.popleft()[1]
+                    item_index = index
             dut.item_valid_i.value = int(item_pending is not None)
             if item_pending is not None:
                 dut.item_kind_i.value = item_pending["kind"]
@@ -266,6 +281,9 @@ class Bench:
             dut.edge_ready_i.value = int(rng.random() < self.edge_ready)
 
             await ReadOnly()
+            if item_pending is not None and int(dut.item_ready_o.value) and \
+                    item_index >= self.so_done:
+                self.early_taken += 1
             if so_pending is not None and int(dut.so_ready_o.value):
                 self.open_jobs.append(self.so_next)
                 self.so_next += 1
@@ -533,3 +551,19 @@ async def abort_full_window(dut):
     bench.check_accounting()
     assert bench.events["a"] > 0, "no demand miss behind an aborted full window"
     assert bench.events["delta"] > 0, "no prefetched line of the aborted job was dropped"
+
+
+@cocotb.test()
+async def items_before_open(dut):
+    """Nodes that arrive before their job's stream open wait in the generator."""
+    rng = await start(dut, 20)
+    jobs = make_jobs(rng, 12, sequential=True, weighted_mix=0.5, mean_degree=3, zero_fraction=0.1,
+                     threshold=5)
+    bench = Bench(dut, jobs, rng, latency=20, jitter=20, interleave=True, edge_ready=0.8,
+                  early_items=True, open_rate=0.05)
+    await release_reset(dut, bench)
+    await bench.run(100_000)
+    bench.check_accounting()
+    bench.check_beats(exact=False)
+    dut._log.info("%d items taken before their job's open", bench.early_taken)
+    assert bench.early_taken > 0, "no item was taken before its job's open"
