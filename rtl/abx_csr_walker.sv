@@ -82,24 +82,23 @@ module abx_csr_walker
   logic buf_room;
   logic req_fire;
   logic reads_none;
-  job_ctx_t start_ctx;
-  addr_t first_ptr_addr;
-  addr_t final_ptr_addr;
 
   // a start waits one cycle in a register, so that neither the context lookup nor the
   // ready reaches back to the command processor
   logic start_valid_q;
   job_tag_t start_tag_q;
   logic start_take;
+  logic start_accept;
 
   assign job_start_ready_o = !start_valid_q;
+  assign start_accept = job_start_valid_i && job_start_ready_o;
   assign start_take = start_valid_q && (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_valid_q <= 1'b0;
       start_tag_q   <= '0;
-    end else if (job_start_valid_i && job_start_ready_o) begin
+    end else if (start_accept) begin
       start_valid_q <= 1'b1;
       start_tag_q   <= job_start_tag_i;
     end else if (start_take) begin
@@ -107,12 +106,97 @@ module abx_csr_walker
     end
   end
 
-  assign start_ctx = job_ctx_i[start_tag_q];
-  assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
+  // the started job's pointer lines are prepared as the start is accepted: the
+  // word offsets, the carries out of the low six bits and one carry-save step
+  // for the final line, so that the lines are two independent two-operand adds
+  // when the start is taken. the command processor writes a context in the cycle
+  // it raises the start and keeps it until the job completes, so the copy
+  // equals the live context.
+  localparam int unsigned LineAddrW = AddrW - 6;
+  localparam int unsigned BlockW = LineAddrW / 3;
+  localparam int unsigned TopW = LineAddrW - 2 * BlockW;
 
-  assign reads_none = start_ctx.invalid || start_ctx.fetch_error || (start_ctx.node_count == '0);
-  assign first_ptr_addr = start_ctx.rowptr_base + AddrW'({start_ctx.node_first, 2'b00});
-  assign final_ptr_addr = first_ptr_addr + AddrW'({start_ctx.node_count, 2'b00});
+  job_ctx_t accept_ctx;
+  line_addr_t accept_base_line;
+  line_addr_t accept_first_high;
+  line_addr_t accept_count_high;
+  logic [6:0] accept_low_first;
+  logic [7:0] accept_low_final;
+  line_addr_t accept_final_carry;
+
+  assign accept_ctx = job_ctx_i[job_start_tag_i];
+  assign accept_base_line = accept_ctx.rowptr_base[AddrW-1:6];
+  assign accept_first_high = line_addr_t'(accept_ctx.node_first[31:4]);
+  assign accept_count_high = line_addr_t'(accept_ctx.node_count[31:4]);
+  assign accept_low_first = 7'(accept_ctx.rowptr_base[5:0]) + 7'({accept_ctx.node_first[3:0], 2'b00});
+  assign accept_low_final = 8'(accept_low_first) + 8'({accept_ctx.node_count[3:0], 2'b00});
+
+  // a low carry of two enters as two carries of one, the second in the free
+  // lowest bit of the carry word
+  always_comb begin
+    accept_final_carry = ((accept_base_line & accept_first_high)
+        | (accept_base_line & accept_count_high) | (accept_first_high & accept_count_high)) << 1;
+    accept_final_carry[0] = accept_low_final[7];
+  end
+
+  line_addr_t start_base_line_q;
+  line_addr_t start_first_high_q;
+  logic start_first_in_q;
+  line_addr_t start_final_sum_q;
+  line_addr_t start_final_carry_q;
+  logic start_final_in_q;
+  logic [3:0] start_first_word_q;
+  logic [3:0] start_final_word_q;
+  logic start_one_line_q;
+  logic start_reads_q;
+  logic start_weighted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_accept) begin
+      start_base_line_q <= accept_base_line;
+      start_first_high_q <= accept_first_high;
+      start_first_in_q <= accept_low_first[6];
+      start_final_sum_q <= accept_base_line ^ accept_first_high ^ accept_count_high;
+      start_final_carry_q <= accept_final_carry;
+      start_final_in_q <= |accept_low_final[7:6];
+      start_first_word_q <= accept_low_first[5:2];
+      start_final_word_q <= accept_low_final[5:2];
+      start_one_line_q <= accept_ctx.node_count[31:4] == '0
+          && 5'(accept_low_first[5:2]) + 5'(accept_ctx.node_count[3:0]) < 5'(WordsPerLine);
+      start_reads_q <= !(accept_ctx.invalid || accept_ctx.fetch_error
+          || accept_ctx.node_count == '0);
+      start_weighted_q <= accept_ctx.op == OP_WSUM;
+    end
+  end
+
+  // 14-bit blocks whose upper two are formed for both carries in, because
+  // synthesis otherwise leaves one ripple chain
+  function automatic line_addr_t line_add(input line_addr_t a, input line_addr_t b,
+                                          input logic carry_in);
+    logic [BlockW:0] block0;
+    logic [1:0][BlockW:0] block1;
+    logic [1:0][TopW:0] block2;
+    logic carry1;
+    logic carry2;
+    block0 = (BlockW + 1)'(a[BlockW-1:0]) + (BlockW + 1)'(b[BlockW-1:0]) + (BlockW + 1)'(carry_in);
+    for (int k = 0; k < 2; k++) begin
+      block1[k] = (BlockW + 1)'(a[2*BlockW-1:BlockW]) + (BlockW + 1)'(b[2*BlockW-1:BlockW])
+          + (BlockW + 1)'(k);
+      block2[k] = (TopW + 1)'(a[LineAddrW-1:2*BlockW]) + (TopW + 1)'(b[LineAddrW-1:2*BlockW])
+          + (TopW + 1)'(k);
+    end
+    carry1 = block0[BlockW];
+    carry2 = block1[carry1][BlockW];
+    return {block2[carry2][TopW-1:0], block1[carry1][BlockW-1:0], block0[BlockW-1:0]};
+  endfunction
+
+  line_addr_t start_first_line;
+  line_addr_t start_final_line;
+
+  assign start_first_line = line_add(start_base_line_q, start_first_high_q, start_first_in_q);
+  assign start_final_line = line_add(start_final_sum_q, start_final_carry_q, start_final_in_q);
+  assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
+  assign reads_none = !start_reads_q;
 
   // a job that failed or was aborted in the consumer reads no further pointers
   logic req_stop;
@@ -137,10 +221,10 @@ module abx_csr_walker
         if (start_take) begin
           req_tag_d   = start_tag_q;
           req_count_d = '0;
-          req_line_d  = final_ptr_addr[AddrW-1:6];
-          req_last_d  = final_ptr_addr[AddrW-1:6];
-          req_first_d = first_ptr_addr[AddrW-1:6];
-          req_one_d   = line_span_of(start_ctx) == '0;
+          req_line_d  = start_final_line;
+          req_last_d  = start_final_line;
+          req_first_d = start_first_line;
+          req_one_d   = start_one_line_q;
           if (!reads_none) begin
             req_state_d = REQ_FINAL;
           end
@@ -336,11 +420,11 @@ module abx_csr_walker
       .start_ready_o     (open_ready),
       .start_tag_i       (start_tag_q),
       .start_reads_i     (!reads_none),
-      .start_weighted_i  (start_ctx.op == OP_WSUM),
+      .start_weighted_i  (start_weighted_q),
       .start_final_ptr_i (req_ptr_q),
-      .start_one_line_i  (first_ptr_addr[AddrW-1:6] == final_ptr_addr[AddrW-1:6]),
-      .start_final_word_i(final_ptr_addr[5:2]),
-      .start_first_word_i(first_ptr_addr[5:2]),
+      .start_one_line_i  (start_one_line_q),
+      .start_final_word_i(start_final_word_q),
+      .start_first_word_i(start_first_word_q),
       .buf_valid_i       (buf_valid_q),
       .buf_err_i         (buf_err_q),
       .buf_data_i        (buf_data_q),
@@ -762,5 +846,22 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
+`ifndef SYNTHESIS
+  // pointer addresses of the started job as two plain adds on the live context
+  addr_t start_check_first;
+  addr_t start_check_final;
+
+  assign start_check_first = job_ctx_i[start_tag_q].rowptr_base
+      + AddrW'({job_ctx_i[start_tag_q].node_first, 2'b00});
+  assign start_check_final = start_check_first + AddrW'({job_ctx_i[start_tag_q].node_count, 2'b00});
+`endif
+
+  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q,
+                      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2]
+                      && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2]
+                      && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6])
+                      && reads_none == (job_ctx_i[start_tag_q].invalid
+                      || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0)
+                      && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM))
 
 endmodule
