@@ -265,9 +265,14 @@ The walker reads the line holding the job's final row pointer first, then
 streams row-pointer lines from ``node_first`` upward into a window of eight
 lines that runs ahead of use and across job boundaries. Two readers take the
 jobs in the window in order: the opener and the walk. A started job waits
-one cycle in a register before its pointer addresses are formed, and items
-leave through a queue of two entries whose room is known at the start of
-the cycle.
+one cycle in a register, and items leave through a queue of two entries
+whose room is known at the start of the cycle. As the start is accepted, the
+walker copies the job's pointer fields from its context and forms the word
+offsets, the carries out of the low six address bits and a carry-save step
+for the final pointer, so that the first and final pointer lines are two
+independent two-operand adds when the start is taken. The copy relies on the
+command processor keeping a context unchanged from the start of its job to
+its completion.
 
 The opener (``abx_csr_walker_open``) reads a job's final and first pointers
 as soon as their lines arrive and sends the job's edge range to the index
@@ -335,13 +340,18 @@ count. A degree-0 run, a job end and an item that carries an error travel in
 beats of their own. Only the walker's current item is visible to the beat
 generator, so a beat holds at most two slots, and an item that finds the
 generator empty leaves in the cycle it arrives without being joined to the
-next one. The first beat of a job still ends at the first line end of its
+next one. A node whose job's stream is not recorded yet is taken into the
+generator and waits there, so that the item ready depends on flops alone.
+The first beat of a job still ends at the first line end of its
 streams. A stream read error cuts the beat in front of the failing edge,
 which then leads a beat of its own that carries the error.
 
 A stream of an aborted job, current or opened early, takes no further lines.
 A job end leaves the streamer only once every line of its streams has returned,
-so a record never passes an index or weight read of its job.
+so a record never passes an index or weight read of its job. The check looks
+at the lines in flight as of the previous cycle and at a pending demand miss
+of the job, because by the time a job end is looked up its streams have taken
+every line up to the last or stopped, and only a miss can still allocate.
 
 A beat passes four stages: the generator, the word offsets, the lines touched
 and the lookup. The line stage has a spare entry that takes a beat while the
@@ -349,8 +359,11 @@ lookup stalls, so the ready of the earlier stages and of the item port comes
 from a flop. The ring positions of a beat are added as it enters the lookup
 stage, and a beat that arrives before its stream has started takes them one
 cycle after the start. A stream records a job two cycles after the walker
-sends the range, the second cycle forming the first line address and the last
-line. The prefetch
+sends the range, the second cycle forming the first line address and the line
+count. Lookups, the prefetch target and the run-ahead limit compare a line
+with the allocation frontier on an 8-bit difference, which holds because a
+line looked up lies at most 64 lines behind the frontier and one ahead, and
+the end of a stream is found by equality with its line count. The prefetch
 events and the stall strobe leave the streamer one cycle after the cycle they
 count, and the distance logic takes its inputs one cycle late as well.
 
