@@ -23,3 +23,20 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final.tcl
+
+# neighbor reorder
+# Every input of this unit reaches a register or a macro write pin with no
+# register between, so hold at those ends needs as much delay as the clock
+# tree has latency. The tree is balanced and kept shallow from a clock pin at
+# the middle of an edge, and wider macro halos and a lower density leave rows
+# for the hold buffers beside the macro pins.
+ifeq ($(PNR_UNIT),neighbor_reorder)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 4 4
+export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))clock_pin.tcl
+export CTS_ARGS = -max_skew 60 -load_ratio 1.2 -sink_clustering_size 64
+export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
+endif
