@@ -42,4 +42,5 @@ export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
 export PRE_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_fence.tcl
 export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl
 endif

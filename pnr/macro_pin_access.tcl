@@ -2,6 +2,7 @@
 # pins by M4 from outside. A via dropped onto one of these small pins needs an
 # M4 patch that runs into the macro's supply bars.
 set block [ord::get_db_block]
+set ::macro_pin_strips {}
 set m5 [[ord::get_db_tech] findLayer M5]
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
@@ -40,5 +41,5 @@ foreach inst [$block getInsts] {
     set x1 [expr {[$bbox xMax] - $inside}]
     set x2 [$bbox xMax]
   }
-  odb::dbObstruction_create $block $m5 $x1 $y1 $x2 $y2
+  lappend ::macro_pin_strips [odb::dbObstruction_create $block $m5 $x1 $y1 $x2 $y2]
 }
