@@ -135,8 +135,9 @@ by one, each at full size. ``make pnr`` synthesizes every unit of
 OpenROAD-flow-scripts on ASAP7 from floorplan to the final reports with the
 router, and proves the routed netlist equal to the RTL. ``make pnr-<unit>``
 does the same for one unit (for example ``make pnr-reduce_tree``). Every unit
-uses the same flow configuration, ``pnr/config.mk``, and the same
-constraints, ``pnr/unit.sdc``. ``tools/README.rst`` names the tools that run
+uses the same flow configuration, ``pnr/config.mk``, where a block keyed on
+``PNR_UNIT`` may change a unit's layout settings, and the same constraints,
+``pnr/unit.sdc``. ``tools/README.rst`` names the tools that run
 each step.
 
 The unit is synthesized against the slow-corner Liberty as in `Synthesis`_,
@@ -165,6 +166,64 @@ extracted parasitics, at two corners.
 
 The fakeram7 and fakeregfile macros have one Liberty model only, which is
 used at both corners.
+
+Neighbor reorder settings
+-------------------------
+
+The neighbor reorder takes the settings below in place of the common ones,
+from a block of ``pnr/config.mk`` that applies when ``PNR_UNIT`` is
+``neighbor_reorder``. Its line and cache-write inputs reach the write pins of
+its 64 fakeregfile_128x64 macros and thousands of registers with no register
+between, so each such path must be delayed by the clock latency at its end
+less the 100 ps minimum input delay. A first run used the common settings on
+an earlier version of the unit (266,754 cells after synthesis). Its clock pin
+sat at a corner of the die and the tree came out unbalanced, with 428 to
+784 ps of latency over 10 to 21 levels. Hold repair then started from
+-617 ps on 25,689 ends and reached its limit of buffers, and after global
+routing the macro write-data pins still failed by up to 107.9 ps where the
+rows beside the macros were full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Setting
+     - Value
+     - Purpose
+   * - core utilization
+     - 50%
+     - a smaller die and a shorter clock tree
+   * - placement density
+     - 0.55
+     - room for hold buffers
+   * - clock pin
+     - middle of the left edge (``pnr/clock_pin.tcl``)
+     - a shorter clock trunk
+   * - clock tree
+     - skew limit 60 ps, slew aim 75 ps at the registers, 64 sinks per leaf
+     - a balanced tree of few levels
+   * - macro halo
+     - 4 um on the pin side
+     - rows for the hold buffers at the macro pins
+   * - macro fence
+     - 10 um inside the core (``pnr/macro_fence.tcl``)
+     - rows for the port and hold buffers along every edge
+   * - hold margin
+     - 10 ps
+     - headroom for the change from global-route estimates to extraction
+   * - hold buffers
+     - up to 40% of the cells (``pnr/hold_buffers.tcl``)
+     - hold repair runs to the end instead of stopping at 20%
+   * - macro pin access
+     - M5 obstruction over each macro's pin strip
+       (``pnr/macro_pin_access.tcl``)
+     - the router reaches the pins by M4 from outside the macro
+
+The pins of the register-file macros are small squares on M4 next to the
+macro's own supply bars. A via dropped onto such a pin needs an M4 patch that
+runs into the bars, and in a run without the obstruction this left 14,238
+router violations after four rounds, nearly all at the pin edges of the
+fakeregfile_128x64 macros, so the router gave up with nets unrouted.
 
 Layout constraints
 ------------------
@@ -264,17 +323,32 @@ machine and vary with its load.
      - 0
      - proved (116 s)
      - 943
+   * - ``neighbor_reorder``
+     - 293,145
+     - 192
+     - 62,424
+     - 59.9%
+     - 386.9
+     - 51.4
+     - 965.0
+     - 29.7
+     - 0
+     - 0
+     - proved (98 s)
+     - 804
 
 The feature-cache bank is bank 0 of the default 128 KB cache, and its two
 macros are fakeram7_256x256. It passes every criterion.
 
-The neighbor reorder (266,754 cells after synthesis), the reduction tree
-(338,994) and normalization (420,317) have not yet completed the flow. In the
-first run of the neighbor reorder the clock tree reached 428 to 784 ps of
-latency with 356 ps of skew, and hold repair after the clock tree started
-from a worst hold slack of -617 ps on 25,689 endpoints. After global routing
-and 27,054 hold buffers, the worst hold slack was still -107.9 ps, at the
-write-data pins of the fakeregfile_128x64 macros, with a worst setup slack
-of +48.1 ps. That run was stopped before detailed routing, so it has no DRC,
-routing or equivalence figure. The reduction tree and normalization were
-stopped in floorplanning, and no figure exists for them.
+The neighbor reorder passes every criterion with the settings of `Neighbor
+reorder settings`_, measured by ``make pnr-neighbor_reorder`` on 2 threads.
+Its macros are 64 fakeregfile_128x64 and 128 fakeregfile_32x46. Synthesis
+gives 149,594 cells. The clock tree has 6 levels and 362.6 to 403.1 ps of
+latency at the slow corner, after which hold failed at 9,453 ends. Hold
+repair adds 68,185 buffers, 55,792 after the clock tree and 12,393 after
+global routing. The router's own check of the final layout finds no
+violation.
+
+The reduction tree (338,994 cells after synthesis) and normalization
+(420,317) have not yet completed the flow. They were stopped in
+floorplanning, and no figure exists for them.
