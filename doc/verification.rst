@@ -208,6 +208,52 @@ lines starting with ``MEASURE``. The runs ``top_short_rows``,
 for a reason listed in Known Issues are named in ``dv/known_failures.txt``
 and reported apart.
 
+``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
+of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
+run sum, weighted sum and mean on FP32, BF16 and INT8 features into every
+allowed output format, over degree lists that hold 0 to 9, k - 1, k, k + 1
+and 2k - 1, runs of degree-1 nodes and hubs split at 64 edges. The test
+fails unless the shared lane groups of the model place a block of every size
+at every aligned position, and the model must give the same rows with and
+without sharing. Rows, records, bursts and reads are checked against the
+model, and the rows also against SciPy sums within the FP32 bound or NumPy
+INT32 sums. ``test_index_range_in_shared_group`` and
+``test_feature_slverr_in_shared_group`` fail a node that sits between two
+neighbours in one shared group, ``test_abort_during_small_node_run`` aborts a
+job of 4,000 nodes of degree 0 to 2, ``test_rows_per_line_strides`` writes
+rows of 2 to 64 bytes at strides equal to the row and larger, and
+``test_write_error_on_shared_line`` answers SLVERR on a line holding rows of
+several nodes. These runs go on both simulators. The rate run
+``top_short_row_rates`` goes on the simulator only and prints ``MEASURE``
+lines, measured as in ``test_max_pooling_low_degrees`` over 4,000-cycle
+windows and held to no target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Case (``make test-top_short_row_rates``)
+     - Figure
+     - Measured
+   * - sum, 16-element BF16 rows, Poisson degree 16
+     - edges per cycle
+     - 3.69
+   * - sum, 16-element BF16 rows, Poisson degree 8
+     - edges per cycle
+     - 3.39
+   * - mean, 16-element BF16 rows, Poisson degree 16
+     - edges per cycle
+     - 3.78
+   * - mean, 16-element BF16 rows, Poisson degree 8
+     - edges per cycle
+     - 3.41
+   * - max, 8-element FP32 rows, degree 1
+     - rows per cycle
+     - 0.57
+   * - sum, 8-element FP32 rows, degree 1
+     - rows per cycle
+     - 0.72
+
 ``test_abx_reset_x`` (run ``top_reset_x``, on the simulator only) starts the
 design with every flop unknown and ``rst_n`` low from time 0, with the
 handshake inputs low and every other input unknown. It fails if a valid,
