@@ -221,9 +221,10 @@ INT32 sums. ``test_index_range_in_shared_group`` and
 ``test_feature_slverr_in_shared_group`` fail a node that sits between two
 neighbours in one shared group, ``test_abort_during_small_node_run`` aborts a
 job of 4,000 nodes of degree 0 to 2, ``test_rows_per_line_strides`` writes
-rows of 2 to 64 bytes at strides equal to the row and larger, and
-``test_write_error_on_shared_line`` answers SLVERR on a line holding rows of
-several nodes. These runs go on both simulators. The rate run
+rows of 2 to 64 bytes at strides equal to the row and larger,
+``test_jobs_meet_inside_output_lines`` starts each job's rows right after the
+previous job's inside one line, and ``test_write_error_on_shared_line``
+answers SLVERR on a line holding rows of several nodes. These runs go on both simulators. The rate run
 ``top_short_row_rates`` goes on the simulator only and prints ``MEASURE``
 lines, measured as in ``test_max_pooling_low_degrees`` over 4,000-cycle
 windows and held to no target.

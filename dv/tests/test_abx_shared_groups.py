@@ -443,6 +443,43 @@ async def test_rows_per_line_strides(dut):
                   len(env.out_mem.log) - len(jobs))
 
 
+@cocotb.test()
+async def test_jobs_meet_inside_output_lines(dut):
+    """Back-to-back jobs whose output rows follow each other in memory, so that a job ends
+    and the next begins inside one line; each job writes its own beat with its own strobes."""
+    env = await bring_up(dut, budget=400_000)
+    cases = [(4, IN_BF16, OUT_BF16, OP_SUM), (4, IN_FP32, OUT_BF16, OP_MEAN),
+             (3, IN_INT8, OUT_INT32, OP_SUM), (4, IN_BF16, OUT_BF16, OP_MAX),
+             (6, IN_FP32, OUT_FP32, OP_WSUM), (2, IN_BF16, OUT_BF16, OP_SUM)]
+    specs = []
+    for row_len, in_fmt, out_fmt, op in cases:
+        node_degrees = env.rng.integers(0, 6, int(env.rng.integers(20, 45)))
+        specs.append(short_job(env, in_fmt, op, out_fmt, row_len, node_degrees))
+
+    # one output area, each job's rows starting right after the previous job's last row
+    size = sum(s.node_count * s.out_stride for s in specs)
+    area = env.alloc.take(size + 128) + 36
+    env.memory.write(area, bytes([FILL]) * size)
+    env.output_regions.append((area, area + size))
+    jobs, addr = [], area
+    for spec in specs:
+        jobs.append(env.post(0, spec.copy(out_base=addr)))
+        addr += spec.node_count * spec.out_stride
+    shared = sum(1 for a, b in zip(jobs, jobs[1:]) if b.desc.out_base % 64)
+    if shared < 3:
+        raise TestFailure(f"stimulus: only {shared} job boundaries fall inside a line")
+
+    await env.doorbell(0)
+    for record in await env.wait_records(len(jobs)):
+        env.check_record(env.match(record))
+    for job in jobs:
+        env.check_rows(job)
+    await env.drain()
+    env.check_feature_reads()
+    env.check_bursts()
+    dut._log.info("%d jobs in one output area, %d boundaries inside a line", len(jobs), shared)
+
+
 async def write_error_job(env, row_len, out_fmt, gap, fault_line, ring):
     """Job of 1,500 small nodes whose output line number fault_line answers SLVERR."""
     node_degrees = env.rng.integers(0, 4, 1_500)
