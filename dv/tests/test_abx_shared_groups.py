@@ -37,6 +37,11 @@ def short_degrees(rng, k, nodes):
     """Degrees 0 to 9 and k-1, k, k+1, 2k-1 in one list, with runs of degree-1 nodes, runs of
     zeros and two hubs above the split threshold among the small nodes."""
     d = list(range(10)) + [k - 1, k, k + 1, 2 * k - 1] + [1] * (2 * k + 1)
+
+    # a full group, then nodes of one block size filling the next group at every offset
+    for block in {block_of(r) for r in range(1, k)}:
+        d += [k] + [block // 2 + 1] * (k // block)
+    directed = len(d)
     while len(d) < nodes:
         pick = rng.random()
         if pick < 0.2:
@@ -50,7 +55,7 @@ def short_degrees(rng, k, nodes):
         else:
             d.append(int(rng.integers(0, 10)))
     for _ in range(2):
-        d.insert(int(rng.integers(1, len(d))), int(rng.integers(SPLIT + 1, 5 * SPLIT)))
+        d.insert(int(rng.integers(directed, len(d) + 1)), int(rng.integers(SPLIT + 1, 5 * SPLIT)))
     return np.asarray(d, np.int64)
 
 
@@ -184,6 +189,30 @@ def sum_ratio(indptr, indices, features, out, weights, out_rel):
     return float(np.max(np.abs(out - exact) / bound))
 
 
+def order_sensitive_nodes(env, job):
+    """Nodes of an FP sum into FP32 whose left-to-right fold differs from the written row, so
+    that a change of summation order shows in the bits."""
+    d = job.desc
+    if d.in_fmt == IN_INT8 or d.op == OP_MEAN or d.out_fmt != OUT_FP32:
+        return 0
+    indptr, indices, codes, weights = job_arrays(env, job)
+    features = (codes.astype(np.uint32) << (16 if d.in_fmt == IN_BF16 else 0)).view(np.float32)
+    out = written_rows(env, job)
+    count = 0
+    for node in range(len(indptr) - 1):
+        lo, hi = indptr[node], indptr[node + 1]
+        if hi - lo < 3:
+            continue
+        rows = features[indices[lo:hi]]
+        if weights is not None:
+            rows = rows * weights[lo:hi].view(np.float32)[:, None]
+        fold = rows[0]
+        for row in rows[1:]:
+            fold = fold + row
+        count += not np.array_equal(fold.view(np.uint32), out[node])
+    return count
+
+
 async def shared_block_jobs(dut, slot):
     """Sum, weighted sum and mean on every input format with slot-sized rows over mixes that
     fill every block size and position of a shared lane group; two rings, hubs split at 64."""
@@ -228,9 +257,13 @@ async def shared_block_jobs(dut, slot):
             raise TestFailure(f"job {job.desc.job_id} (format {job.desc.in_fmt}, op {job.desc.op}, "
                               f"output {job.desc.out_fmt}): error {ratio:.3f} of the bound")
         worst = max(worst, ratio)
+    sensitive = sum(order_sensitive_nodes(env, job) for job in jobs)
     edges = sum(j.result.edges for j in jobs)
-    dut._log.info("S = %d: %d jobs, %d edges, %d block placements, worst error %.3f of the bound",
-                  slot, len(jobs), edges, len(covered), worst)
+    dut._log.info("S = %d: %d jobs, %d edges, %d block placements, worst error %.3f of the bound, "
+                  "%d nodes whose bits a plain left-to-right sum would change", slot, len(jobs),
+                  edges, len(covered), worst, sensitive)
+    if not sensitive:
+        raise TestFailure("stimulus: no node of an FP32 sum whose bits depend on the order")
 
 
 @cocotb.test()
@@ -572,13 +605,27 @@ class SharedTable:
                          feat_lines=self.table.feat_lines)
 
 
+async def record_times(env, feeder, cycles, times):
+    """Cycle at which each completion record was seen, polled every 10 cycles."""
+    seen = feeder.done
+    end = env.cycles.now + cycles
+    while env.cycles.now < end:
+        await ClockCycles(env.dut.clk, 10)
+        while seen < feeder.done:
+            seen += 1
+            times.append((env.cycles.now, seen))
+
+
 async def measure(env, name, make, counter):
+    """The counter's rate over the window, as the low-degree pooling cases measure it, and the
+    rate of the jobs completed inside the window, which in-flight work does not skew."""
     feeder = Feeder(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     names = ("EDGES", "ROWS", "TREE_BUSY")
     first = {c: await sample(env, c) for c in names}
-    await ClockCycles(env.dut.clk, RATE_WINDOW)
+    times = []
+    await record_times(env, feeder, RATE_WINDOW, times)
     last = {c: await sample(env, c) for c in names}
     figure, window = rate(first[counter], last[counter])
     env.dut._log.info("%s: %.4f %s per cycle over %d cycles (reported only), edges %.4f, rows "
@@ -588,6 +635,17 @@ async def measure(env, name, make, counter):
     print(f"MEASURE {name} {counter.lower()}_per_cycle={figure:.4f} window={window}")
     jobs = await feeder.finish()
     await finish_checks(env, jobs)
+
+    if len(times) < 2:
+        raise TestFailure(f"{name}: only {len(times)} jobs completed in the window")
+    (start_cycle, start_done), (end_cycle, end_done) = times[0], times[-1]
+    done = [j.result for j in jobs[start_done:end_done]]
+    amount = sum(r.edges if counter == "EDGES" else len(r.row_order) for r in done)
+    whole = amount / (end_cycle - start_cycle)
+    env.dut._log.info("%s: %.4f %s per cycle over the %d jobs completed in %d cycles", name, whole,
+                      counter.lower(), len(done), end_cycle - start_cycle)
+    print(f"MEASURE {name}_completed_jobs {counter.lower()}_per_cycle={whole:.4f} "
+          f"cycles={end_cycle - start_cycle} jobs={len(done)}")
     return figure
 
 
@@ -611,6 +669,6 @@ async def test_rate_degree_one_fp32_rows(dut):
     table = SharedTable(env, 8, IN_FP32)
     for op, op_name in ((OP_MAX, "max"), (OP_SUM, "sum")):
         def make(_, op=op):
-            indptr, indices = graphs.from_degrees(np.ones(1_500, np.int64), table.rows, env.rng)
+            indptr, indices = graphs.from_degrees(np.ones(600, np.int64), table.rows, env.rng)
             return table.job(indptr, indices, op, OUT_FP32)
         await measure(env, f"{op_name}_fp32_8_degree_1", make, "ROWS")
