@@ -224,36 +224,48 @@ job of 4,000 nodes of degree 0 to 2, ``test_rows_per_line_strides`` writes
 rows of 2 to 64 bytes at strides equal to the row and larger,
 ``test_jobs_meet_inside_output_lines`` starts each job's rows right after the
 previous job's inside one line, and ``test_write_error_on_shared_line``
-answers SLVERR on a line holding rows of several nodes. These runs go on both simulators. The rate run
-``top_short_row_rates`` goes on the simulator only and prints ``MEASURE``
-lines, measured as in ``test_max_pooling_low_degrees`` over 4,000-cycle
-windows and held to no target.
+answers SLVERR on a line holding rows of several nodes. These runs go on both
+simulators. The rate run ``top_short_row_rates`` goes on the simulator only
+and was measured before shared groups of sums and several rows per output
+piece were built. It measures as
+``test_max_pooling_low_degrees`` does, over 4,000-cycle windows (6,000 for
+degree-1 rows) on a table that the cache holds, and also over the jobs whose
+records arrived inside the window, because the EDGES counter counts ahead of
+the tree by the work in flight. The figures are printed on ``MEASURE`` lines
+and held to no target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 46 18 18 18
 
    * - Case (``make test-top_short_row_rates``)
      - Figure
-     - Measured
+     - Window
+     - Completed jobs
    * - sum, 16-element BF16 rows, Poisson degree 16
      - edges per cycle
      - 3.69
+     - 3.67
    * - sum, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
      - 3.39
+     - 3.40
    * - mean, 16-element BF16 rows, Poisson degree 16
      - edges per cycle
      - 3.78
+     - 3.68
    * - mean, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
      - 3.41
+     - 3.36
    * - max, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.57
+     - 0.61
+     - 0.66
    * - sum, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.72
+     - 0.70
+     - 0.70
 
 ``test_abx_reset_x`` (run ``top_reset_x``, on the simulator only) starts the
 design with every flop unknown and ``rst_n`` low from time 0, with the

@@ -159,7 +159,8 @@ def independent_check(env, job):
         if d.out_fmt == OUT_INT32:
             if not np.array_equal(out, exact):
                 node = int(np.flatnonzero((out != exact).any(axis=1))[0])
-                raise TestFailure(f"job {d.job_id}: INT32 row of node {node} differs from NumPy int32")
+                raise TestFailure(f"job {d.job_id}: INT32 row of node {node} differs from "
+                                  f"NumPy int32")
             return 0.0
         scale = float(np.uint32(d.int8_scale).view(np.float32))
         value = exact * scale * 2.0**-(d.wfrac if d.op == OP_WSUM else 0)
@@ -231,7 +232,8 @@ async def shared_block_jobs(dut, slot):
         covered |= blocks_used(node_degrees, row_len)
     missing = every_block(k) - covered
     if missing:
-        raise TestFailure(f"stimulus: blocks (size, position) {sorted(missing)} never formed at S = {slot}")
+        raise TestFailure(f"stimulus: blocks (size, position) {sorted(missing)} never formed "
+                          f"at S = {slot}")
 
     # the shared grouping of the model must give the same rows as groups of one node
     for job in jobs:
@@ -513,7 +515,7 @@ async def test_jobs_meet_inside_output_lines(dut):
     dut._log.info("%d jobs in one output area, %d boundaries inside a line", len(jobs), shared)
 
 
-async def write_error_job(env, row_len, out_fmt, gap, fault_line, ring):
+def write_error_job(env, row_len, out_fmt, gap, fault_line, ring):
     """Job of 1,500 small nodes whose output line number fault_line answers SLVERR."""
     node_degrees = env.rng.integers(0, 4, 1_500)
     stride = (row_len + gap) * OUT_ELEM[out_fmt]
@@ -523,8 +525,8 @@ async def write_error_job(env, row_len, out_fmt, gap, fault_line, ring):
     env.memory.write_fault_lines.add(line)
     job = env.post(ring, spec)
     row_bytes = row_len * OUT_ELEM[out_fmt]
-    nodes = [n for n in range(spec.node_count)
-             if spec.out_base + n * stride < line + 64 and spec.out_base + n * stride + row_bytes > line]
+    starts = [spec.out_base + n * stride for n in range(spec.node_count)]
+    nodes = [n for n, a in enumerate(starts) if a < line + 64 and a + row_bytes > line]
     return job, nodes
 
 
@@ -532,8 +534,8 @@ async def write_error_job(env, row_len, out_fmt, gap, fault_line, ring):
 async def test_write_error_on_shared_line(dut):
     """SLVERR on a line holding rows of several nodes, packed and with rows straddling lines."""
     env = await bring_up(dut, rings=(0, 1, 2), budget=400_000)
-    packed, packed_nodes = await write_error_job(env, 4, OUT_BF16, 0, 45, 0)
-    straddled, straddled_nodes = await write_error_job(env, 16, OUT_BF16, 2, 70, 1)
+    packed, packed_nodes = write_error_job(env, 4, OUT_BF16, 0, 45, 0)
+    straddled, straddled_nodes = write_error_job(env, 16, OUT_BF16, 2, 70, 1)
     other = env.post(2, make_job(env, degrees(small_node_mix(env, 8, 100)), 8))
     for ring in (0, 1, 2):
         await env.doorbell(ring)
@@ -568,14 +570,16 @@ async def test_write_error_on_shared_line(dut):
             lines = set(range(addr // 64 * 64, addr + len(job.result.rows[node]), 64))
             got_row = env.memory.read(addr, len(job.result.rows[node]))
             if lines <= okay and got_row != job.result.rows[node]:
-                raise TestFailure(f"job {d.job_id}: row {node} in OKAY bursts differs from the model")
+                raise TestFailure(f"job {d.job_id}: row {node} in OKAY bursts differs from "
+                                  f"the model")
             if not lines & okay and got_row != bytes([FILL]) * len(got_row):
                 raise TestFailure(f"job {d.job_id}: row {node} outside OKAY bursts was written")
         planned = len(bursts_of(job.result))
         env.dut._log.info("job %d: fault line holds nodes %s, record %s, %d of %d bursts issued",
                           d.job_id, nodes, rec, len(entries), planned)
         if len(entries) >= planned:
-            raise TestFailure(f"stimulus: every burst of job {d.job_id} started before the error response")
+            raise TestFailure(f"stimulus: every burst of job {d.job_id} started before the "
+                              f"error response")
     await env.drain()
 
 
@@ -616,7 +620,7 @@ async def record_times(env, feeder, cycles, times):
             times.append((env.cycles.now, seen))
 
 
-async def measure(env, name, make, counter):
+async def measure(env, name, make, counter, cycles=RATE_WINDOW):
     """The counter's rate over the window, as the low-degree pooling cases measure it, and the
     rate of the jobs completed inside the window, which in-flight work does not skew."""
     feeder = Feeder(env, make, depth=3)
@@ -625,7 +629,7 @@ async def measure(env, name, make, counter):
     names = ("EDGES", "ROWS", "TREE_BUSY")
     first = {c: await sample(env, c) for c in names}
     times = []
-    await record_times(env, feeder, RATE_WINDOW, times)
+    await record_times(env, feeder, cycles, times)
     last = {c: await sample(env, c) for c in names}
     figure, window = rate(first[counter], last[counter])
     env.dut._log.info("%s: %.4f %s per cycle over %d cycles (reported only), edges %.4f, rows "
@@ -669,6 +673,6 @@ async def test_rate_degree_one_fp32_rows(dut):
     table = SharedTable(env, 8, IN_FP32)
     for op, op_name in ((OP_MAX, "max"), (OP_SUM, "sum")):
         def make(_, op=op):
-            indptr, indices = graphs.from_degrees(np.ones(600, np.int64), table.rows, env.rng)
+            indptr, indices = graphs.from_degrees(np.ones(1_500, np.int64), table.rows, env.rng)
             return table.job(indptr, indices, op, OUT_FP32)
-        await measure(env, f"{op_name}_fp32_8_degree_1", make, "ROWS")
+        await measure(env, f"{op_name}_fp32_8_degree_1", make, "ROWS", cycles=6_000)
