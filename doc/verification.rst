@@ -217,7 +217,10 @@ fails unless the shared lane groups of the model place a block of every size
 at every aligned position, and the model must give the same rows with and
 without sharing. Rows, records, bursts and reads are checked against the
 model, and the rows also against SciPy sums within the FP32 bound or NumPy
-INT32 sums. ``test_index_range_in_shared_group`` and
+INT32 sums. Each of these also prints TREE_BUSY beside the number of lane
+groups that the model forms with groups of one node and with shared groups,
+which shows from outside whether groups were shared.
+``test_index_range_in_shared_group`` and
 ``test_feature_slverr_in_shared_group`` fail a node that sits between two
 neighbours in one shared group, ``test_abort_during_small_node_run`` aborts a
 job of 4,000 nodes of degree 0 to 2, ``test_rows_per_line_strides`` writes

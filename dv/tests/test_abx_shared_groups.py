@@ -11,7 +11,7 @@ from abx_model.desc import (ERR_ABORT, ERR_FEAT_READ, ERR_INDEX_RANGE, ERR_OUT_W
                             STATUS_OK)
 from abx_model.reduce import LANES, row_slot
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
-from abx_tb.env import (FILL, REG_ABORT, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
+from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_HEAD)
 from abx_tb.jobs import degrees, make_job
 from test_abx_usecases import Feeder, finish_checks, rate, sample, start
@@ -219,6 +219,7 @@ async def shared_block_jobs(dut, slot):
     fill every block size and position of a shared lane group; two rings, hubs split at 64."""
     env = await bring_up(dut, rings=(0, 1), budget=600_000)
     await env.write(REG_SPLIT, SPLIT)
+    await env.write(REG_CTRL, (await env.read(REG_CTRL)) & 1 | 4)
     k = LANES // slot
     turn = list(ROW_LENGTHS).index(slot)
     jobs, covered = [], set()
@@ -259,6 +260,17 @@ async def shared_block_jobs(dut, slot):
             raise TestFailure(f"job {job.desc.job_id} (format {job.desc.in_fmt}, op {job.desc.op}, "
                               f"output {job.desc.out_fmt}): error {ratio:.3f} of the bound")
         worst = max(worst, ratio)
+    # groups that entered the tree, against the counts of the two groupings (no target)
+    busy = await env.counter("TREE_BUSY")
+    counts = {}
+    for grouping in ("own", "shared"):
+        counts[grouping] = sum(len(lane_groups(np.diff(job_arrays(env, j)[0]), j.desc.row_len,
+                                               grouping)) for j in jobs)
+    dut._log.info("S = %d: TREE_BUSY %d, lane groups %d of one node each and %d shared", slot,
+                  busy, counts["own"], counts["shared"])
+    print(f"MEASURE shared_blocks_slot{slot} tree_busy={busy} own_groups={counts['own']} "
+          f"shared_groups={counts['shared']}")
+
     sensitive = sum(order_sensitive_nodes(env, job) for job in jobs)
     edges = sum(j.result.edges for j in jobs)
     dut._log.info("S = %d: %d jobs, %d edges, %d block placements, worst error %.3f of the bound, "
