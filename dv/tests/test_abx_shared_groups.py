@@ -621,11 +621,10 @@ class SharedTable:
                          feat_lines=self.table.feat_lines)
 
 
-async def record_times(env, feeder, cycles, times):
+async def record_times(env, feeder, times):
     """Cycle at which each completion record was seen, polled every 10 cycles."""
     seen = feeder.done
-    end = env.cycles.now + cycles
-    while env.cycles.now < end:
+    while True:
         await ClockCycles(env.dut.clk, 10)
         while seen < feeder.done:
             seen += 1
@@ -634,15 +633,24 @@ async def record_times(env, feeder, cycles, times):
 
 async def measure(env, name, make, counter, cycles=RATE_WINDOW):
     """The counter's rate over the window, as the low-degree pooling cases measure it, and the
-    rate of the jobs completed inside the window, which in-flight work does not skew."""
+    rate of the jobs completed between the first and last record of the window (or the first
+    two records), which in-flight work does not skew."""
     feeder = Feeder(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     names = ("EDGES", "ROWS", "TREE_BUSY")
     first = {c: await sample(env, c) for c in names}
     times = []
-    await record_times(env, feeder, cycles, times)
+    watcher = cocotb.start_soon(record_times(env, feeder, times))
+    await ClockCycles(env.dut.clk, cycles)
     last = {c: await sample(env, c) for c in names}
+
+    # the completed-job figure takes two records at least, past the window if need be
+    while len(times) < 2:
+        await env.wait_cycles(50)
+        if env.cycles.now > env.cycle_budget:
+            raise TestFailure(f"watchdog: {name} saw {len(times)} records in the window")
+    watcher.cancel()
     figure, window = rate(first[counter], last[counter])
     env.dut._log.info("%s: %.4f %s per cycle over %d cycles (reported only), edges %.4f, rows "
                       "%.4f, tree busy %.3f", name, figure, counter.lower(), window,
@@ -652,8 +660,6 @@ async def measure(env, name, make, counter, cycles=RATE_WINDOW):
     jobs = await feeder.finish()
     await finish_checks(env, jobs)
 
-    if len(times) < 2:
-        raise TestFailure(f"{name}: only {len(times)} jobs completed in the window")
     (start_cycle, start_done), (end_cycle, end_done) = times[0], times[-1]
     done = [j.result for j in jobs[start_done:end_done]]
     amount = sum(r.edges if counter == "EDGES" else len(r.row_order) for r in done)
