@@ -183,7 +183,11 @@ def sum_ratio(indptr, indices, features, out, weights, out_rel):
     a = csr(indptr, indices, features.shape[0], weights)
     x = features.astype(np.float64)
     exact = a @ x
-    magnitude = abs(a) @ np.abs(x)
+
+    # abs() of the matrix would add the weights of a repeated neighbour before taking the
+    # magnitude, so the magnitudes are built from the absolute weights instead
+    absolute = None if weights is None else np.abs(np.asarray(weights, np.float64))
+    magnitude = csr(indptr, indices, features.shape[0], absolute) @ np.abs(x)
     degree = np.diff(indptr)[:, None].astype(np.float64)
     terms = degree if weights is not None else np.maximum(degree - 1, 0)
     bound = terms * U32 * (1 + U32) ** (degree + 1) * magnitude + out_rel * np.abs(out) + 1e-45
