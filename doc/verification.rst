@@ -210,6 +210,68 @@ the runs ``top_control_slots16``, ``top_short_rows``,
 for a reason listed in Known Issues are named in ``dv/known_failures.txt``
 and reported apart.
 
+``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
+of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
+run sum, weighted sum and mean on FP32, BF16 and INT8 features into every
+allowed output format, over degree lists that hold 0 to 9, k - 1, k, k + 1
+and 2k - 1, runs of degree-1 nodes and hubs split at 64 edges. The test
+fails unless the shared lane groups of the model place a block of every size
+at every aligned position, and the model must give the same rows with and
+without sharing. Rows, records, bursts and reads are checked against the
+model, and the rows also against SciPy sums within the FP32 bound or NumPy
+INT32 sums. Each of these also prints TREE_BUSY beside the number of lane
+groups that the model forms with groups of one node and with shared groups,
+which shows from outside whether groups were shared.
+``test_index_range_in_shared_group`` and
+``test_feature_slverr_in_shared_group`` fail a node that sits between two
+neighbours in one shared group, ``test_abort_during_small_node_run`` aborts a
+job of 4,000 nodes of degree 0 to 2, ``test_rows_per_line_strides`` writes
+rows of 2 to 64 bytes at strides equal to the row and larger,
+``test_jobs_meet_inside_output_lines`` starts each job's rows right after the
+previous job's inside one line, and ``test_write_error_on_shared_line``
+answers SLVERR on a line holding rows of several nodes. These runs go on both
+simulators. The rate run ``top_short_row_rates`` goes on the simulator only
+and was measured before shared groups of sums and several rows per output
+piece were built. It measures as
+``test_max_pooling_low_degrees`` does, over 4,000-cycle windows (6,000 for
+degree-1 rows) on a table that the cache holds, and also over the jobs whose
+records arrived inside the window, because the EDGES counter counts ahead of
+the tree by the work in flight. The figures are printed on ``MEASURE`` lines
+and held to no target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case (``make test-top_short_row_rates``)
+     - Figure
+     - Window
+     - Completed jobs
+   * - sum, 16-element BF16 rows, Poisson degree 16
+     - edges per cycle
+     - 3.69
+     - 3.67
+   * - sum, 16-element BF16 rows, Poisson degree 8
+     - edges per cycle
+     - 3.39
+     - 3.40
+   * - mean, 16-element BF16 rows, Poisson degree 16
+     - edges per cycle
+     - 3.78
+     - 3.68
+   * - mean, 16-element BF16 rows, Poisson degree 8
+     - edges per cycle
+     - 3.41
+     - 3.36
+   * - max, 8-element FP32 rows, degree 1
+     - rows per cycle
+     - 0.61
+     - 0.66
+   * - sum, 8-element FP32 rows, degree 1
+     - rows per cycle
+     - 0.70
+     - 0.70
+
 ``test_abx_reset_x`` (run ``top_reset_x``, on the simulator only) starts the
 design with every flop unknown and ``rst_n`` low from time 0, with the
 handshake inputs low and every other input unknown. It fails if a valid,
