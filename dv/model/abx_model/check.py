@@ -21,7 +21,10 @@ def sum_bound(indptr, indices, features, out, weights=None, out_ulp=0.0):
     a = csr(indptr, indices, rows, weights)
     x = features.astype(np.float64)
     exact = a @ x
-    magnitude = abs(a) @ np.abs(x)
+    # absolute weights per edge, since abs() of the matrix would first add a
+    # repeated neighbour's weights of opposite signs
+    weight_abs = None if weights is None else np.abs(np.asarray(weights, np.float64))
+    magnitude = csr(indptr, indices, rows, weight_abs) @ np.abs(x)
     degree = np.diff(indptr)[:, None].astype(np.float64)
     terms = degree if weights is not None else np.maximum(degree - 1, 0)
     bound = terms * U32 * (1 + U32) ** np.maximum(degree + 1, 1) * magnitude

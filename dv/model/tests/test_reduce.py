@@ -198,3 +198,17 @@ def test_degree_zero_and_relu_and_bf16_output():
     assert list(output_row(acc, desc, 1)) == [0, 0, fp.CANON_NAN32, 0x3F808000]
     desc = desc.copy(op=OP_MEAN, relu=0)
     assert list(output_row(acc, desc, 1)) == [0x80000000, 0xBF800000, fp.CANON_NAN32, 0x3F808000]
+
+
+def test_sum_bound_repeated_neighbour_weights_of_both_signs():
+    x = np.array([[-0.16526], [11.677345]], np.float32)
+    w = np.array([-1.9042, -3.1847, 3.5071], np.float32)
+    indptr = np.array([0, 3])
+    indices = np.array([0, 1, 1])
+    total = np.float32(0)
+    for edge, column in enumerate(indices):
+        product = np.float32(w[edge] * x[column, 0])
+        total = product if edge == 0 else np.float32(total + product)
+    out = np.array([[total]], np.float32)
+    assert sum_bound(indptr, indices, x, out, w) <= 1.0
+    assert sum_bound(indptr, indices, x, out + np.float32(0.01), w) > 1.0
