@@ -201,7 +201,8 @@ async def test_abort(dut):
             raise TestFailure(f"rows_written {rec.rows_written}, rows in OKAY bursts {rows}")
         check_prefix(env, victim, rows)
         d = victim.desc
-        region = (d.out_base, d.out_base + (d.node_first + d.node_count) * d.out_stride)
+        # bursts start on a line, which may lie below an unaligned output base
+        region = (d.out_base & ~63, d.out_base + (d.node_first + d.node_count) * d.out_stride)
         late = [e for e in env.out_mem.log if region[0] <= e["addr"] < region[1]
                 and env.out_mem.started(e) > abort_cycle + 64]
         if late:
