@@ -37,6 +37,9 @@ module abx_unpack
     logic tail_half_reach;
     logic short_row;
     logic fill;
+    logic pack;
+    logic node_start;
+    logic breaks;
     in_fmt_e fmt;
     logic [31:0] group;
     logic [3:0] chunk;
@@ -74,6 +77,9 @@ module abx_unpack
     assign incoming[i].weight = retire_i[i].meta.weight;
     assign incoming[i].info = retire_i[i].info;
     assign incoming[i].fill = fills_groups(incoming[i].row_slot, ctx.op);
+    assign incoming[i].pack = packs_groups(incoming[i].row_slot, ctx.op);
+    assign incoming[i].node_start = retire_i[i].meta.edge_first && retire_i[i].meta.pos == '0;
+    assign incoming[i].breaks = 1'b0;
 
     abx_unpack_lane u_lane (
         .clk_i            (clk_i),
@@ -115,6 +121,22 @@ module abx_unpack
     endcase
   endfunction
 
+  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
+  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
+    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
+  endfunction
+
+  // block of r rows, r from 1 to k
+  function automatic logic [3:0] block_of(input logic [3:0] rows);
+    if (rows <= 4'd2) return 4'd2;
+    if (rows <= 4'd4) return 4'd4;
+    return 4'd8;
+  endfunction
+
+  function automatic logic [3:0] round_up(input logic [3:0] position, input logic [3:0] block);
+    return (position + block - 4'd1) & ~(block - 4'd1);
+  endfunction
+
   function automatic line_t rotate_up(input line_t data, input logic [5:0] bytes);
     logic [2*LineW-1:0] doubled;
     doubled = {data, data};
@@ -144,15 +166,48 @@ module abx_unpack
   row_map_t [Width-1:0] upto_map;
   logic [Width-1:0][2:0] filled;
 
+  // a packed node starts at the next multiple of its first block and, at its end, moves the
+  // free row to the end of its last block; a node that does not fit breaks the group
+  row_map_t [Width-1:0] pack_row;
+  logic [Width-1:0][Rows-1:0] pack_completes;
+  logic [Width-1:0][Rows-1:0] pack_breaks;
+
   always_comb begin
     for (int i = 0; i < Width; i++) begin
+      logic [3:0] rows;
+      logic [3:0] start_block;
+      logic [3:0] end_block;
+      logic [3:0] last_rows;
+      logic [31:0] degree;
+      rows = 4'(last_row_of(incoming[i].row_slot)) + 4'd1;
+      degree = incoming[i].info.degree;
+      last_rows = 4'((degree - 32'd1) & 32'(rows - 4'd1)) + 4'd1;
+      start_block = (degree > 32'(rows >> 1)) ? rows : block_of(4'(degree));
+      // a node of more than eight groups adds its last group into a used partial, so it
+      // shares no group
+      end_block = (degree > (32'(rows) << 3)) ? rows : block_of(last_rows);
       for (int x = 0; x < Rows; x++) begin
+        logic [3:0] at;
+        logic [3:0] after;
+        at = incoming[i].node_start ? round_up(4'(x), start_block) : 4'(x);
+        pack_breaks[i][x] = x != 0 && at >= rows;
+        if (at >= rows) begin
+          at = '0;
+        end
+        after = at;
+        if (incoming[i].edge_last) begin
+          after = incoming[i].node_end ? round_up(at + 4'd1, end_block) : at + 4'd1;
+        end
+        pack_completes[i][x] = incoming[i].edge_last && after >= rows;
+        pack_row[i][x] = 3'(at);
+        lane_map[i][x] = (after >= rows) ? 3'd0 : 3'(after);
+        if (!retire_valid_i[i] || !incoming[i].pack) begin
+          lane_map[i][x] = 3'(x);
+        end
         if (retire_valid_i[i] && incoming[i].marker) begin
           lane_map[i][x] = '0;
         end else if (retire_valid_i[i] && incoming[i].fill && incoming[i].edge_last) begin
           lane_map[i][x] = (3'(x) + 3'd1) & last_row_of(incoming[i].row_slot);
-        end else begin
-          lane_map[i][x] = 3'(x);
         end
       end
     end
@@ -202,6 +257,27 @@ module abx_unpack
         placed[i].group = '0;
         placed[i].completes = incoming[i].edge_last &&
             filled[i] == last_row_of(incoming[i].row_slot);
+      end
+      if (retire_valid_i[i] && !incoming[i].marker && incoming[i].pack) begin
+        logic [2:0] row;
+        logic [2:0] slot_shift;
+        logic [8:0] row_off;
+        logic [8:0] row_stop;
+        row = pack_row[i][filled[i]];
+        slot_shift = (incoming[i].row_slot == 6'd8) ? 3'd3 : 3'd4;
+        unique case (incoming[i].fmt)
+          IN_FP32: slot_shift = slot_shift + 3'd2;
+          IN_BF16: slot_shift = slot_shift + 3'd1;
+          default: ;
+        endcase
+        row_off = 9'(retire_i[i].meta.row_off);
+        row_stop = row_off + 9'(retire_i[i].meta.byte_len);
+        placed[i].start = row_off + (9'(row) << slot_shift);
+        placed[i].head_end = row_stop + (9'(row) << slot_shift);
+        placed[i].word_shift = row << (slot_shift - 3'd3);
+        placed[i].row_index = row;
+        placed[i].completes = pack_completes[i][filled[i]];
+        placed[i].breaks = pack_breaks[i][filled[i]];
       end
     end
   end
@@ -351,7 +427,7 @@ module abx_unpack
   always_comb begin
     for (int i = 0; i < Width; i++) begin
       avail[i] = beat_valid[i] && 3'(i) >= start_lane_q;
-      event_lane[i] = avail[i] && (beat[i].marker || beat[i].completes);
+      event_lane[i] = avail[i] && (beat[i].marker || beat[i].completes || beat[i].breaks);
     end
     first_hot = lowest_one(event_lane);
     second_hot = lowest_one(event_lane & ~first_hot);
@@ -369,8 +445,10 @@ module abx_unpack
     for (int i = 0; i < Width; i++) begin
       consume[i] = avail[i] && (!second_found || before_second[i])
           && (!double_close || upto_first[i]);
-      to_current[i] = consume[i] && !beat[i].marker && (!first_found || upto_first[i]);
-      to_next[i] = consume[i] && after_first[i];
+      // a piece that breaks the group opens the next one
+      to_current[i] = consume[i] && !beat[i].marker && (!first_found || upto_first[i])
+          && !(first_hot[i] && beat[i].breaks);
+      to_next[i] = consume[i] && (after_first[i] || (first_hot[i] && beat[i].breaks));
       tail_lane[i] = first_hot[i] && beat[i].straddle && !double_close;
     end
   end
@@ -540,7 +618,7 @@ module abx_unpack
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      fill_lane[i] = beat[i].fill;
+      fill_lane[i] = beat[i].fill || beat[i].pack;
       for (int r = 0; r < MaxRowsPerGroup; r++) begin
         on_row[r][i] = beat[i].row_index == 3'(r);
       end
@@ -616,7 +694,41 @@ module abx_unpack
     end
   end
 
-  assign flushes_rows = closes_marker && closing.fill && rows_now != '0;
+  assign flushes_rows = closes_marker
+      && (closing.fill ? rows_now != '0 : closing.pack && ends_now != '0);
+
+  // group of the node on row 0, the one packed node that can continue from earlier groups
+  logic [31:0] lead_group_q;
+  logic [31:0] lead_group_now;
+  logic [31:0] lead_group_next;
+
+  always_comb begin
+    lead_group_now  = lead_group_q;
+    lead_group_next = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (to_current[i] && on_row[0][i]) begin
+        lead_group_now = beat[i].group;
+      end
+      if (to_next[i] && on_row[0][i]) begin
+        lead_group_next = beat[i].group;
+      end
+    end
+  end
+
+  // first error of the rows of a packed group, for a marker that meets a failed node's rows
+  err_e open_rows_err;
+  edge_idx_t open_rows_err_edge;
+
+  always_comb begin
+    open_rows_err = ERR_NONE;
+    open_rows_err_edge = '0;
+    for (int r = MaxRowsPerGroup - 1; r >= 0; r--) begin
+      if (rows_now[r] && row_errs_now[r] != ERR_NONE) begin
+        open_rows_err = row_errs_now[r];
+        open_rows_err_edge = row_err_edges_now[r];
+      end
+    end
+  end
 
   // half chunk when its first half is complete and nothing closes
   header_t header_now;
@@ -753,6 +865,34 @@ module abx_unpack
       out_d.err = closes_marker ? closing.err : ERR_NONE;
       out_d.err_edge = (closes_marker && closing.err != ERR_NONE) ? closing.edge_num : '0;
     end
+
+    // packed groups name the node on row 0 and carry the rest per row, like filled ones
+    if (first_found && closing.pack) begin
+      out_d.node_last = closes_marker || ends_now != '0;
+      out_d.row_end = flushes_rows || closes_group ? ends_now : '0;
+      out_d.row_info = flushes_rows || closes_group ? infos_now : '0;
+      out_d.row_err = flushes_rows || closes_group ? row_errs_now : '{default: ERR_NONE};
+      out_d.row_err_edge = flushes_rows || closes_group ? row_err_edges_now : '0;
+      out_d.marker_tail = flushes_rows;
+      if (closes_group) begin
+        out_d.info  = infos_now[0];
+        out_d.group = lead_group_now;
+      end
+      if (closes_marker) begin
+        out_d.group = lead_group_now;
+        out_d.err = closing.err;
+        out_d.err_edge = (closing.err != ERR_NONE) ? closing.edge_num : '0;
+      end
+      // the rows of a failed node are dropped, so the marker takes their first error
+      if (closes_marker && !flushes_rows && open_rows_err != ERR_NONE) begin
+        out_d.err = open_rows_err;
+        out_d.err_edge = open_rows_err_edge;
+      end
+      if (!closes_marker) begin
+        out_d.err = ERR_NONE;
+        out_d.err_edge = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -785,6 +925,7 @@ module abx_unpack
       row_errs_q <= '{default: ERR_NONE};
       row_err_edges_q <= '0;
       header_q <= '0;
+      lead_group_q <= '0;
       node_err_q <= ERR_NONE;
       node_err_edge_q <= '0;
       start_lane_q <= '0;
@@ -809,6 +950,7 @@ module abx_unpack
         infos_q <= infos_next;
         row_errs_q <= row_errs_next;
         row_err_edges_q <= row_err_edges_next;
+        lead_group_q <= lead_group_next;
         if (any_next) begin
           header_q <= '{
               info: last_next.info,
@@ -838,6 +980,7 @@ module abx_unpack
         infos_q <= infos_now;
         row_errs_q <= row_errs_now;
         row_err_edges_q <= row_err_edges_now;
+        lead_group_q <= lead_group_now;
         header_q <= header_now;
         node_err_q <= current_err;
         node_err_edge_q <= current_err_edge;
@@ -858,8 +1001,9 @@ module abx_unpack
   `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
   `ABX_ASSERT_NEVER(HalfWithoutContent, send_half && !open_q && !any_current)
   `ABX_ASSERT_IMPLIES(HalfOnlyOnce, advance && send_half, !half_sent_q)
-  `ABX_ASSERT_IMPLIES(FilledRowsFromZero, grp_valid_o && grp_o.kind == GRP_SHORT,
-                      ((grp_o.row_valid + 8'd1) & grp_o.row_valid) == '0)
+  `ABX_ASSERT_IMPLIES(ShortRowsFromZero, grp_valid_o && grp_o.kind == GRP_SHORT,
+                      grp_o.row_valid[0])
+  `ABX_COVER(PackedBreak, advance && first_found && closing.breaks)
   `ABX_ASSERT_IMPLIES(EndsOnRows, grp_valid_o, (grp_o.row_end & ~grp_o.row_valid) == '0)
   `ABX_COVER(FlushBeforeMarker, advance && flushes_rows)
   `ABX_COVER(SeveralNodesInGroup, grp_valid_o && grp_o.row_end[2:0] == 3'b111)

@@ -18,7 +18,7 @@ ENT_DATA, ENT_MARKER = 0, 1
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 GRP_LONG, GRP_SHORT, GRP_MARKER = 0, 1, 2
 ERR_NONE, ERR_INDEX_RANGE, ERR_FEAT_READ, ERR_ABORT = 0, 7, 8, 10
-OP_SUM, OP_MAX, OP_MIN = 0, 3, 4
+OP_SUM, OP_WSUM, OP_MEAN, OP_MAX, OP_MIN = range(5)
 CANON = 0x7FC00000
 
 CTX_FIELDS = [
@@ -53,6 +53,10 @@ def lane_value(fmt, raw):
     return int(np.array([raw], dtype=np.uint8).view(np.int8)[0]) & 0xFFFFFFFF
 
 
+def block_of(rows):
+    return max(2, 1 << (rows - 1).bit_length())
+
+
 def random_element(rng, fmt):
     bits = 8 * ELEM[fmt]
     value = rng.getrandbits(bits)
@@ -74,11 +78,34 @@ class Model:
         self.node = 0
         self.edge = 0
         self.open = []
+        self.free = 0
 
     def fills(self, tag):
         """Max and min jobs on short rows fill groups across nodes."""
         ctx = self.ctx[tag]
         return ctx["op"] in (OP_MAX, OP_MIN) and ctx["row_len"] <= 32
+
+    def packs(self, tag):
+        """Sums of 8 and 16-lane rows share groups in aligned blocks."""
+        ctx = self.ctx[tag]
+        return ctx["op"] in (OP_SUM, OP_WSUM, OP_MEAN) and ctx["row_len"] <= 16
+
+    def close_pack(self, marker=None):
+        """The open packed group: rows at their block positions, row 0 naming the group."""
+        rows, self.open = self.open, []
+        self.free = 0
+        lead = rows[0]
+        group = {"kind": GRP_SHORT, "fill": True, "group": lead["group"], "slot": lead["slot"],
+                 "length": lead["length"], "rows": {row["at"]: row["lanes"] for row in rows},
+                 "weights": {row["at"]: row["weight"] for row in rows},
+                 "ends": {row["at"]: row["end"] for row in rows},
+                 "infos": {row["at"]: row["info"] for row in rows},
+                 "row_errs": {row["at"]: row["err"] for row in rows},
+                 "marker_tail": 0, "info": lead["info"],
+                 "node_last": int(any(row["end"] for row in rows)), "err": (ERR_NONE, 0)}
+        if marker is not None:
+            group.update(marker_tail=1, info=marker["info"], node_last=1, err=marker["err"])
+        self.groups.append(group)
 
     def close_fill(self, marker=None):
         """The open filled group, closed by its last row or flushed ahead of a marker."""
@@ -112,6 +139,16 @@ class Model:
                 self.close_fill({"info": info, "err": (err, meta["edge_num"] if err else 0)})
                 self.slot = (self.slot + 1) % 64
                 return
+        if self.packs(tag):
+            # ended nodes leave with the marker, the rows of a failed node alone are dropped
+            if any(row["end"] for row in self.open):
+                self.close_pack({"info": info, "err": (err, meta["edge_num"] if err else 0)})
+                self.slot = (self.slot + 1) % 64
+                return
+            ordered = sorted(self.open, key=lambda row: row["at"])
+            use = next((row["err"] for row in ordered if row["err"][0]), (err, meta["edge_num"]))
+            self.open = []
+            self.free = 0
         self.groups.append({"kind": GRP_MARKER, "info": info, "node_last": 1,
                             "err": use[0], "err_edge": use[1] if use[0] else 0})
         self.slot = (self.slot + 1) % 64
@@ -139,6 +176,14 @@ class Model:
         weights = []
         errors = []
         first_err = (ERR_NONE, 0)
+        if self.packs(tag):
+            per_group = 64 // (8 if length <= 8 else 16)
+            start_block = per_group if degree > per_group // 2 else block_of(degree)
+            end_block = per_group if degree > 8 * per_group else block_of((degree - 1) % per_group + 1)
+            at = -(-self.free // start_block) * start_block
+            if at >= per_group:
+                self.close_pack()
+                at = 0
         for j in range(edges):
             elements = [random_element(self.rng, fmt) for _ in range(length)]
             raw = b"".join(v.to_bytes(elem, "little") for v in elements)
@@ -179,7 +224,18 @@ class Model:
                                   "length": length})
                 if len(self.open) == 64 // slot:
                     self.close_fill()
-        if not self.fills(tag):
+            if self.packs(tag):
+                first = next((e for _, e in edge_errs if e[0]), (ERR_NONE, 0))
+                end = int(drop_after is None and j == degree - 1)
+                self.open.append({"lanes": [lane_value(fmt, v) for v in elements], "weight": weight,
+                                  "end": end, "info": infos[j // 64], "err": first, "at": at,
+                                  "group": j // per_group, "slot": 64 // per_group, "length": length})
+                at = -(-(at + 1) // end_block) * end_block if end else at + 1
+                self.free = at
+                if at >= per_group:
+                    self.close_pack()
+                    at = 0
+        if not self.fills(tag) and not self.packs(tag):
             self.expect_node(tag, degree, rows, weights, errors, infos, drop_after)
         if drop_after is not None:
             first = next((e for row in errors for _, e in row if e[0]), (ERR_NONE, 0))
@@ -491,3 +547,28 @@ async def max_fill_full_rate(dut):
     dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
                   f"{rate:.2f} rows per cycle")
     assert rate >= 3.5, f"{rate:.2f} rows per cycle, below the 3.5 edges per cycle of use case 2"
+
+
+@cocotb.test()
+async def packed_sum_groups(dut):
+    """Sums, weighted sums and means of 8 and 16-lane rows share groups in aligned blocks;
+    markers flush ended nodes and drop a failed node's rows."""
+    await reset(dut)
+    rng = random.Random(15)
+    for setups in [[(FP32, 8, OP_SUM), (BF16, 16, OP_WSUM), (INT8, 3, OP_MEAN), (FP32, 12, OP_SUM)],
+                   [(INT8, 16, OP_WSUM), (BF16, 8, OP_MEAN), (FP32, 1, OP_SUM), (BF16, 9, OP_MAX)]]:
+        entries, groups, cycles, *_ = await run(dut, rng, setups, 8, 0.8, 0.8)
+        dut._log.info(f"{setups}: {entries} entries, {groups} groups, {cycles} cycles")
+
+
+@cocotb.test()
+async def packed_sum_full_rate(dut):
+    """Full beats of 16-element BF16 sum rows at degrees 1 to 12."""
+    await reset(dut)
+    rng = random.Random(17)
+    entries, groups, cycles, rows = await run(dut, rng, [(BF16, 16, OP_SUM)] * 4, 4, 1.0, 1.0,
+                                              greedy=True)
+    rate = rows / cycles
+    dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
+                  f"{rate:.2f} rows per cycle")
+    assert rate >= 3.0, f"{rate:.2f} rows per cycle"
