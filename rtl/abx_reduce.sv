@@ -44,6 +44,8 @@ module abx_reduce
     logic [ResultsW-1:0] results;
     logic [PoolAddrW-1:0] word;
     logic [2:0] kind;
+    logic pack;
+    logic [MaxRowsPerGroup-1:0][1:0] blocks;
   } acc_meta_t;
 
   // tree levels of a short-row job, 0 for long rows
@@ -54,6 +56,18 @@ module abx_reduce
       6'd8: return 2'd3;
       default: return 2'd0;
     endcase
+  endfunction
+
+  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
+  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
+    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
+  endfunction
+
+  // tree level that closes a block of r rows
+  function automatic logic [1:0] block_level(input logic [3:0] rows);
+    if (rows <= 4'd2) return 2'd1;
+    if (rows <= 4'd4) return 2'd2;
+    return 2'd3;
   endfunction
 
   function automatic logic [Lanes-1:0] chunk_mask(input logic [RowLenW-1:0] row_len,
@@ -72,6 +86,7 @@ module abx_reduce
     logic weighted;
     logic [2:0] kind;
     logic fill;
+    logic pack;
     logic [4:0] chunks;
     logic [3:0] partials;
     logic [RowLenW-1:0] row_len;
@@ -87,6 +102,7 @@ module abx_reduce
     info.weighted = job.op == OP_WSUM;
     info.kind = lane_kind_of(job.op, job.in_fmt);
     info.fill = fills_groups(job.row_slot, job.op);
+    info.pack = packs_groups(job.row_slot, job.op);
     info.chunks = (info.levels != 2'd0) ? 5'd1 : job.chunks;
     info.partials = job.partials;
     info.row_len = job.row_len;
@@ -123,6 +139,12 @@ module abx_reduce
   logic [Lanes-1:0] in_expected;
   logic in_reserves;
   logic in_fill;
+  logic in_pack;
+  slot_info_t lead_info;
+  err_e lead_err;
+  edge_idx_t lead_err_edge;
+  err_e in_err;
+  edge_idx_t in_err_edge;
 
   assign ctx = job_info_q[grp_i.info.tag];
   assign in_data = grp_i.kind != GRP_MARKER;
@@ -130,6 +152,11 @@ module abx_reduce
   assign in_weighted = ctx.weighted;
   assign in_kind = ctx.kind;
   assign in_fill = ctx.fill;
+  assign in_pack = ctx.pack && grp_i.kind == GRP_SHORT;
+  // a packed group that also closes a marker holds the marker's facts in info
+  assign lead_info = (in_pack && grp_i.marker_tail) ? grp_i.row_info[0] : grp_i.info;
+  assign in_err = in_pack ? lead_err : grp_i.err;
+  assign in_err_edge = in_pack ? lead_err_edge : grp_i.err_edge;
   assign in_chunks = ctx.chunks;
   assign in_partials = ctx.partials;
   assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
@@ -138,16 +165,16 @@ module abx_reduce
   always_comb begin
     logic [31:0] groups;
     unique case (in_levels)
-      2'd1: groups = (grp_i.info.degree >> 1) + 32'(grp_i.info.degree[0]);
-      2'd2: groups = (grp_i.info.degree >> 2) + 32'(grp_i.info.degree[1:0] != '0);
-      2'd3: groups = (grp_i.info.degree >> 3) + 32'(grp_i.info.degree[2:0] != '0);
-      default: groups = grp_i.info.degree;
+      2'd1: groups = (lead_info.degree >> 1) + 32'(lead_info.degree[0]);
+      2'd2: groups = (lead_info.degree >> 2) + 32'(lead_info.degree[1:0] != '0);
+      2'd3: groups = (lead_info.degree >> 3) + 32'(lead_info.degree[2:0] != '0);
+      default: groups = lead_info.degree;
     endcase
     in_used = (groups >= 32'(in_partials)) ? in_partials : groups[3:0];
   end
 
   assign in_words = 7'(in_used) * 7'(in_chunks);
-  assign in_reserves = !in_fill && grp_i.info.kind == ITEM_NODE && grp_i.info.degree != '0
+  assign in_reserves = !in_fill && lead_info.kind == ITEM_NODE && lead_info.degree != '0
       && !(grp_i.kind == GRP_MARKER && grp_i.node_last);
 
   // open node
@@ -185,8 +212,8 @@ module abx_reduce
   assign eff_base = starting ? alloc_q : node_base_q;
   assign eff_used = starting ? (in_reserves ? in_used : 4'd0) : node_used_q;
   // the first error of the node is kept
-  assign eff_err = (!starting && node_err_q != ERR_NONE) ? node_err_q : grp_i.err;
-  assign eff_err_edge = (!starting && node_err_q != ERR_NONE) ? node_err_edge_q : grp_i.err_edge;
+  assign eff_err = (!starting && node_err_q != ERR_NONE) ? node_err_q : in_err;
+  assign eff_err_edge = (!starting && node_err_q != ERR_NONE) ? node_err_edge_q : in_err_edge;
   assign room = !starting || !in_reserves || (free_q >= in_words);
 
   assign same_chunk = grp_i.kind == GRP_LONG && pend_q.group == grp_i.group
@@ -300,6 +327,55 @@ module abx_reduce
 
   assign fill_room = (!fill_word || free_q != '0) && 32'(fill_count) <= 32'(queue_free);
 
+  // packed sums: the node on row 0 takes the usual path, and the nodes after it
+  // (followers) end in the group and read its word at their own row
+  logic [ResultsW-1:0] pack_count;
+  logic [ResultsW-1:0] pack_followers;
+  logic [MaxRowsPerGroup-1:0][1:0] pack_blocks;
+  logic results_fit;
+
+  always_comb begin
+    logic lead_done;
+    logic open;
+    logic [3:0] start;
+    lead_done = 1'b0;
+    open = 1'b0;
+    start = '0;
+    lead_err = ERR_NONE;
+    lead_err_edge = '0;
+    pack_followers = '0;
+    pack_blocks = '0;
+    pack_blocks[0] = in_levels;
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      if (grp_i.row_valid[row]) begin
+        if (!lead_done) begin
+          if (lead_err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
+            lead_err = grp_i.row_err[row];
+            lead_err_edge = grp_i.row_err_edge[row];
+          end
+          if (grp_i.row_end[row]) begin
+            lead_done = 1'b1;
+            pack_blocks[0] = block_level(4'(row) + 4'd1);
+          end
+        end else begin
+          if (!open) begin
+            open = 1'b1;
+            start = 4'(row);
+          end
+          if (grp_i.row_end[row]) begin
+            pack_blocks[start[2:0]] = block_level(4'(row) - start + 4'd1);
+            pack_followers = pack_followers + 1'b1;
+            open = 1'b0;
+          end
+        end
+      end
+    end
+    pack_count = pack_followers + ResultsW'(grp_i.node_last) + ResultsW'(grp_i.marker_tail);
+  end
+
+  assign results_fit = in_pack ? 32'(pack_count) <= 32'(queue_free)
+                               : (!grp_i.node_last || queue_ready);
+
   // decision
   typedef enum logic [1:0] {
     ACT_NONE,
@@ -316,7 +392,7 @@ module abx_reduce
     if (pend_valid_q) begin
       if (grp_valid_i && same_chunk) begin
         if (merged_complete || grp_i.node_last) begin
-          action = (in_path_ok && (!grp_i.node_last || queue_ready)) ? ACT_ISSUE : ACT_NONE;
+          action = (in_path_ok && results_fit) ? ACT_ISSUE : ACT_NONE;
         end else begin
           action = ACT_HOLD;
         end
@@ -331,7 +407,7 @@ module abx_reduce
       end else if (grp_i.kind == GRP_MARKER && !grp_i.node_last) begin
         action = ACT_HOLD;
       end else begin
-        action = (in_path_ok && (!grp_i.node_last || queue_ready)) ? ACT_ISSUE : ACT_NONE;
+        action = (in_path_ok && results_fit) ? ACT_ISSUE : ACT_NONE;
       end
     end
   end
@@ -387,6 +463,66 @@ module abx_reduce
   logic issue;
   assign issue = action == ACT_ISSUE || action == ACT_FLUSH;
 
+  // results of a packed group in row order, the last follower releasing the shared word
+  node_result_t [Results-1:0] pack_results;
+
+  always_comb begin
+    logic open;
+    logic [3:0] start;
+    logic lead_done;
+    err_e err;
+    edge_idx_t err_edge;
+    logic [ResultsW-1:0] count;
+    pack_results = '0;
+    pack_results[0].info = lead_info;
+    pack_results[0].pool_base = eff_base;
+    pack_results[0].partials_used = eff_used;
+    pack_results[0].release_words = 7'(eff_used) - 7'(pack_followers != '0);
+    pack_results[0].err = eff_err;
+    pack_results[0].err_edge = eff_err_edge;
+    count = ResultsW'(1);
+    open = 1'b0;
+    start = '0;
+    lead_done = 1'b0;
+    err = ERR_NONE;
+    err_edge = '0;
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      if (grp_i.row_valid[row]) begin
+        if (!lead_done) begin
+          lead_done = grp_i.row_end[row];
+        end else begin
+          if (!open) begin
+            open = 1'b1;
+            start = 4'(row);
+            err = ERR_NONE;
+            err_edge = '0;
+          end
+          if (err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
+            err = grp_i.row_err[row];
+            err_edge = grp_i.row_err_edge[row];
+          end
+          if (grp_i.row_end[row]) begin
+            pack_results[count].info = grp_i.row_info[row];
+            pack_results[count].pool_base = op_word;
+            pack_results[count].lane_base = 6'(32'(start) * 32'(ctx.row_slot));
+            pack_results[count].partials_used = 4'd1;
+            pack_results[count].release_words = 7'(count == pack_followers);
+            pack_results[count].err = err;
+            pack_results[count].err_edge = err_edge;
+            count = count + 1'b1;
+            open = 1'b0;
+          end
+        end
+      end
+    end
+    // a marker closes a follower cut short and reports its first error
+    if (grp_i.marker_tail) begin
+      pack_results[count].info = grp_i.info;
+      pack_results[count].err = (open && err != ERR_NONE) ? err : grp_i.err;
+      pack_results[count].err_edge = (open && err != ERR_NONE) ? err_edge : grp_i.err_edge;
+    end
+  end
+
   // op register at the head of the path
   acc_meta_t op_meta_q;
   logic [Lanes-1:0][LaneW-1:0] op_lanes_q;
@@ -425,6 +561,8 @@ module abx_reduce
       op_meta_q.results <= issue ? queue_push_count : '0;
       op_meta_q.word <= op_fill ? alloc_q : op_word;
       op_meta_q.kind <= in_kind;
+      op_meta_q.pack <= issue && in_pack;
+      op_meta_q.blocks <= pack_blocks;
       if (issue && op_data) begin
         path_weighted_q <= in_weighted;
         path_levels_q   <= in_levels;
@@ -512,6 +650,8 @@ module abx_reduce
 
   // weight multiply and short-row tree
   logic [Lanes-1:0][LaneW-1:0] path_lanes;
+  logic [Lanes/2-1:0][LaneW-1:0] tree_level1;
+  logic [Lanes/4-1:0][LaneW-1:0] tree_level2;
 
   abx_reduce_tree u_tree (
       .clk_i         (clk_i),
@@ -526,7 +666,9 @@ module abx_reduce
       .levels_i      (path_levels_q),
       .scan_i        (path_fill_q),
       .row_end_i     (op_ends_q),
-      .lanes_o       (path_lanes)
+      .lanes_o       (path_lanes),
+      .level1_o      (tree_level1),
+      .level2_o      (tree_level2)
   );
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
@@ -550,6 +692,19 @@ module abx_reduce
   end
 
   assign acc_in = (path_latency == '0) ? op_meta_q : path_meta_q[4'(path_latency - 5'd1)];
+
+  // every block of a packed group at its first row
+  logic [Lanes-1:0][LaneW-1:0] block_lanes;
+
+  abx_reduce_blocks u_blocks (
+      .clk_i   (clk_i),
+      .levels_i(path_levels_q),
+      .level1_i(tree_level1),
+      .level2_i(tree_level2),
+      .exit_i  (path_lanes),
+      .blocks_i(acc_in.blocks),
+      .lanes_o (block_lanes)
+  );
 
   // ops stay pending until they land, so the sum and scan landing points never meet
   logic sum_lands;
@@ -612,7 +767,7 @@ module abx_reduce
 
   always_ff @(posedge clk_i) begin
     if (acc_in.has_data && !acc_in.fill) begin
-      acc_lanes_q <= path_lanes;
+      acc_lanes_q <= acc_in.pack ? block_lanes : path_lanes;
     end
   end
 
@@ -735,6 +890,9 @@ module abx_reduce
     if (op_fill) begin
       queue_push_data  = fill_results;
       queue_push_count = fill_count;
+    end else if (op_last && in_pack) begin
+      queue_push_data  = pack_results;
+      queue_push_count = pack_count;
     end else if (op_last) begin
       queue_push_data[0].info = grp_i.info;
       queue_push_data[0].pool_base = eff_base;

@@ -15,7 +15,9 @@ module abx_reduce_tree
     input  logic [                1:0]            levels_i,
     input  logic                                  scan_i,
     input  logic [MaxRowsPerGroup-1:0]            row_end_i,
-    output logic [          Lanes-1:0][LaneW-1:0] lanes_o
+    output logic [          Lanes-1:0][LaneW-1:0] lanes_o,
+    output logic [        Lanes/2-1:0][LaneW-1:0] level1_o,
+    output logic [        Lanes/4-1:0][LaneW-1:0] level2_o
 );
 
   localparam int unsigned MulLatency = 4;
@@ -278,6 +280,9 @@ module abx_reduce_tree
         .result_o(level3_out[l])
     );
   end
+
+  assign level1_o = level1_out;
+  assign level2_o = level2_out;
 
   // segmented max and min scan
   logic [Lanes-1:0][LaneW-1:0] scan_out;

@@ -34,6 +34,7 @@ abx_unpack_merge.sv
 abx_unpack.sv
 abx_reduce_scan.sv
 abx_reduce_tree.sv
+abx_reduce_blocks.sv
 abx_reduce_queue.sv
 abx_reduce.sv
 abx_norm_pack_out.sv

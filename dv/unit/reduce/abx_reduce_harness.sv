@@ -37,6 +37,7 @@ module abx_reduce_harness
     input  logic [           31:0] grp_err_edge_i,
     input  logic [            7:0] grp_row_end_i,
     input  logic [       8*32-1:0] grp_row_node_i,
+    input  logic [       8*32-1:0] grp_row_degree_i,
     input  logic [        8*8-1:0] grp_row_err_i,
     input  logic [       8*32-1:0] grp_row_err_edge_i,
     input  logic                   grp_marker_tail_i,
@@ -118,6 +119,7 @@ module abx_reduce_harness
       grp.row_info[row].kind = ITEM_NODE;
       grp.row_info[row].tag = grp_tag_i;
       grp.row_info[row].node = grp_row_node_i[32*row+:32];
+      grp.row_info[row].degree = grp_row_degree_i[32*row+:32];
       grp.row_info[row].seg_first = 1'b1;
       grp.row_info[row].seg_last = 1'b1;
       grp.row_err[row] = err_e'(grp_row_err_i[8*row+:8]);

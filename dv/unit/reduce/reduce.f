@@ -11,6 +11,7 @@
 ../../../rtl/abx_degree_recip.sv
 ../../../rtl/abx_reduce_scan.sv
 ../../../rtl/abx_reduce_tree.sv
+../../../rtl/abx_reduce_blocks.sv
 ../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_out.sv

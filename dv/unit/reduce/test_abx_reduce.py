@@ -16,7 +16,7 @@ LANES = 64
 PIECE_PORTS = ["grp_kind_i", "grp_info_kind_i", "grp_tag_i", "grp_node_i", "grp_degree_i", "grp_zero_run_i",
                "grp_info_err_i", "grp_lanes_i", "grp_lane_valid_i", "grp_group_i", "grp_chunk_i",
                "grp_row_valid_i", "grp_weight_i", "grp_node_last_i", "grp_err_i", "grp_err_edge_i",
-               "grp_row_end_i", "grp_row_node_i", "grp_row_err_i", "grp_row_err_edge_i", "grp_marker_tail_i"]
+               "grp_row_end_i", "grp_row_node_i", "grp_row_degree_i", "grp_row_err_i", "grp_row_err_edge_i", "grp_marker_tail_i"]
 
 
 class Stimulus:
@@ -144,6 +144,79 @@ def filled_pieces(job, rng):
     return pieces
 
 
+def block_of(rows):
+    return max(2, 1 << (rows - 1).bit_length())
+
+
+def packed_pieces(job, rng):
+    """Lane groups of a sum, weighted sum or mean on 8 or 16-lane rows as unpack sends them:
+    a node starts at the next multiple of its first block (a new group if it does not fit,
+    and always for more than k/2 edges) and leaves the free row at the end of its last block,
+    which is the whole group for a node of more than eight groups."""
+    pieces = []
+    tag = job["tag"]
+    row_len = job["row_len"]
+    _, slot, per_group, partials = model.row_shape(row_len)
+    state = {"rows": [], "free": 0, "lead_group": 0}
+
+    def close(marker=None):
+        rows_open = state["rows"]
+        lanes = [rng.getrandbits(32) for _ in range(LANES)]
+        piece = {"grp_kind_i": GRP_SHORT, "grp_info_kind_i": ITEM_NODE, "grp_tag_i": tag,
+                 "grp_lane_valid_i": (1 << LANES) - 1, "grp_group_i": state["lead_group"]}
+        fields = {"grp_row_valid_i": 0, "grp_row_end_i": 0, "grp_row_node_i": 0, "grp_row_degree_i": 0,
+                  "grp_row_err_i": 0, "grp_row_err_edge_i": 0, "grp_weight_i": 0}
+        for position, node, degree, row, weight, end, err in rows_open:
+            lanes[position * slot:position * slot + row_len] = [int(v) for v in row]
+            fields["grp_row_valid_i"] |= 1 << position
+            fields["grp_row_end_i"] |= end << position
+            fields["grp_row_node_i"] |= node << (32 * position)
+            fields["grp_row_degree_i"] |= degree << (32 * position)
+            fields["grp_weight_i"] |= weight << (32 * position)
+            if err:
+                fields["grp_row_err_i"] |= ERR_FEAT_READ << (8 * position)
+                fields["grp_row_err_edge_i"] |= (5000 + node) << (32 * position)
+        piece.update(fields, grp_lanes_i=pack_lanes(lanes))
+        if rows_open:
+            piece.update(grp_node_i=rows_open[0][1], grp_degree_i=rows_open[0][2],
+                         grp_node_last_i=int(fields["grp_row_end_i"] != 0))
+        if marker is not None:
+            piece.update(marker, grp_marker_tail_i=1, grp_node_last_i=1)
+            if not rows_open:
+                piece = dict(marker, grp_kind_i=GRP_MARKER, grp_tag_i=tag, grp_node_last_i=1)
+        if rows_open or marker is not None:
+            pieces.append(piece)
+        rows_open.clear()
+        state["free"] = 0
+
+    for item in job["items"]:
+        if item[0] == "zeros":
+            _, node, count = item
+            close({"grp_info_kind_i": ITEM_ZERO, "grp_node_i": node, "grp_zero_run_i": count})
+            continue
+        _, node, rows, weights, failing = item
+        degree = len(rows)
+        start_block = per_group if degree > per_group // 2 else block_of(degree)
+        last_rows = (degree - 1) % per_group + 1
+        end_block = per_group if degree > partials * per_group else block_of(last_rows)
+        at = -(-state["free"] // start_block) * start_block
+        if at >= per_group:
+            close()
+            at = 0
+        for index, row in enumerate(rows):
+            last = index == degree - 1
+            if at == 0:
+                state["lead_group"] = index // per_group
+            state["rows"].append((at, node, degree, row, weights[index], int(last), int(failing and last)))
+            at = -(-(at + 1) // end_block) * end_block if last else at + 1
+            state["free"] = at
+            if at >= per_group:
+                close()
+                at = 0
+    close({"grp_info_kind_i": ITEM_JOB_END, "grp_node_i": 0})
+    return pieces
+
+
 def pieces_of(job, rng):
     """Lane groups for one job, as unpack would send them, with half chunks in either order."""
     pieces = []
@@ -156,6 +229,8 @@ def pieces_of(job, rng):
 
     if slot and job["op"] in (model.OP_MAX, model.OP_MIN):
         return filled_pieces(job, rng)
+    if slot in (8, 16):
+        return packed_pieces(job, rng)
 
     for item in job["items"]:
         if item[0] == "zeros":
@@ -541,3 +616,32 @@ async def max_filled_groups_at_full_rate(dut):
             stimulus.job(1, model.OP_MAX, 16, degrees(rng, 60, 6), special_rate=0.1),
             stimulus.job(2, model.OP_MIN, 32, degrees(rng, 40, 3), special_rate=0.1)]
     await run_jobs(dut, jobs, seed=242, bubble_rate=0.0, stall_rate=0.0)
+
+
+@cocotb.test()
+async def packed_sums_low_degrees(dut):
+    """Sums, means and weighted sums whose small nodes share groups in aligned blocks, with
+    tails of longer nodes leading a group, nodes of more than eight groups, zero runs that
+    flush a shared group and a failing node among the followers."""
+    stimulus = Stimulus(251)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 8, [1, 2, 3, 1, 1, 4, 2, 9, 1, 13, 3, 2, 70, 1, 2]
+                         + degrees(rng, 40, 5), zero_runs={3: 1, 8: 2, 30: 1}),
+            stimulus.job(1, model.OP_MEAN, 16, [1, 1, 5, 2, 3, 1, 34, 2, 1] + degrees(rng, 40, 6),
+                         in_fmt=model.IN_BF16, out_fmt=model.OUT_BF16, zero_runs={0: 1, 4: 2}),
+            stimulus.job(2, model.OP_WSUM, 6, degrees(rng, 40, 6), in_fmt=model.IN_INT8,
+                         out_fmt=model.OUT_FP32, wfrac=6, zero_runs={7: 1}),
+            stimulus.job(3, model.OP_SUM, 12, degrees(rng, 40, 4), in_fmt=model.IN_INT8,
+                         out_fmt=model.OUT_INT32, error_node=23)]
+    await run_jobs(dut, jobs, seed=252)
+
+
+@cocotb.test()
+async def packed_sums_at_full_rate(dut):
+    """Shared groups back to back with no output stalls, up to four results per group."""
+    stimulus = Stimulus(261)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_SUM, 8, [1] * 40 + [2, 1] * 10, special_rate=0.1),
+            stimulus.job(1, model.OP_WSUM, 16, degrees(rng, 60, 3), special_rate=0.1),
+            stimulus.job(2, model.OP_MEAN, 4, degrees(rng, 60, 6), special_rate=0.1)]
+    await run_jobs(dut, jobs, seed=262, bubble_rate=0.0, stall_rate=0.0)

@@ -1,0 +1,53 @@
+`include "abx_assert.svh"
+
+module abx_reduce_blocks
+  import abx_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic [                1:0]            levels_i,
+    input  logic [        Lanes/2-1:0][LaneW-1:0] level1_i,
+    input  logic [        Lanes/4-1:0][LaneW-1:0] level2_i,
+    input  logic [          Lanes-1:0][LaneW-1:0] exit_i,
+    input  logic [MaxRowsPerGroup-1:0][      1:0] blocks_i,
+    output logic [          Lanes-1:0][LaneW-1:0] lanes_o
+);
+
+  localparam int unsigned OpLatency = 4;
+  localparam int unsigned PairLanes = Lanes / 2;
+  localparam int unsigned QuadLanes = Lanes / 4;
+
+  // pair sums wait one level for 16-lane rows and two for 8-lane rows, quad sums one
+  logic [2*OpLatency-1:0][PairLanes-1:0][LaneW-1:0] pairs_q;
+  logic [OpLatency-1:0][QuadLanes-1:0][LaneW-1:0] quads_q;
+
+  always_ff @(posedge clk_i) begin
+    pairs_q <= {pairs_q[2*OpLatency-2:0], level1_i};
+    quads_q <= {quads_q[OpLatency-2:0], level2_i};
+  end
+
+  logic [PairLanes-1:0][LaneW-1:0] pairs;
+  logic [QuadLanes-1:0][LaneW-1:0] quads;
+
+  assign pairs = (levels_i == 2'd2) ? pairs_q[OpLatency-1] : pairs_q[2*OpLatency-1];
+  assign quads = quads_q[OpLatency-1];
+
+  // block of row r at lanes r * S, its level given at its first row
+  always_comb begin
+    lanes_o = exit_i;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (levels_i == 2'd3) begin
+        unique case (blocks_i[lane/8])
+          2'd1: lanes_o[lane] = pairs[(lane/16)*8+lane%8];
+          2'd2: lanes_o[lane] = quads[(lane/32)*8+lane%8];
+          default: lanes_o[lane] = exit_i[lane%8];
+        endcase
+      end else if (levels_i == 2'd2) begin
+        unique case (blocks_i[lane/16])
+          2'd1: lanes_o[lane] = pairs[(lane/32)*16+lane%16];
+          default: lanes_o[lane] = exit_i[lane%16];
+        endcase
+      end
+    end
+  end
+
+endmodule
