@@ -557,11 +557,37 @@ slots of S lanes. Their bytes are rotated in two steps: by the offset within
 the line as the retire beat enters unpack, and by the row's place in the
 group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
 
-For sum, weighted sum and mean every group holds rows of one node, edge j
-of the node in row j mod k, and the first error of a node travels with its
-last group. Sharing a group between a node's last partial group and the
-following small nodes in aligned blocks, which the specification allows, is
-not built for these operations (see Known Issues).
+For sum, weighted sum and mean on rows of 32 lanes (k = 2) and on long rows
+every group holds rows of one node, edge j of the node in row j mod k, and
+the first error of a node travels with its last group.
+
+For these operations on rows of 8 and 16 lanes, groups are packed. A node's
+rows sit in aligned blocks, and its groups before the last are full groups
+that start at row 0. A node of more than k/2 edges starts a new group. A node
+of at most k/2 edges starts at the next multiple of its block (2^ceil(log2 d)
+rows, two at least) after the rows in use, and starts a new group when the
+block does not fit. When a node ends, the next free row is moved to the end
+of its last block, and a group leaves once that reaches row k. A node of more
+than eight groups always ends its group, because its last group adds into a
+partial that already holds a value (see Reduction). The row of every piece is
+assigned as the beat enters, by the same log-tree scan as for max and min,
+each retire lane mapping the free row before it to the free row after it.
+The first piece of a node that does not fit is an event that closes the open
+group without itself and opens the next one.
+
+A packed group carries, like a filled one, the slot facts, node-end flag and
+first error of every row, and names in ``info`` and ``group`` the node on
+row 0, the only one that can have groups before this one. A marker that meets
+rows of ended nodes closes them in the same cycle with ``marker_tail`` set.
+A marker that meets only the rows of a failing node drops them and carries
+their first error, or its own if they have none.
+
+Two cases that the specification allows to share are not shared. A block
+is never one row, so a node or last group of one row takes two rows and
+32-lane rows, with two rows per group, never share. The last group of a node
+of more than eight groups leads no shared group. Both lose few row positions
+at the degrees where sharing matters, and they spare a delay line of 64
+lanes and a second pool write per group.
 
 For max and min a row takes the next free row of the group, whatever its
 node, so a group leaves only when its k rows are full. Each row carries the
@@ -591,6 +617,22 @@ saturating 16-bit fixed-point value with the job's fraction bits, and the
 INT8 lanes are multiplied by it exactly in INT32 in the multiplier's four
 stages. The weight of each block of eight lanes is picked from the group's
 row weights when the op is issued, so the multipliers need no row select.
+
+A packed group of a sum takes the same path. Its node on row 0 is handled
+as any node of one group per op, and every node that ends after it is a
+follower of one group, whose rows all lie in this group. Each node's block is
+taken from the tree level that closes it, so that it holds exactly the
+pairing tree over that node's rows, and is placed at the lanes of its first
+row. The pair sums of 16-lane rows are delayed 4 cycles, and the pair and
+quad sums of 8-lane rows 8 and 4 cycles, to reach the tree's exit together
+with the group (10,240 flops). The group is always the first write of its
+word, because the node on row 0 has at most eight groups and so writes its
+last partial, the last word it reserved. Followers reserve no word: each
+gets ``pool_base`` of that word, ``lane_base`` of its first row and one
+partial. The node on row 0 then releases one word fewer and the last
+follower releases the shared word. Up to five results (four nodes and a
+marker) are pushed for one group, and the group waits until the node-result
+queue has room for all of them.
 
 Max and min on short rows take a second path, because their groups hold
 rows of several nodes. A segmented scan of three comparator levels, one
@@ -628,10 +670,10 @@ per cycle, with markers and failed nodes passing as results too.
      - first pool word of the node
    * - ``lane_base``
      - first lane of the node's value in each of its words, 0 for long rows
-       and for sums
+       and for sums led by the node, ``r * S`` for a follower on row r
    * - ``partials_used``
      - words read per chunk (``min(P, G)`` for sums, 1 for max and min on
-       short rows, 0 for markers and nodes without data)
+       short rows and for followers, 0 for markers and nodes without data)
    * - ``release_words``
      - pool words that normalization releases, in allocation order, when it
        finishes the node. A word shared by several nodes is released by the

@@ -116,13 +116,17 @@ Findings
      - Four-entry queues per bank with out-of-order bank completion. For max
        and min, rows fill lane groups across nodes, and a segmented comparator
        scan combines only rows of one node, leaving every node's bits
-       unchanged. Aligned blocks for sums are not built. The index streamer
-       still hands out edges of one slot per beat, which holds use case 2
-       below 3.5.
+       unchanged. For sums, weighted sums and means on 8 and 16-lane rows,
+       small nodes share a group after a node's last partial group in
+       aligned blocks, each node taking the tree level that closes its block,
+       so their bits are unchanged too. The index streamer still hands out
+       edges of one slot per beat, which holds use case 2 below 3.5.
      - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9);
        unit_unpack ``max_min_fill_groups`` and ``max_fill_full_rate``
-       (3.89 rows per cycle); unit_reduce_norm ``max_min_filled_groups`` and
-       ``max_filled_groups_at_full_rate``; top_usecase_2 is bit-exact and
+       (3.89 rows per cycle), ``packed_sum_groups`` and
+       ``packed_sum_full_rate``; unit_reduce_norm ``max_min_filled_groups``,
+       ``max_filled_groups_at_full_rate``, ``packed_sums_low_degrees`` and
+       ``packed_sums_at_full_rate``; top_usecase_2 is bit-exact and
        measures 3.25 edges per cycle with groups 99% full, and fails (see
        Known Issues)
    * - DR-11
