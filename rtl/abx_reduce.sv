@@ -986,7 +986,13 @@ module abx_reduce
   `ABX_ASSERT(AccLanesAgree, acc_sum_valid == '0 || acc_sum_valid == '1)
   `ABX_ASSERT_IMPLIES(QueueRoom, issue, 32'(queue_push_count) <= 32'(queue_free))
   `ABX_ASSERT_IMPLIES(FillWordRoom, op_fill && fill_word, free_q != '0)
+  `ABX_ASSERT_IMPLIES(SharedWordFirstWrite, action == ACT_ISSUE && in_pack && pack_followers != '0,
+                      op_first && op_word == eff_base + PoolAddrW'(eff_used) - 1'b1)
+  `ABX_ASSERT_IMPLIES(FollowersAfterEnd, action == ACT_ISSUE && in_pack && pack_followers != '0,
+                      grp_i.node_last)
   `ABX_COVER(HalfChunkMerged, action == ACT_ISSUE && pend_valid_q)
+  `ABX_COVER(PackedFollowers, action == ACT_ISSUE && in_pack && pack_followers > ResultsW'(1))
+  `ABX_COVER(PackedMarkerTail, action == ACT_ISSUE && in_pack && grp_i.marker_tail)
   `ABX_COVER(FillSeveralNodes, op_fill && fill_count > ResultsW'(2))
   `ABX_COVER(FillJoinEnds, acc_in.valid && acc_in.joins && acc_in.ends != '0)
 
