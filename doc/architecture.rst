@@ -610,7 +610,8 @@ Partials live in a pool of 64 words of 64 lanes. Group g of a node adds
 into partial ``g mod P``. The same word is revisited no sooner than 8 cycles
 later (P groups of C chunks each), which covers the loop of one-cycle read,
 4-stage add and write. A node takes ``min(P, G) * C`` words, at most 16.
-Sums and every long-row job take this path, one node per group. Max and min
+Sums and every long-row job take this path, one node per group apart from
+the packed groups below. Max and min
 on long rows run through the same partials with comparators in place of
 the adders. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
@@ -619,7 +620,7 @@ stages. The weight of each block of eight lanes is picked from the group's
 row weights when the op is issued, so the multipliers need no row select.
 
 A packed group of a sum takes the same path. Its node on row 0 is handled
-as any node of one group per op, and every node that ends after it is a
+as in a group of its own, and every node that ends after it is a
 follower of one group, whose rows all lie in this group. Each node's block is
 taken from the tree level that closes it, so that it holds exactly the
 pairing tree over that node's rows, and is placed at the lanes of its first

@@ -153,8 +153,11 @@ module abx_reduce
   assign in_kind = ctx.kind;
   assign in_fill = ctx.fill;
   assign in_pack = ctx.pack && grp_i.kind == GRP_SHORT;
-  // a packed group that also closes a marker holds the marker's facts in info
-  assign lead_info = (in_pack && grp_i.marker_tail) ? grp_i.row_info[0] : grp_i.info;
+  // a short group that also closes a marker holds the marker's facts in info. the
+  // select leaves out the job lookup to keep it off the ready path, as a filled
+  // group reserves nothing whatever it picks
+  assign lead_info = (grp_i.kind == GRP_SHORT && grp_i.marker_tail) ? grp_i.row_info[0]
+                                                                     : grp_i.info;
   assign in_err = in_pack ? lead_err : grp_i.err;
   assign in_err_edge = in_pack ? lead_err_edge : grp_i.err_edge;
   assign in_chunks = ctx.chunks;

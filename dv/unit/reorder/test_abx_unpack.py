@@ -79,6 +79,7 @@ class Model:
         self.edge = 0
         self.open = []
         self.free = 0
+        self.solo_groups = 0
 
     def fills(self, tag):
         """Max and min jobs on short rows fill groups across nodes."""
@@ -95,7 +96,8 @@ class Model:
         rows, self.open = self.open, []
         self.free = 0
         lead = rows[0]
-        group = {"kind": GRP_SHORT, "fill": True, "group": lead["group"], "slot": lead["slot"],
+        group = {"kind": GRP_SHORT, "fill": True, "packed": True, "group": lead["group"],
+                 "slot": lead["slot"],
                  "length": lead["length"], "rows": {row["at"]: row["lanes"] for row in rows},
                  "weights": {row["at"]: row["weight"] for row in rows},
                  "ends": {row["at"]: row["end"] for row in rows},
@@ -180,6 +182,7 @@ class Model:
             per_group = 64 // (8 if length <= 8 else 16)
             start_block = per_group if degree > per_group // 2 else block_of(degree)
             end_block = per_group if degree > 8 * per_group else block_of((degree - 1) % per_group + 1)
+            self.solo_groups += -(-edges // per_group)
             at = -(-self.free // start_block) * start_block
             if at >= per_group:
                 self.close_pack()
@@ -484,6 +487,10 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
         assert not int(dut.grp_valid_o.value), "group beyond the expected stream"
         await RisingEdge(dut.clk_i)
     rows = sum(1 for meta, *_ in model.entries if meta["kind"] == ENT_DATA and meta["edge_last"])
+    if model.solo_groups:
+        packed = sum(1 for group in model.groups if group.get("packed"))
+        dut._log.info(f"packed sums took {packed} groups, one node per group would take "
+                      f"{model.solo_groups}")
     return len(model.entries), checker.groups, cycles, rows
 
 
