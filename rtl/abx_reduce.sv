@@ -493,6 +493,9 @@ module abx_reduce
       if (grp_i.row_valid[row]) begin
         if (!lead_done) begin
           lead_done = grp_i.row_end[row];
+          if (lead_done) begin
+            pack_results[0].info = grp_i.row_info[row];
+          end
         end else begin
           if (!open) begin
             open = 1'b1;
