@@ -996,6 +996,10 @@ module abx_reduce
                       op_first && op_word == eff_base + PoolAddrW'(eff_used) - 1'b1)
   `ABX_ASSERT_IMPLIES(FollowersAfterEnd, action == ACT_ISSUE && in_pack && pack_followers != '0,
                       grp_i.node_last)
+  for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_block_check
+    `ABX_ASSERT_IMPLIES(BlockWithinTree, acc_in.valid && acc_in.pack,
+                        acc_in.blocks[row] <= path_levels_q)
+  end
   `ABX_COVER(HalfChunkMerged, action == ACT_ISSUE && pend_valid_q)
   `ABX_COVER(PackedFollowers, action == ACT_ISSUE && in_pack && pack_followers > ResultsW'(1))
   `ABX_COVER(PackedMarkerTail, action == ACT_ISSUE && in_pack && grp_i.marker_tail)

@@ -31,6 +31,8 @@ module abx_reduce_blocks
   assign pairs = (levels_i == 2'd2) ? pairs_q[OpLatency-1] : pairs_q[2*OpLatency-1];
   assign quads = quads_q[OpLatency-1];
 
+  `ABX_ASSERT_NORESET(LevelsKnown, !$isunknown(levels_i))
+
   // block of row r at lanes r * S, its level given at its first row
   always_comb begin
     lanes_o = exit_i;
