@@ -6,7 +6,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from stream_model import (ERR_INDEX_READ, ERR_NONE, ERR_WEIGHT_READ, ITEM_JOB_END, ITEM_NODE,
-                          LINE, expected_beats, expected_edges, line_data, make_jobs)
+                          LINE, Job, build_items, expected_beats, expected_edges, line_data,
+                          make_jobs)
 
 EVENTS = ["n", "p", "a", "alpha", "b", "beta", "d", "delta", "md", "mf", "mp", "m"]
 BUFFER_LINES = 64
@@ -51,7 +52,7 @@ class Memory:
 class Bench:
     def __init__(self, dut, jobs, rng, latency=150, jitter=0, interleave=False, edge_ready=1.0,
                  item_rate=1.0, port_ready=1.0, err_lines=None, abort=None, early_items=False,
-                 open_rate=1.0):
+                 open_rate=1.0, early_ends=False, early_gaps=(200,)):
         self.dut = dut
         self.jobs = jobs
         self.rng = rng
@@ -63,7 +64,11 @@ class Bench:
         self.abort = abort or {}
         self.early_items = early_items
         self.open_rate = open_rate
+        self.early_ends = early_ends
+        self.early_gaps = early_gaps
         self.early_taken = 0
+        self.early_ends_taken = 0
+        self.early_ends_full = 0
         self.trace = None
         self.events = {e: 0 for e in EVENTS}
         self.stall = 0
@@ -242,13 +247,16 @@ class Bench:
 
             # items follow their job's open; with early items, the nodes and zero
             # runs of the next job to open may come before its open, once the job
-            # four places back, which had its record and tag, is long done
+            # four places back, which had its record and tag, has been done for a
+            # number of cycles. with early ends its job end may come early too.
             if item_pending is None and self.items and rng.random() < self.item_rate:
                 job, item = self.items[0]
                 index = self.jobs.index(job)
-                early = self.early_items and index == self.so_done and item["kind"] != ITEM_JOB_END \
+                gap = self.early_gaps[index % len(self.early_gaps)]
+                early = self.early_items and index == self.so_done \
+                    and (item["kind"] != ITEM_JOB_END or self.early_ends) \
                     and (index < 4 or (len(self.job_end_cycles) > index - 4
-                                       and now > self.job_end_cycles[index - 4] + 200))
+                                       and now > self.job_end_cycles[index - 4] + gap))
                 if index < self.so_done or early:
                     item_pending = self.items.popleft()[1]
                     item_index = index
@@ -284,6 +292,11 @@ class Bench:
             if item_pending is not None and int(dut.item_ready_o.value) and \
                     item_index >= self.so_done:
                 self.early_taken += 1
+                if item_pending["kind"] == ITEM_JOB_END:
+                    self.early_ends_taken += 1
+                    # an open refused while its job's end is taken: every record is busy
+                    if so_pending is self.jobs[item_index] and not int(dut.so_ready_o.value):
+                        self.early_ends_full += 1
             if so_pending is not None and int(dut.so_ready_o.value):
                 self.open_jobs.append(self.so_next)
                 self.so_next += 1
@@ -567,3 +580,61 @@ async def items_before_open(dut):
     bench.check_beats(exact=False)
     dut._log.info("%d items taken before their job's open", bench.early_taken)
     assert bench.early_taken > 0, "no item was taken before its job's open"
+
+
+def with_empty_jobs(rng, count, pattern):
+    """Short jobs and empty ones (no edges, or degree-0 nodes only), placed by a
+    pattern of F (short) and E (empty) or at random where the pattern is None."""
+    full = make_jobs(rng, count, sequential=False, weighted_mix=0.5, mean_degree=3,
+                     zero_fraction=0.1, threshold=5, edges_per_job=6)
+    jobs = []
+    for j, job in enumerate(full):
+        empty = rng.random() < 0.5 if pattern is None else pattern[j % len(pattern)] == "E"
+        if empty:
+            degrees = [] if rng.random() < 0.5 else [0] * rng.randrange(1, 4)
+            job = Job(tag=0, col_base=job.col_base, weight_base=job.weight_base,
+                      weighted=job.weighted, edge_first=rng.randrange(0, 1 << 16),
+                      degrees=degrees)
+        jobs.append(job)
+    slot = 0
+    for j, job in enumerate(jobs):
+        job.tag = j % 4
+        slot = build_items(job, slot)
+    return jobs
+
+
+async def empty_ends_early(dut, seed, pattern, edge_ready, item_rate, latency, jitter, gaps):
+    rng = await start(dut, seed)
+    jobs = with_empty_jobs(rng, 100, pattern)
+    bench = Bench(dut, jobs, rng, latency=latency, jitter=jitter, interleave=True,
+                  edge_ready=edge_ready, item_rate=item_rate, early_items=True,
+                  early_ends=True, early_gaps=tuple(rng.choice(gaps) for _ in jobs))
+    await release_reset(dut, bench)
+    await bench.run(40_000)
+    bench.check_accounting()
+    bench.check_beats(exact=False)
+    dut._log.info("%d items taken before their job's open, %d of them job ends, %d with every "
+                  "record busy", bench.early_taken, bench.early_ends_taken, bench.early_ends_full)
+    assert bench.jobs_done == len(jobs), f"{bench.jobs_done} of {len(jobs)} job ends delivered"
+    return bench
+
+
+@cocotb.test()
+async def empty_job_end_before_record(dut):
+    """An empty job's end that arrives while all four records are busy.
+
+    A short job is followed by three empty ones, whose ends queue behind its
+    own while its lines are read. The empty job four places after it takes the
+    short job's tag once that job's end has left, and its open and end come in
+    the next cycle, while the short job's record still releases its last line.
+    """
+    bench = await empty_ends_early(dut, 21, "FEEEE", edge_ready=1.0, item_rate=1.0, latency=30,
+                                   jitter=0, gaps=(0,))
+    assert bench.early_ends_full > 0, "no job end was taken while every record was busy"
+
+
+@cocotb.test()
+async def empty_job_end_before_record_backpressure(dut):
+    """Early job ends of empty and short jobs at random, with backpressure and late items."""
+    await empty_ends_early(dut, 22, None, edge_ready=0.7, item_rate=0.9, latency=6, jitter=40,
+                           gaps=(0, 0, 1, 2, 4))
