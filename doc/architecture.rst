@@ -341,8 +341,14 @@ count. A degree-0 run, a job end and an item that carries an error travel in
 beats of their own. Only the walker's current item is visible to the beat
 generator, so a beat holds at most two slots, and an item that finds the
 generator empty leaves in the cycle it arrives without being joined to the
-next one. A node whose job's stream is not recorded yet is taken into the
-generator and waits there, so that the item ready depends on flops alone.
+next one. A node or job end whose job's stream is not recorded yet is taken
+into the generator and waits there, so that the item ready depends on flops
+alone. A degree-0 run needs no record and does not wait. The generator finds
+the record of its job by counting job ends, and checks a lap bit written with
+the record rather than the tag, because the slot can still hold the record of
+the job four places back, whose tag may have been reused. Every job end
+therefore closes its own record, including that of an empty job whose end
+arrives while all four records are busy.
 The first beat of a job still ends at the first line end of its
 streams. A stream read error cuts the beat in front of the failing edge,
 which then leads a beat of its own that carries the error.

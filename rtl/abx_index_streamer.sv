@@ -82,7 +82,9 @@ module abx_index_streamer
   logic [Recs-1:0][Streams-1:0][3:0] rec_word_q;
   logic [Recs-1:0] rec_weighted_q;
   logic [Recs-1:0][2:0] rec_cut_q;
+  logic [Recs-1:0] rec_lap_q;
   logic [RecW-1:0] rec_wr_ptr_q;
+  logic rec_wr_lap_q;
   logic [Streams-1:0][Recs-1:0] rec_pop;
 
   logic so_fire;
@@ -127,7 +129,9 @@ module abx_index_streamer
       rec_word_q <= '0;
       rec_weighted_q <= '0;
       rec_cut_q <= '0;
+      rec_lap_q <= '0;
       rec_wr_ptr_q <= '0;
+      rec_wr_lap_q <= 1'b0;
     end else begin
       for (int r = 0; r < Recs; r++) begin
         for (int s = 0; s < Streams; s++) begin
@@ -147,7 +151,8 @@ module abx_index_streamer
         rec_word_q[rec_wr_ptr_q] <= so_word;
         rec_weighted_q[rec_wr_ptr_q] <= so_weighted;
         rec_cut_q[rec_wr_ptr_q] <= so_cut;
-        rec_wr_ptr_q <= rec_wr_ptr_q + RecW'(1);
+        rec_lap_q[rec_wr_ptr_q] <= rec_wr_lap_q;
+        {rec_wr_lap_q, rec_wr_ptr_q} <= {rec_wr_lap_q, rec_wr_ptr_q} + (RecW + 1)'(1);
       end
     end
   end
@@ -166,8 +171,10 @@ module abx_index_streamer
   logic [31:0] bg_left_q;
   logic bg_first_q;
   logic [RecW-1:0] bg_rec_q;
+  logic bg_rec_lap_q;
   logic bg_stream_q;
   logic [RecW-1:0] bg_ptr_q;
+  logic bg_lap_q;
   logic bg_fresh_q;
   logic bg_wait_q;
 
@@ -251,11 +258,14 @@ module abx_index_streamer
   assign item_pos_upper = upper_up(item_i.seg_pos[31:3]);
   assign item_left_upper = upper_down(item_i.seg_edges[31:3]);
 
-  // a node whose stream record is not open yet is taken into the generator and
-  // held there, so that the item ready depends on flops alone
-  assign item_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == item_i.tag;
-  assign item_ok = item_i.kind != ITEM_NODE || item_match;
-  assign wait_match = rec_valid_q[bg_ptr_q] && rec_tag_q[bg_ptr_q] == bg_tag_q;
+  // a node or job end whose stream record is not open yet is taken into the
+  // generator and held there, so that the item ready depends on flops alone.
+  // the record is found by job order and a lap bit, not by tag, because a slot
+  // can still hold the record of the job four places back, which may have had
+  // the same tag.
+  assign item_match = rec_valid_q[bg_ptr_q] && rec_lap_q[bg_ptr_q] == bg_lap_q;
+  assign item_ok = item_i.kind == ITEM_ZERO || item_match;
+  assign wait_match = rec_valid_q[bg_rec_q] && rec_lap_q[bg_rec_q] == bg_rec_lap_q;
   assign bg_held = bg_wait_q && !wait_match;
   assign bg_stream = bg_stream_q || bg_wait_q;
 
@@ -349,8 +359,10 @@ module abx_index_streamer
       bg_left_q <= '0;
       bg_first_q <= 1'b0;
       bg_rec_q <= '0;
+      bg_rec_lap_q <= 1'b0;
       bg_stream_q <= 1'b0;
       bg_ptr_q <= '0;
+      bg_lap_q <= 1'b0;
       bg_fresh_q <= 1'b1;
       bg_wait_q <= 1'b0;
     end else begin
@@ -384,10 +396,11 @@ module abx_index_streamer
             : step_down(item_i.seg_edges, item_left_upper, load_skip);
         bg_first_q <= load_whole || load_skip == '0;
         bg_rec_q <= bg_ptr_q;
+        bg_rec_lap_q <= bg_lap_q;
         bg_stream_q <= item_match;
         bg_wait_q <= !item_ok;
-        if (item_i.kind == ITEM_JOB_END && item_match) begin
-          bg_ptr_q   <= bg_ptr_q + RecW'(1);
+        if (item_i.kind == ITEM_JOB_END) begin
+          {bg_lap_q, bg_ptr_q} <= {bg_lap_q, bg_ptr_q} + (RecW + 1)'(1);
           bg_fresh_q <= 1'b1;
         end
       end
@@ -881,7 +894,11 @@ module abx_index_streamer
       b_valid_q && c_ready && b_beat_q.stream && b_beat_q.count != '0 && prev_valid_q[0],
       b_lines[0].last_line == prev_line_q[0] || b_lines[0].last_line == prev_line_q[0] + LineNumW'(1))
   `ABX_ASSERT_NEVER(SpareWithoutBeat, b_spare_valid_q && !b_valid_q)
-  `ABX_ASSERT_NEVER(HeldWithoutNode, bg_wait_q && (!bg_valid_q || bg_kind_q != ITEM_NODE))
+  `ABX_ASSERT_NEVER(HeldWithoutRecordItem, bg_wait_q && (!bg_valid_q || bg_kind_q == ITEM_ZERO))
+  `ABX_ASSERT_IMPLIES(RecordOfItemJob, item_valid_i && item_match && item_i.kind != ITEM_ZERO,
+                      rec_tag_q[bg_ptr_q] == item_i.tag)
+  `ABX_ASSERT_IMPLIES(RecordOfHeldJob, bg_wait_q && wait_match, rec_tag_q[bg_rec_q] == bg_tag_q)
+  `ABX_ASSERT_IMPLIES(JobEndCloses, bg_emit && src_kind == ITEM_JOB_END, src_stream)
   `ABX_ASSERT_NEVER(BeatTooWide, bg_emit && bg_beat.count > 3'(EdgesPerBeat))
   `ABX_ASSERT_IMPLIES(JoinEndsFirstSlot, bg_emit && bg_join, bg_done && bg_count != '0)
   `ABX_ASSERT_IMPLIES(SplitWithinCount, edge_valid_o, edge_o.split <= edge_o.count)

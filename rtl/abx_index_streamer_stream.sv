@@ -227,6 +227,17 @@ module abx_index_streamer_stream
   assign hold_base = rec_base_q[dm_rec_i];
   assign hold_ok = rec_valid_q[dm_rec_i] && rec_started_q[dm_rec_i];
 
+  // the held positions are added by plain gates, so that synthesis cannot share
+  // the entry adders with them and put the adders behind the late load select
+  function automatic logic [PosW-1:0] pos_add(input logic [PosW-1:0] a, input logic [PosW-1:0] b);
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < PosW; i++) begin
+      pos_add[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_first_q <= '0;
@@ -241,9 +252,9 @@ module abx_index_streamer_stream
     end else if (dm_advance_i) begin
       pos_first_q <= pos_last_q;
     end else if (!pos_ok_q) begin
-      pos_first_q <= hold_base + PosW'(dm_first_line_i);
-      pos_last_q <= hold_base + PosW'(dm_last_line_i);
-      pos_target_q <= hold_base + PosW'(dm_target_i);
+      pos_first_q <= pos_add(hold_base, PosW'(dm_first_line_i));
+      pos_last_q <= pos_add(hold_base, PosW'(dm_last_line_i));
+      pos_target_q <= pos_add(hold_base, PosW'(dm_target_i));
       pos_ok_q <= hold_ok;
     end
   end
