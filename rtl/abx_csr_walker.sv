@@ -41,7 +41,7 @@ module abx_csr_walker
     output events_t events_o
 );
 
-  localparam int unsigned BufLines = 8;
+  localparam int unsigned BufLines = 16;
   localparam int unsigned BufIdxW = $clog2(BufLines);
   localparam int unsigned JobQueueDepth = 4;
   localparam int unsigned WordsPerLine = LineBytes / 4;

@@ -3,7 +3,7 @@
 module abx_csr_walker_open
   import abx_pkg::*;
 #(
-    parameter  int unsigned BufLines      = 8,
+    parameter  int unsigned BufLines      = 16,
     parameter  int unsigned JobQueueDepth = 4,
     localparam int unsigned BufIdxW       = $clog2(BufLines)
 ) (
