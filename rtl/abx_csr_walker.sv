@@ -62,6 +62,7 @@ module abx_csr_walker
   req_state_e req_state_q, req_state_d;
   job_tag_t req_tag_q, req_tag_d;
   line_addr_t req_line_q, req_line_d;
+  line_addr_t req_next_q, req_next_d;
   line_addr_t req_last_q, req_last_d;
   line_addr_t req_first_q, req_first_d;
   logic req_one_q, req_one_d;
@@ -210,6 +211,7 @@ module abx_csr_walker
     req_state_d = req_state_q;
     req_tag_d = req_tag_q;
     req_line_d = req_line_q;
+    req_next_d = req_next_q;
     req_last_d = req_last_q;
     req_first_d = req_first_q;
     req_one_d = req_one_q;
@@ -237,6 +239,7 @@ module abx_csr_walker
           // the final pointer's line also closes the stream, so it is read only once
           req_count_d = req_count_q + 32'd1;
           req_line_d  = req_first_q;
+          req_next_d  = req_first_q + line_addr_t'(1);
           if (req_one_q) begin
             req_state_d = REQ_IDLE;
           end else begin
@@ -249,8 +252,11 @@ module abx_csr_walker
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
           req_count_d = req_count_q + 32'd1;
-          req_line_d  = req_line_q + line_addr_t'(1);
-          if (req_line_q + line_addr_t'(1) == req_last_q) begin
+          // the line after the current one is kept in a register, so that the end
+          // of the stream is an equality and not an increment
+          req_line_d  = req_next_q;
+          req_next_d  = req_next_q + line_addr_t'(1);
+          if (req_next_q == req_last_q) begin
             req_state_d = REQ_IDLE;
           end
         end
@@ -300,6 +306,7 @@ module abx_csr_walker
       req_state_q <= REQ_IDLE;
       req_tag_q   <= '0;
       req_line_q  <= '0;
+      req_next_q  <= '0;
       req_last_q  <= '0;
       req_first_q <= '0;
       req_one_q   <= 1'b0;
@@ -309,6 +316,7 @@ module abx_csr_walker
       req_state_q <= req_state_d;
       req_tag_q   <= req_tag_d;
       req_line_q  <= req_line_d;
+      req_next_q  <= req_next_d;
       req_count_q <= req_count_d;
       req_last_q  <= req_last_d;
       req_first_q <= req_first_d;
@@ -500,12 +508,26 @@ module abx_csr_walker
   assign line_err = !c_fin_q && buf_err_q[cons_slot];
   assign word_value = c_fin_q ? final_line_q[c_word_q]
       : buf_data_q[cons_slot][c_word_q[3]][c_word_q[2:0]*32+:32];
-  assign threshold = (split_threshold_i[31:6] == '0) ? 32'd64 : {split_threshold_i[31:6], 6'b0};
   assign degree = word_value - c_prev_q;
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
   logic item_room;
   assign seg_rest  = c_seg_q ? c_rest_q : degree;
+
+  // the threshold is taken one cycle late, which keeps the register port off the
+  // split decision. a job reaches its first split decision several cycles after
+  // its start, so a threshold written before the start always applies.
+  logic [31:0] threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_q <= 32'd64;
+    end else begin
+      threshold_q <= (split_threshold_i[31:6] == '0) ? 32'd64 : {split_threshold_i[31:6], 6'b0};
+    end
+  end
+
+  assign threshold = threshold_q;
 
   // a new node is split when its end pointer passes the previous one by more
   // than the threshold, which keeps the degree subtract off the decision path
@@ -844,6 +866,8 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
+  `ABX_ASSERT_IMPLIES(next_line_held, req_state_q == REQ_STREAM,
+                      req_next_q == req_line_q + line_addr_t'(1))
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
 `ifndef SYNTHESIS
