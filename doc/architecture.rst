@@ -263,11 +263,14 @@ CSR walker
 ----------
 
 The walker reads the line holding the job's final row pointer first, then
-streams row-pointer lines from ``node_first`` upward into a window of eight
-lines that runs ahead of use and across job boundaries. Two readers take the
-jobs in the window in order: the opener and the walk. A started job waits
-one cycle in a register, and items leave through a queue of two entries
-whose room is known at the start of the cycle. As the start is accepted, the
+streams row-pointer lines from ``node_first`` upward into a window of 16
+lines that runs ahead of use and across job boundaries. Its 256 pointers
+cover most of a pointer round trip of about 170 cycles, so degree-1 nodes on
+8-element FP32 rows that hit in the cache are walked at 0.81 per cycle
+(``make test-top_node_rate``). Two readers take the jobs in the window in
+order: the opener and the walk. A started job waits one cycle in a register,
+and items leave through a queue of two entries whose room is known at the
+start of the cycle. As the start is accepted, the
 walker copies the job's pointer fields from its context and forms the word
 offsets, the carries out of the low six address bits and a carry-save step
 for the final pointer, so that the first and final pointer lines are two
@@ -922,7 +925,7 @@ its unit. Pipeline and holding registers are not listed.
      - unit
    * - row-pointer window
      - CSR walker
-     - 8 x 512
+     - 16 x 512
      - 1 write of 256 bits, two 32-bit reads, one line read
      - unit
    * - edge-beat queue
@@ -1107,12 +1110,12 @@ The figures below are recomputed from the sizes above at 400 MHz.
      - one descriptor round trip plus about 16 cycles per job, under 1% of a
        job of 1,000 nodes at use case 1 rates
    * - job boundary, index streams
-     - the next job's pointer lines are requested once at most six lines
-       (96 nodes) of the current job are left in the walker's window. Its
+     - the next job's pointer lines are requested once at most 14 lines
+       (224 nodes) of the current job are left in the walker's window. Its
        range must then arrive one pointer round trip later and still lead
-       the boundary by one index round trip, so the last 96 nodes must hold
-       at least 2 x 150 x 2 = 600 edges at 2 edges per cycle (degree 6.25),
-       or degree 11 at 3.5 edges per cycle. Lower degrees still stall at
+       the boundary by one index round trip, so the last 224 nodes must hold
+       at least 2 x 150 x 2 = 600 edges at 2 edges per cycle (degree 2.7),
+       or degree 4.7 at 3.5 edges per cycle. Lower degrees still stall at
        the boundary
    * - arithmetic stages
      - FP32 add 4, FP32 multiply 4, index x stride 3, at 1.1 ns per 32-bit
