@@ -93,6 +93,7 @@ class Walker:
         self.held = []
         self.requests = 0
         self.lines = []
+        self.hold = False
 
     def read_word(self, addr):
         return self.memory.get(addr, 0)
@@ -113,7 +114,7 @@ class Walker:
             await RisingEdge(dut.clk_i)
             cycle += 1
             dut.rp_rsp_valid_i.value = 0
-            ready = [p for p in pending if p[0] <= cycle]
+            ready = [p for p in pending if p[0] <= cycle and not self.hold]
             if ready:
                 p = self.rng.choice(ready)
                 addr = p[1]["addr"] + 32 * p[2]
@@ -214,8 +215,9 @@ def check_aborted(tag, got, want):
 
 
 async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
-                   item_rate=0.8):
-    """aborts maps a job to the cycle after its start at which its abort is raised"""
+                   item_rate=0.8, hold=0):
+    """aborts maps a job to the cycle after its start at which its abort is raised, and
+    hold is the number of cycles for which every pointer read is left unanswered"""
     aborts = aborts or {}
     rng = random.Random(seed)
     await setup(dut)
@@ -240,6 +242,16 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
     cocotb.start_soon(walker.responder())
     cocotb.start_soon(walker.consumer())
     aborted = 0
+
+    async def release():
+        walker.hold = True
+        for _ in range(hold):
+            await RisingEdge(dut.clk_i)
+        walker.requests_held = walker.requests
+        walker.hold = False
+
+    if hold:
+        cocotb.start_soon(release())
 
     async def raise_abort(tag, delay):
         nonlocal aborted
@@ -400,3 +412,12 @@ async def abort_mid_hub(dut):
     jobs = [(random_graph(rng, 200, 12, 9), 0, 200) for _ in range(4)]
     _, by_job = await run_jobs(dut, 18, jobs, 64, 60, aborts={0: 300, 3: 2})
     assert by_job[0][-1]["err"] == ERR_ABORT and by_job[3][-1]["err"] == ERR_ABORT
+
+
+@cocotb.test()
+async def window_depth(dut):
+    """With every pointer read held, exactly 16 lines are requested, the depth of the window."""
+    rng = random.Random(9)
+    jobs = [(random_graph(rng, 600, 8, 0), 0, 600), (random_graph(rng, 100, 8, 0), 0, 100)]
+    walker, _ = await run_jobs(dut, 19, jobs, 2048, 60, hold=400)
+    assert walker.requests_held == 16, f"{walker.requests_held} lines in flight, want 16"
