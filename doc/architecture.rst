@@ -1111,12 +1111,13 @@ The figures below are recomputed from the sizes above at 400 MHz.
        job of 1,000 nodes at use case 1 rates
    * - job boundary, index streams
      - the next job's pointer lines are requested once at most 14 lines
-       (224 nodes) of the current job are left in the walker's window. Its
-       range must then arrive one pointer round trip later and still lead
-       the boundary by one index round trip, so the last 224 nodes must hold
-       at least 2 x 150 x 2 = 600 edges at 2 edges per cycle (degree 2.7),
-       or degree 4.7 at 3.5 edges per cycle. Lower degrees still stall at
-       the boundary
+       of the current job are left in the walker's window, which holds 208
+       to 223 of its nodes by the position of its last pointer. Its range
+       must then arrive one pointer round trip later and still lead the
+       boundary by one index round trip, so the last 208 nodes must hold at
+       least 2 x 150 x 2 = 600 edges at 2 edges per cycle (degree 2.9), or
+       degree 5.0 at 3.5 edges per cycle. Lower degrees still stall at the
+       boundary
    * - arithmetic stages
      - FP32 add 4, FP32 multiply 4, index x stride 3, at 1.1 ns per 32-bit
        add stage and 1.5 ns per 16 x 16 multiply
