@@ -252,8 +252,11 @@ Findings
        first line is requested. The count is 80 to 95, so the degrees below
        which a boundary still stalls are 7.5 and 13.1, not 6.25 and 11.
      - low
-     - None yet. The budget and the known-issues line keep the old count.
-     - none
+     - The walker's window was deepened to 16 lines, so the next job's
+       first line goes out when 208 to 223 nodes are left (architecture,
+       budgets).
+     - unit_csr_walker ``window_depth``; top_max_pooling_low_degrees
+       reports the stall share
    * - R3-5
      - The bound of 14 port-1 transfers after a disabling write assumes that
        the hold reaches gather issue and stage 3 of the cache within one

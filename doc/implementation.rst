@@ -291,11 +291,11 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr``. Cells are standard cells after routing, tap cells
+Figures from ``make pnr-UNIT`` on the RTL of the final main, each unit run on
+2 threads beside the others. Cells are standard cells after routing, tap cells
 included and fill cells left out. Area and utilization include the macros.
-Slacks are in picoseconds, and run time is the flow from floorplan to final
-report on 4 threads. Run times were measured on a shared, heavily loaded
-machine and vary with its load.
+Slacks are in picoseconds. Run times are the flow from floorplan to final
+report, measured on a shared, heavily loaded machine, and vary with its load.
 
 .. list-table::
    :header-rows: 1
@@ -315,44 +315,18 @@ machine and vary with its load.
      - Equivalence
      - Run time (s)
    * - ``feature_cache_bank``
-     - 84,884
+     - 82,518
      - 2
-     - 16,878
-     - 49.6%
-     - 679.8
-     - 61.6
-     - 1,032.3
-     - 13.6
+     - 16,689
+     - 48.9%
+     - 741.6
+     - 62.3
+     - 1,029.9
+     - 13.5
      - 0
      - 0
-     - proved (116 s)
-     - 943
-   * - ``reduce_tree``
-     - 444,408
-     - 0
-     - 54,822
-     - 53.6%
-     - 38.0
-     - 35.5
-     - 849.0
-     - 11.7
-     - 0
-     - 0
-     - proved (545 s)
-     - 1,077
-   * - ``norm_pack``
-     - 547,897
-     - 26
-     - 75,605
-     - 49.4%
-     - 22.0
-     - 34.1
-     - 831.3
-     - -4.1
-     - 0
-     - 0
-     - proved (415 s)
-     - 1,563
+     - proved (40 s)
+     - 201
    * - ``neighbor_reorder``
      - 293,145
      - 192
@@ -364,49 +338,68 @@ machine and vary with its load.
      - 29.7
      - 0
      - 0
-     - proved (98 s)
-     - 804
+     - proved (599 s)
+     - 2,315
+   * - ``reduce_tree``
+     - 465,995
+     - 0
+     - 57,031
+     - 55.6%
+     - -48.3
+     - 21.5
+     - 805.3
+     - 8.2
+     - 0
+     - 0
+     - proved (500 s)
+     - 3,098
+   * - ``norm_pack``
+     - 564,216
+     - 27
+     - 77,572
+     - 49.9%
+     - 32.1
+     - 34.1
+     - 790.3
+     - 0.9
+     - 0
+     - 0
+     - proved (557 s)
+     - 3,056
 
 The feature-cache bank is bank 0 of the default 128 KB cache, and its two
 macros are fakeram7_256x256. It passes every criterion.
 
 The neighbor reorder passes every criterion with the settings of `Neighbor
-reorder settings`_, measured by ``make pnr-neighbor_reorder`` on 2 threads.
-Its macros are 64 fakeregfile_128x64 and 128 fakeregfile_32x46. Synthesis
-gives 149,594 cells. The clock tree has 6 levels and 362.6 to 403.1 ps of
+reorder settings`_. Its macros are 64 fakeregfile_128x64 and 128
+fakeregfile_32x46. The clock tree has 6 levels and 362.6 to 403.1 ps of
 latency at the slow corner, after which hold failed at 9,453 ends. Hold
 repair adds 68,185 buffers, 55,792 after the clock tree and 12,393 after
-global routing. The router's own check of the final layout finds no
-violation.
+global routing. A first attempt on an earlier version of the reorder
+(266,754 cells), with the common settings, reached 428 to 784 ps of clock
+latency with 356 ps of skew and a worst hold slack of -107.9 ps after global
+routing at the macro write-data pins, and was stopped before detailed
+routing.
 
-A first attempt on an earlier version of the reorder (266,754 cells), with
-the common settings, reached 428 to 784 ps of clock latency with 356 ps of
-skew and a worst hold slack of -107.9 ps after global routing at the macro
-write-data pins, and was stopped before detailed routing.
+The reduction tree misses setup at the slow corner by 48.3 ps, on a path
+from ``lanes_i`` through 13 hold buffers (about 530 ps) and the input buffer
+into the max and min scan registers. Its only change since an earlier run
+that passed every criterion (444,408 cells, setup and hold +38.0 and +35.5
+ps at WC, +849.0 and +11.7 ps at BC, proved equal) is two output ports that
+bring the pair and quad sums out to the shared sum groups. The hold buffers
+are there because the input ports are timed from the ideal clock while the
+registers see over 420 ps of clock latency (see Layout constraints). No
+second attempt was made on the final RTL.
 
-The reduction tree has no macros and passes every criterion. Its clock tree
-reached 421 to 425 ps of latency with 3.5 ps of skew, and hold repair after
-the clock tree added 62,107 buffers. Of the 68,633 hold buffers in the routed
-netlist, 68,316 lie where an input port reaches with no register between,
-because the minimum input delay of 100 ps is counted from the ideal clock
-while the registers see over 420 ps of latency. These buffers make up 15% of
-the unit's cells. The reduction tree and normalization were run with
-``PNR_CORES=2`` side by side (``make pnr-reduce_tree PNR_CORES=2``), so their
-run times are for 2 threads.
+Normalization passes every criterion with the common settings, by 0.9 ps of
+hold at the fast corner. On an earlier RTL (547,897 cells) the same settings
+missed hold at the fast corner by 4.1 ps at a write-data pin of a
+fakeregfile_32x46 macro, one inverter from a register, because the macro's
+single Liberty model gives a 50 ps hold time at both corners. A second
+attempt on that RTL repaired hold 15 ps past zero and met it, but missed
+setup at WC by 54.6 ps on a path from ``pool_rd_data_i`` through 12 hold
+buffers into a lane adder, so that setting was dropped.
 
-Normalization misses hold at the fast corner by 4.1 ps, at a write-data pin of
-one of the fakeregfile_32x46 macros of its chunk queue, on a path of one
-inverter from a register. The macro's single Liberty model gives a hold time
-of 50 ps at both corners. Hold had been met on estimated wires after global
-routing (by 0.005 ps), and the miss appeared once the routed wires were
-extracted. Its clock tree reached 422 to 439 ps of latency with 16.2 ps of
-skew, and 43,888 of its 44,332 hold buffers lie where an input port reaches
-with no register between. A second attempt repaired hold 15 ps past zero
-(``HOLD_SLACK_MARGIN = 15`` for this unit). It met hold at both corners (+10.2
-ps at BC) but missed setup at WC by 54.6 ps, on a path from ``pool_rd_data_i``
-through 12 hold buffers ahead of the port's input buffer into a lane adder.
-The same port bit also reaches registers on short paths that need hold
-padding, and buffers ahead of the input buffer delay both. That setting was
-dropped again, and the table gives the first attempt. Both routed netlists
-were proved equal to the RTL.
-
+In every unit most hold buffers lie where an input port reaches with no
+register between: 68,316 of 68,633 in the reduction tree and 43,888 of
+44,332 in normalization in the earlier runs.

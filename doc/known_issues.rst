@@ -15,25 +15,28 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - aligned blocks for sum, weighted sum and mean on short rows
-     - Nodes of these operations do not share lane groups, so short-row sums
-       lose row positions at small degrees (3.66 edges per cycle at Poisson
-       degree 16, 3.37 at degree 8). Results are unaffected. Max and min fill
-       groups across nodes.
-   * - several short rows per output piece
-     - Normalization emits one row per output piece, so rows shorter than a
-       line (an 8-element FP32 row is 32 bytes) leave at one row per cycle
-       and use only part of the write port.
-   * - layout of the reduction tree and normalization
-     - ``make pnr`` holds both units in its list and synthesizes them (339,000
-       and 420,000 cells), but neither has been taken through the router, so
-       no layout, timing or equivalence figure exists for them. Their lane
-       count is a package constant, so a reduced-size run needs an RTL change.
+   * - one-row blocks in shared sum groups
+     - Sums, weighted sums and means of 8- and 16-lane rows share lane groups
+       in aligned blocks, but a block holds at least two rows, so a node or
+       last group of one row takes two positions and 32-lane rows never
+       share. The last group of a node with more than eight groups leads no
+       shared group. Results are unaffected. One-row blocks would need a
+       64-lane delay line of up to 12 stages beside the tree.
+   * - several short rows per output piece, in full
+     - Normalization takes up to four node results per cycle (one half word,
+       32 lanes), not eight, and only for jobs whose rows are exactly 8 or 16
+       elements with 16 or 32-byte output rows, an output stride equal to the
+       row size and a base that is a multiple of it. Mean, other row shapes
+       and degree-0 runs leave one row per cycle, because the reciprocal
+       unit forms one reciprocal per cycle. An entry whose first row starts
+       mid-line costs one extra piece.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
-       about 1.5 to 2 cycles a second.
+       about 1.5 to 2 cycles a second. ``make netlist`` last ran on the
+       netlist of an earlier main; it was not rerun after the shared sum
+       groups, the shared output pieces, the streamer and walker changes.
 
 Targets missed
 ==============
@@ -47,31 +50,32 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - default build: -27.0 ps on the layout estimate (2,527 ps, 396 MHz),
-       -89.6 ps with ideal clocks, TNS -7.0 ns over 257 endpoints. The run
-       before the last normalization change gave +2.0 ps and -48.9 ps over 21
-       endpoints. Before this attempt: -889 ps and -997 ps.
+     - default build at an earlier main: -27.0 ps on the layout estimate
+       (2,527 ps, 396 MHz), -89.6 ps with ideal clocks, TNS -7.0 ns over 257
+       endpoints; the run one commit before gave +2.0 ps and -48.9 ps over 21
+       endpoints. ``make synth`` was not run on the final main.
      - 2,500 ps
-     - Second attempt on the merged design. The remaining failing
-       endpoints are the reduction's fill flags into the node-result queue
-       entries (about 42 levels), the index streamer's allocation pointer
-       into its read flags, and in the other run the walker's start path
-       (context select of the started job, then the first and final
-       row-pointer addresses, two 48-bit adds, into the request line). The
-       edge-beat join, the index-stall counter, unpack's row counting,
-       normalization's multipliers and reciprocal, the reorder retire
-       select, the cache fill pick, gather's line walk and the fit check's
-       multiply were restructured and now meet. Results move by about 50
-       ps between runs of the synthesis tool.
+     - The failing endpoints of that run were the reduction's fill flags
+       into the node-result queue entries (about 42 levels), the index
+       streamer's allocation pointer into its read flags, and in the other
+       run the walker's start path. The streamer's read flags and item
+       ready, the walker's start path and its split threshold were then
+       restructured; synthesized alone (not a project target) the streamer's
+       worst register path is +190.6 ps and the walker's +63.2 ps. The
+       reduction, changed for shared sum groups, gives +52 ps alone. The
+       shared sum groups, the shared output pieces and the 16-line walker
+       window were added after that run, so its cell and flop counts are
+       out of date. Results move by about 50 ps between runs of the
+       synthesis tool.
    * - layout passes at both corners (``make pnr``)
-     - neighbor reorder: worst hold slack -107.9 ps at the write-data pins of
-       the fakeregfile_128x64 macros after global routing and 27,054 hold
-       buffers, worst setup +48.1 ps; not detail-routed
+     - reduction tree: worst setup slack -48.3 ps at WC on an input path
+       through 13 hold buffers; hold, DRC, routing and equivalence met
      - no negative slack, every net routed, no DRC violation
-     - One attempt. The clock tree reached 428 to 784 ps of latency with
-       356 ps of skew over 21 levels. A second attempt would lower the
-       utilization or density for this unit to give the hold buffers room.
-       The feature-cache bank passes.
+     - One run on the final RTL. An earlier RTL of the tree, without the two
+       output ports of the pair and quad sums, passed every criterion with
+       the same settings (+38.0 ps setup at WC). The miss comes from input
+       hold padding (see layout constraints and models). The feature-cache
+       bank, the neighbor reorder (second attempt) and normalization pass.
 
 Weaknesses
 ==========
@@ -83,13 +87,12 @@ Weaknesses
    * - Item
      - Description
    * - area
-     - The reorder and unpack units keep large output and input buffers in
-       flops, the filled max and min groups add about 14,000 flops in unpack
-       and the reduction, and the cache tags are flop arrays.
-   * - storage table
-     - The storage table of the architecture does not match the RTL (cache
-       tags and the slot table in flops, index buffers, writeback and
-       normalization in macros).
+     - The reorder's output buffer (12,240 bits) and unpack's input queue
+       (12,672 bits) are flops, the filled max and min groups add about
+       14,000 flops in unpack and the reduction, the delay of block sums for
+       shared sum groups adds 10,240 flops in the reduction, and the cache
+       tags (69,632 bits) and the MSHR line data (32,768 bits) are flop
+       arrays.
    * - synthesis timing models
      - The synthesis tool's layout estimate and its ideal-clock timing of one
        netlist differed by up to 250 ps until a 5% derate was added, and
@@ -99,13 +102,11 @@ Weaknesses
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
    * - unit port paths
-     - Synthesized alone against the 600 ps port budget, a few port paths
-       miss: unpack's retire input into its queue (-81 ps), the reduction's
-       group input into the node-result queue (-232 ps), the walker's context
-       input (-62 ps). The reduction's group ready and the index streamer's
-       item ready are combinational from their inputs. In the full design
-       these ports are driven from registers, and only the reduction's queue
-       path remains among the failing endpoints.
+     - Synthesized alone against the 600 ps port budget, two port paths
+       miss: unpack's retire input into its queue (-66 ps) and the
+       reduction's group input into the node-result queue (-166 ps). The
+       reduction's group ready is combinational from its inputs. In the full
+       design these ports are driven from registers.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (normalization's multipliers, gather's row address, writeback's
@@ -113,11 +114,15 @@ Weaknesses
        own estimate is met. Small equivalent rewrites of gather issue moved
        one path by 145 ps.
    * - simulation-only invariants of the timing changes
-     - The index streamer compares a looked-up line with the allocation
-       frontier on 8 bits, which holds only while a line is at most 64 lines
-       behind and one ahead. The counter halves assume that the lower-half
-       wrap flag agrees with the count. Both are checked by assertions in
-       simulation and are not proved. The counter carry is tested by setting
+     - The index streamer compares a looked-up line, the prefetch target and
+       the run-ahead limit with the allocation frontier on 8 bits, which
+       holds only while they are at most 64 lines apart, and its job-end
+       check assumes that only a pending miss can still allocate once a job
+       end is looked up. The walker's copy of a started job's pointer fields
+       assumes that a context does not change while its job runs. The
+       counter halves assume that the lower-half wrap flag agrees with the
+       count. All are checked by assertions in simulation and are not
+       proved. The counter carry is tested by setting
        the counter flops from the testbench.
    * - normalization area and file size
      - The multipliers' plain AND-array rows added 7% to normalization's
@@ -149,13 +154,15 @@ Weaknesses
        took before the abort. The bound is specified and tested, but the
        queues are not flushed.
    * - index streams at job boundaries of low-degree jobs
-     - The walker's eight-line row-pointer window lets the next job's edge
-       range out only once 80 to 95 nodes of the current job are left
-       (design review R3-4), so low-degree jobs still lose part of a round
-       trip at each boundary. ``make test-top_max_pooling_low_degrees``
-       prints the stall share on 300-node max-pooling jobs: 9.6% of cycles at
-       average degree 8 and 25.6% at degree 5, with 3.39 and 2.70 edges per
-       cycle.
+     - The walker's 16-line row-pointer window lets the next job's edge
+       range out once 208 to 223 nodes of the current job are left, so jobs
+       of lower degree than about 3 to 5 still lose part of a round trip at
+       each boundary (design review R3-4 gives the earlier 8-line count).
+       ``make test-top_max_pooling_low_degrees`` prints the stall share on
+       300-node max-pooling jobs: 0.0% of cycles at average degree 8 and
+       1.6% at degree 5, with 3.76 and 3.81 edges per cycle. A 32-line
+       window measured 0.99 degree-1 rows per cycle in a scratch copy, at
+       three times the walker's flops, and is not built.
    * - edge beats of short nodes
      - A beat holds at most two slots, and an item that finds the beat
        generator empty is not joined to the next one, so nodes of one to
@@ -216,9 +223,18 @@ Weaknesses
      - Unit port delays are relative to the ideal clock at the port, while
        the unit's flops see 300 to 800 ps of clock-tree latency, so input
        hold and output setup are pessimistic and input setup and output hold
-       optimistic. The fakeram7 and fakeregfile macros have one Liberty model,
-       used at both corners. Units are laid out alone, so paths between units
+       optimistic. Input hold padding is most of the hold buffers: 68,185 in
+       the neighbor reorder (23% of its cells), 68,316 in the reduction tree
+       (15%) and 43,888 in normalization (8%), in the runs of the layout
+       table. The fakeram7 and fakeregfile macros have one Liberty model,
+       used at both corners (a 50 ps hold time at the fakeregfile write
+       pins). The flow repairs hold after global routing but not after
+       detailed routing. Units are laid out alone, so paths between units
        are not checked in layout.
+   * - layout flow dependence
+     - The reorder's hold-buffer setting wraps a procedure of the stock flow
+       scripts, so it depends on that procedure's name. The reorder's 12,137
+       ports fill about 90% of the pin slots of its die at 2-track spacing.
    * - equivalence scope
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.
@@ -231,3 +247,33 @@ Weaknesses
        status encodings. The specification's SPLIT register says bits 31:6
        hold T, and the check reads T as the unshifted register value, which
        the reset value 0x800 fits.
+   * - small-node rate
+     - Degree-1 nodes on 8-element FP32 rows reach 0.36 rows per cycle when
+       every row misses, because 64 destination slots each live one memory
+       round trip plus about 18 cycles, and 0.81 when every row hits, where
+       the walker's row-pointer window and the index streamer hold the rate
+       (``make test-top_node_rate``). The shared sum groups and the shared
+       output pieces showed no rate gain at the top before the window was
+       deepened (``make test-top_short_row_rates``), only in their unit
+       tests.
+   * - shared-group checks
+     - Which grouping the design used for shared sum groups is printed from
+       the tree-busy counter beside the model's group counts, not asserted.
+       The SLVERR case in a shared group has the failing line read by the
+       failing edge alone, so a fill error reaching other jobs is not covered
+       there.
+   * - index streamer record order
+     - A job end or node that reaches the index streamer before its stream
+       record now waits for it. The case with all four records busy is
+       reached only by the unit test ``empty_job_end_before_record``; no
+       top-level test reaches it, and the unit test with random backpressure
+       does not either.
+   * - write-error unit test of writeback
+     - ``write_error_short_bursts`` starts four benches inside one test, and
+       the earlier benches keep driving the AXI inputs, so an error on a
+       job's last burst can read back as OK there. The newer write-error
+       cases each have a test of their own.
+   * - random start state on the simulator
+     - ``test_random_start`` gets random flop contents only on Verilator,
+       because no run selects the simulator's random two-state start. The
+       simulator's runs start from unknown values.

@@ -42,8 +42,8 @@ node and one completion record per job. It runs on one clock, aimed at
 
 - Four descriptor rings with priority and rotation, doorbells, a completion
   ring, fence and invalidate flags, abort, the error record and the interrupt.
-- Row-pointer walk with pointer checks, destination slots handed out as a
-  ring, degree-0 runs sharing one slot, hubs split at a programmable threshold
+- Row-pointer walk with pointer checks and 16 pointer lines in flight,
+  destination slots handed out as a ring, degree-0 runs sharing one slot, hubs split at a programmable threshold
   with the same bits as an unsplit run.
 - Column-index and weight streams with tagged sequential prefetch, a measured
   run-ahead distance and the prefetch accounting counters. Each job's edge
@@ -65,8 +65,13 @@ node and one completion record per job. It runs on one clock, aimed at
   output or one exact rounding to FP32 or BF16 with the INT8 scale and the
   degree reciprocal; ReLU, canonical NaN and zero rows for degree 0.
 - Max and min on short rows fill lane groups across nodes, with one pool word
-  per group and one result per node. Normalization is sized to the write
-  port.
+  per group and one result per node. Sums, weighted sums and means of 8- and
+  16-lane rows let small nodes share lane groups in aligned blocks of at
+  least two rows, with the same bits as groups of their own.
+- Normalization is sized to the write port and takes up to four short-row
+  results of one half word per cycle, which leave as whole rows in shared
+  output pieces when rows are 8 or 16 elements and packed back to back
+  (not for mean).
 - Write combining into 64-byte lines and bursts cut by address, one
   completion record per job, and 64-bit event counters.
 - Handshake checks on every AXI channel of the top, for the block's channels
@@ -87,13 +92,16 @@ make target.
 | 1, the same with the cache on, cold | 1.996 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
 | 2, max pooling on 16-element BF16 rows, edges per cycle | 3.90 | at least 3.5 | `make test-top_usecase_2` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.39 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 2.70 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.76 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.81 | none | `make test-top_max_pooling_low_degrees` |
+| sum and mean on 16-element BF16 rows at Poisson degree 8, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.39 | none | `make test-top_short_row_rates` |
+| degree-1 nodes on 8-element FP32 rows, sum and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96 and 0.75 | none | `make test-top_short_row_rates` |
+| degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
 
-Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
-and 96.7% of branches, and all 52 cover points and covergroup bins hit
+Coverage of `rtl/` from the Verilator runs of `make test`: 98.8% of lines
+and 96.6% of branches, and all 60 cover points and covergroup bins hit
 (`make coverage`).
 
 ## Synthesis
@@ -103,12 +111,13 @@ slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
 synthesis tool's layout estimate with a 5% derate. `make synth-default` on
-main gave the figures below, which miss 400 MHz by 27 ps on the estimate and
-by 90 ps with ideal clocks, on 257 endpoints in the reduction's node-result
-queue and the index streamer. Results move by about 50 ps between runs: the
-same target on the commit before the last normalization change gave +2 ps on
-the estimate and -49 ps with ideal clocks. The misses are listed in the known
-issues.
+an earlier main gave the figures below, which miss 400 MHz by 27 ps on the
+estimate and by 90 ps with ideal clocks, on 257 endpoints in the reduction's
+node-result queue and the index streamer. Results move by about 50 ps between
+runs. The shared sum groups, the shared output pieces, the 16-line walker
+window and the streamer and walker timing changes came after that run, and
+`make synth` has not been run on this main. The misses are listed in the
+known issues.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
@@ -129,10 +138,15 @@ reorder buffer, a feature-cache bank, the reduction tree and normalization.
 
 | Unit | Cells | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|
-| feature-cache bank | 84,884 | 16,878 um2 | 679.8 / 61.6 ps | 1,032.3 / 13.6 ps | 0 | 0 | proved | `make pnr-feature_cache_bank` |
+| feature-cache bank | 82,518 | 16,689 um2 | 741.6 / 62.3 ps | 1,029.9 / 13.5 ps | 0 | 0 | proved | `make pnr-feature_cache_bank` |
+| neighbor reorder | 293,145 | 62,424 um2 | 386.9 / 51.4 ps | 965.0 / 29.7 ps | 0 | 0 | proved | `make pnr-neighbor_reorder` |
+| reduction tree | 465,995 | 57,031 um2 | **-48.3** / 21.5 ps | 805.3 / 8.2 ps | 0 | 0 | proved | `make pnr-reduce_tree` |
+| normalization | 564,216 | 77,572 um2 | 32.1 / 34.1 ps | 790.3 / 0.9 ps | 0 | 0 | proved | `make pnr-norm_pack` |
 
-The neighbor reorder misses hold and was not detail-routed, and the reduction
-tree and normalization have not been laid out (see the known issues).
+Each figure is from `make pnr-UNIT` on the RTL of this main. The
+reduction tree misses setup at the slow corner by 48.3 ps on an input path
+padded with hold buffers; an earlier RTL of the tree, without its two output
+ports of pair and quad sums, passed every criterion. See the known issues.
 
 ## Netlist checks
 
@@ -141,8 +155,9 @@ runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
-against the model. On the default build of main (2.12 million cells) all
-three passed in 475 seconds, in about 14 GB of memory.
+against the model. On the default build of an earlier main (2.12 million
+cells) all three passed in 475 seconds, in about 14 GB of memory. They have
+not been run on the netlist of this main.
 
 ## Layout
 
@@ -187,6 +202,7 @@ CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` with an empty HOME took 25 minutes on 8
-cores.
+with the machine. A clean `.ci/run` with an empty HOME took 35 minutes on 8
+cores that were also running three layout jobs (25 minutes on an idle
+machine before the latest features).
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
