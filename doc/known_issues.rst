@@ -26,10 +26,10 @@ Features not yet built
      - Normalization takes up to four node results per cycle (one half word,
        32 lanes), not eight, and only for jobs whose rows are exactly 8 or 16
        elements with 16 or 32-byte output rows, an output stride equal to the
-       row size and a base that is a multiple of it. Mean, other row shapes
-       and degree-0 runs leave one row per cycle, because the reciprocal
-       unit forms one reciprocal per cycle. An entry whose first row starts
-       mid-line costs one extra piece.
+       row size and a base that is a multiple of it. Mean leaves one row per
+       cycle, because the reciprocal unit forms one reciprocal per cycle, and
+       so do other row shapes and degree-0 runs. An entry whose first row
+       starts mid-line costs one extra piece.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
