@@ -50,23 +50,18 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - default build at an earlier main: -27.0 ps on the layout estimate
-       (2,527 ps, 396 MHz), -89.6 ps with ideal clocks, TNS -7.0 ns over 257
-       endpoints; the run one commit before gave +2.0 ps and -48.9 ps over 21
-       endpoints. ``make synth`` was not run on the final main.
+     - default build on the final main: +5.0 ps on the layout estimate
+       (2,500 ps, 400 MHz), -58.9 ps with ideal clocks, TNS -0.3 ns over 16
+       endpoints. The earlier main gave -27.0 ps and -89.6 ps over 257
+       endpoints.
      - 2,500 ps
-     - The failing endpoints of that run were the reduction's fill flags
-       into the node-result queue entries (about 42 levels), the index
-       streamer's allocation pointer into its read flags, and in the other
-       run the walker's start path. The streamer's read flags and item
-       ready, the walker's start path and its split threshold were then
-       restructured; synthesized alone (not a project target) the streamer's
-       worst register path is +190.6 ps and the walker's +63.2 ps. The
-       reduction, changed for shared sum groups, gives +52 ps alone. The
-       shared sum groups, the shared output pieces and the 16-line walker
-       window were added after that run, so its cell and flop counts are
-       out of date. Results move by about 50 ps between runs of the
-       synthesis tool.
+     - Third run after two attempts. Fifteen endpoints are the reduction's
+       node-result queue entries, reached from unpack's output register
+       through the fill flags and result selection (37 to 39 levels); one is
+       the walker's hub rest (-10.9 ps), which reads the deeper pointer
+       window. The streamer's read flags and the walker's start path, which
+       failed before, now meet. Results move by about 50 ps between runs of
+       the synthesis tool.
    * - layout passes at both corners (``make pnr``)
      - reduction tree: worst setup slack -48.3 ps at WC on an input path
        through 13 hold buffers; hold, DRC, routing and equivalence met

@@ -111,19 +111,17 @@ slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
 synthesis tool's layout estimate with a 5% derate. `make synth-default` on
-an earlier main gave the figures below, which miss 400 MHz by 27 ps on the
-estimate and by 90 ps with ideal clocks, on 257 endpoints in the reduction's
-node-result queue and the index streamer. Results move by about 50 ps between
-runs. The shared sum groups, the shared output pieces, the 16-line walker
-window and the streamer and walker timing changes came after that run, and
-`make synth` has not been run on this main. The misses are listed in the
-known issues.
+this main gave the figures below. The layout estimate meets 400 MHz by 5 ps,
+and with ideal clocks 16 endpoints miss by up to 59 ps (TNS -312 ps): 15 in
+the reduction's node-result queue, reached from unpack's output register, and
+one in the walker's hub split. Results move by about 50 ps between runs. The
+miss is listed in the known issues.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | -27.0 ps | 2,527 ps (396 MHz) | -89.6 ps | -7.0 ns | 2,119,333 | 407,302 | 305,054 um2 | 399,797 um2 |
+| default | +5.0 ps | 2,500 ps (400 MHz) | -58.9 ps | -0.3 ns | 2,195,590 | 422,519 | 316,065 um2 | 410,891 um2 |
 
-The macros used are 16 fakeram7_256x256, 64 fakeregfile_128x64, 154
+The macros used are 16 fakeram7_256x256, 64 fakeregfile_128x64, 155
 fakeregfile_32x46 and 89 fakeregfile_64x64.
 
 ## Place and route
