@@ -34,9 +34,7 @@ Features not yet built
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
-       about 1.5 to 2 cycles a second. ``make netlist`` last ran on the
-       netlist of an earlier main; it was not rerun after the shared sum
-       groups, the shared output pieces, the streamer and walker changes.
+       about 1.5 to 2 cycles a second.
 
 Targets missed
 ==============

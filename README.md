@@ -153,9 +153,8 @@ runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
-against the model. On the default build of an earlier main (2.12 million
-cells) all three passed in 475 seconds, in about 14 GB of memory. They have
-not been run on the netlist of this main.
+against the model. On the default build of this main (2.20 million cells)
+all three passed in 583 seconds, in about 15 GB of memory.
 
 ## Layout
 
