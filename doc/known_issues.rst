@@ -232,7 +232,7 @@ Weaknesses
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.
    * - netlist run memory
-     - ``make netlist`` needs about 14 GB for the default build (10 GB for the
+     - ``make netlist`` needs about 15 GB for the default build (10 GB for the
        cache-less build). On a shared machine the kernel ended several runs.
    * - register header check
      - ``make test-regs_header`` compares the header with the specification's
