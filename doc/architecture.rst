@@ -1020,6 +1020,31 @@ cache valid bits (256 per bank), the pseudo-LRU state (32 x 7 per bank), the
 reorder valid bits (128 per bank) and error bits (128 x 1 per bank, in the
 wrapper) are flops as well.
 
+.. list-table:: Flop arrays of more than 4,096 bits, or at that size with several ports
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Array
+     - Reason that it is not in a macro
+   * - row-pointer window (8,192 bits)
+     - Two 32-bit pointers and one whole line are read in the same cycle as a
+       256-bit write, which no one-read, one-write macro gives.
+   * - MSHR line data (4,096 bits per bank, 32,768 in all)
+     - Each bank's array takes a returned line from either feature port and
+       gives a line to the fill write and another to delivery in the same
+       cycle, so it needs two writes and two reads. At 4,096 bits a bank's
+       array is also at the size up to which the wrappers keep flops. Moving
+       it behind a one-read, one-write wrapper would make fills and
+       deliveries take turns, so it stays in the MSHR unit (32,768 flops).
+   * - reorder output buffer (12,240 bits)
+     - Up to 8 entries and 128 bytes enter and leave per cycle at any entry
+       offset, wider than any macro word.
+   * - unpack input queue (12,672 bits)
+     - Holds two retire beats of 8 pieces each and is read a piece at a time
+       at any offset, with the same width problem.
+   * - node-result queue (5,536 bits)
+     - Takes up to 9 results in one cycle.
+
 The sizes follow the build parameters. With a 32 KB cache a data bank is
 64 x 512 (2 fakeram7_64x256) and a tag array 8 x 36 bits in flops. With 256
 reorder entries a reorder bank is 32 deep, its data in 12 fakeregfile_32x46

@@ -4,6 +4,7 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
+export PNR_CLOCK_LATENCY
 
 # the macros that the unit's RAM wrappers picked, read off its netlist
 PNR_MACROS := $(sort $(shell grep -ow -e 'fakeram7_[0-9x]*' -e 'fakeregfile_[0-9x]*' $(PNR_NETLIST)))

@@ -23,4 +23,23 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $channel "nets routed $routed unrouted $unrouted"
+
+# buffers that hold repair inserted, which it names hold<n>
+set hold_buffers 0
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock] || [$master isFiller]} {
+    continue
+  }
+  incr cells
+  if {[string match "hold*" [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $channel "cells $cells hold_buffers $hold_buffers"
 close $channel
+
+# clock insertion delay and skew of each corner, read by the designer to set
+# the unit's PNR_CLOCK_LATENCY
+report_clock_latency -clocks clk > $::env(REPORTS_DIR)/6_clock_latency.rpt

@@ -41,20 +41,24 @@ def read_seconds(folder, first, last):
 def parse_checks(path):
     slacks = {}
     nets = None
+    hold = None
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
         corner = re.fullmatch(rf"corner (\S+) setup ({NUMBER}) hold ({NUMBER})", line)
         routed = re.fullmatch(r"nets routed ([0-9]+) unrouted ([0-9]+)", line)
+        holds = re.fullmatch(r"cells ([0-9]+) hold_buffers ([0-9]+)", line)
         if corner:
             slacks[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
         elif routed:
             nets = (int(routed.group(1)), int(routed.group(2)))
+        elif holds:
+            hold = (int(holds.group(1)), int(holds.group(2)))
         else:
             raise ReportError(f"{path}: unparsed line '{line}'")
-    if set(slacks) != set(CORNERS) or nets is None:
-        raise ReportError(f"{path}: expected corners {' '.join(CORNERS)} and the net count")
-    return slacks, nets
+    if set(slacks) != set(CORNERS) or nets is None or hold is None:
+        raise ReportError(f"{path}: expected corners {' '.join(CORNERS)}, the net count and the hold buffers")
+    return slacks, nets, hold
 
 
 def unit_figures(folder):
@@ -68,7 +72,7 @@ def unit_figures(folder):
         "finish__design__instance__area",
         "finish__design__instance__utilization",
     ])
-    slacks, nets = parse_checks(reports / "6_pnr_checks.rpt")
+    slacks, nets, hold = parse_checks(reports / "6_pnr_checks.rpt")
     equiv_code = read_text(folder / "equiv" / "exit_code").strip()
     figures = {
         "unit": unit,
@@ -80,6 +84,8 @@ def unit_figures(folder):
         "routed": nets[0],
         "unrouted": nets[1],
         "slacks": slacks,
+        "hold_buffers": hold[1],
+        "hold_share": hold[1] / hold[0] if hold[0] else 0.0,
         "equiv": equiv_code,
         "flow_s": read_seconds(folder, "start", "end"),
         "equiv_s": int(read_text(folder / "equiv" / "seconds")),
@@ -103,7 +109,7 @@ def unit_figures(folder):
 def main(folders):
     rows = []
     status = 0
-    header = ("unit", "cells", "macros", "area um2", "util", "WC setup", "WC hold",
+    header = ("unit", "cells", "hold buffers", "macros", "area um2", "util", "WC setup", "WC hold",
               "BC setup", "BC hold", "DRC", "unrouted", "equiv", "flow s", "equiv s")
     for name in folders:
         folder = Path(name)
@@ -114,7 +120,9 @@ def main(folders):
             status = 1
             continue
         slacks = figures["slacks"]
-        rows.append((figures["unit"], figures["cells"], figures["macros"], f"{figures['area']:.0f}",
+        rows.append((figures["unit"], figures["cells"],
+                     f"{figures['hold_buffers']} ({100 * figures['hold_share']:.1f}%)",
+                     figures["macros"], f"{figures['area']:.0f}",
                      f"{100 * figures['utilization']:.1f}%",
                      f"{slacks['WC'][0]:.1f}", f"{slacks['WC'][1]:.1f}",
                      f"{slacks['BC'][0]:.1f}", f"{slacks['BC'][1]:.1f}",
