@@ -1037,11 +1037,11 @@ wrapper) are flops as well.
        it behind a one-read, one-write wrapper would make fills and
        deliveries take turns, so it stays in the MSHR unit (32,768 flops).
    * - reorder output buffer (12,240 bits)
-     - Up to 8 entries and 128 bytes enter and leave per cycle at any entry
-       offset, wider than any macro word.
+     - Two retire beats of 6,120 bits, each written and read whole in one
+       cycle. A macro word would be 96 tiles wide for a depth of two.
    * - unpack input queue (12,672 bits)
-     - Holds two retire beats of 8 pieces each and is read a piece at a time
-       at any offset, with the same width problem.
+     - Two beats of 6,336 bits, written and read whole, as for the output
+       buffer. A piece that keeps a tail is rewritten in place.
    * - node-result queue (5,536 bits)
      - Takes up to 9 results in one cycle.
 
