@@ -232,36 +232,55 @@ fakeregfile_128x64 macros, so the router gave up with nets unrouted.
 Layout constraints
 ------------------
 
-``pnr/unit.sdc`` keeps the clock and port budgets of ``syn/abx_top.sdc`` and
-drops its exceptions and uncertainty. The clock tree is built and
-propagated, so no margin stands for it.
+A unit laid out alone meets its neighbours only at its ports. Both sides of
+every unit boundary sit on the same clock tree, so the period is split
+between the unit that drives a port and the unit that receives it, and the
+two shares and the wire between them add up to one period. The same budgets
+are used when a unit is synthesized alone (``syn/abx_unit.sdc``, which adds
+the uncertainty and the reset exceptions of `Constraints`_) and in layout
+(``pnr/unit.sdc``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 15 45
 
-   * - Constraint
-     - Value (ps)
-     - Applies to
-   * - clock ``clk`` period
-     - 2,500
-     - ``clk_i``
-   * - maximum input delay
-     - 600
-     - every input but ``clk_i``
-   * - minimum input delay
-     - 100
-     - every input but ``clk_i``
-   * - maximum output delay
-     - 600
-     - every output
-   * - minimum output delay
-     - 100
-     - every output
+   * - Share of the period
+     - Time (ps)
+     - Constraint
+   * - driving unit, clock edge to output port
+     - 900
+     - maximum output delay 1,600
+   * - wire between the units
+     - 200
+     - included in the maximum input delay
+   * - receiving unit, input port to register, setup included
+     - 1,400
+     - maximum input delay 1,100
+   * - fastest launch of a neighbour and shortest wire
+     - 20
+     - minimum input delay
+   * - hold time of a neighbour, less its shortest wire
+     - 0
+     - minimum output delay
 
-No timing exception exists in layout. The reset input is timed like any other
-input, so recovery and removal at every asynchronous clear are checked
-through the reset buffer tree that layout builds.
+The driving side gets less than the receiving side because outputs leave
+registers through at most a select and a buffer, while inputs are often
+decoded before they reach a register. A path from an input port straight to
+an output port would need both shares inside one unit, so it has no budget
+and fails these constraints. Such paths must be registered on one side.
+
+In layout the ports are timed from a virtual clock, ``ports``, whose source
+latency is the unit's own clock insertion delay (``PNR_CLOCK_LATENCY`` in
+``pnr/pnr.mk``, 400 ps unless a unit sets its own). A neighbour on the same
+tree launches and captures the port at about that latency, so input hold
+and output setup are no longer measured from an ideal clock edge that the
+unit's registers see 300 to 800 ps later. Before the tree is built the real
+clock carries the same figure as ideal latency. ``pnr/final.tcl`` writes the
+tree's latency at each corner to ``6_clock_latency.rpt``, from which a
+unit's figure is set for its next run. The reset input is timed like any
+other input, so recovery and removal at every asynchronous clear are checked
+through the reset buffer tree that layout builds. No timing exception exists
+in layout.
 
 Pass criteria
 -------------
@@ -291,8 +310,10 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT`` on the RTL of the final main, each unit run on
-2 threads beside the others. Cells are standard cells after routing, tap cells
+Figures from ``make pnr-UNIT``, each unit run on 2 threads beside the others.
+The table's rows were measured under the earlier constraints, which timed
+every port from the ideal clock with 600 ps maximum and 100 ps minimum delays,
+on the RTL of the previous main. Cells are standard cells after routing, tap cells
 included and fill cells left out. Area and utilization include the macros.
 Slacks are in picoseconds. Run times are the flow from floorplan to final
 report, measured on a shared, heavily loaded machine, and vary with its load.
@@ -368,7 +389,15 @@ report, measured on a shared, heavily loaded machine, and vary with its load.
      - 3,056
 
 The feature-cache bank is bank 0 of the default 128 KB cache, and its two
-macros are fakeram7_256x256. It passes every criterion.
+macros are fakeram7_256x256. It passes every criterion under the earlier
+constraints. Under the constraints of `Layout constraints`_, with 400 ps of
+port latency, it misses setup by 294.5 ps at WC and 251.1 ps at BC and hold by
+23.9 ps at BC (86,445 cells, 10,292 of them hold buffers, 11.9%, with 0 DRC
+violations, every net routed and the netlist proved equal). The failing setup
+paths run from ``rd_ready_i`` straight to the event outputs (``ev_hit_o``,
+``ev_merge_o``), which have no budget under the new constraints. The tree
+reached 189 to 382 ps of latency at WC, so the 400 ps port clock was late for
+nearly every register, and the unit's figure is now 290 ps.
 
 The neighbor reorder passes every criterion with the settings of `Neighbor
 reorder settings`_. Its macros are 64 fakeregfile_128x64 and 128
