@@ -356,6 +356,22 @@ The first beat of a job still ends at the first line end of its
 streams. A stream read error cuts the beat in front of the failing edge,
 which then leads a beat of its own that carries the error.
 
+The two streams of a weighted sum need not share a line phase, because
+col_base and weight_base can differ in address bits 5:2. Each stream keeps
+its own lines, and edge e of a beat takes its index from the index line
+holding ``col_base + 4e`` and its weight from the weight line holding
+``weight_base + 4e``. The indices of a beat can therefore lie in one line
+and its weights in two, or the reverse. A line or half-line end of either
+stream does not end a beat, and the first beat of a job ends at the first
+line end that either stream reaches. A long node thus gives beats of four
+edges whatever the two phases, the same as with equal phases, and each
+stream reads the lines holding its own elements once. On a cached table of
+8-element INT8 rows, with a 40-cycle latency and no pauses,
+``make test-top_review_line_phase_rate`` measured 3.86 edges per cycle with
+both arrays on line starts and 3.83 to 3.86 at five unequal phase pairs. A
+beat cut at each line end of the other stream would have held the rate to
+3.2.
+
 A stream of an aborted job, current or opened early, takes no further lines.
 A job end leaves the streamer only once every line of its streams has returned,
 so a record never passes an index or weight read of its job. The check looks
@@ -496,9 +512,10 @@ recorded it. An OKAY fill writes data and tag in one
 cycle. The write waits while stage 3 holds a hit, because the data array has
 one port, or while stage 2 holds a request that hits the victim way. Stage 1
 takes no new request while the write waits, so the wait lasts at most two
-cycles. A merge decided in the cycle in which its fill is written still
-joins the target list. An errored fill (SLVERR or DECERR) writes neither
-data nor tag and does not wait. It delivers poisoned data to each target,
+cycles, except in a bank stopped by a port-1 change, whose fill writes wait
+until the switch (see Port-1 change). A merge decided in the cycle in which
+its fill is written still joins the target list. An errored fill (SLVERR or
+DECERR) writes neither data nor tag and does not wait. It delivers poisoned data to each target,
 one per cycle. The data array holds no poison bit.
 
 An MSHR is released after its last target has been delivered, once no
@@ -517,6 +534,71 @@ and retire in CSR order ahead of the closing job end.
 
 The protocol models check these rules cycle by cycle at the smallest size at
 which requests collide. Protocol Models lists what they leave out.
+
+Port-1 change
+-------------
+
+A write to CTRL takes effect in the cycle after its AW and W handshakes,
+and the register port raises BVALID one cycle later
+(``make test-top_review_port1_bound`` logs the distance). Gather issue must
+hold every read whose port would change, and stage 3 of every bank must see
+``port1_drain``, no later than the first cycle in which BVALID of the write
+is high, that is within one cycle of the write taking effect. From that
+cycle on, port 1 takes only the reads committed to it before, which gives
+the specification's bound on AR transfers after a write clearing
+port1_enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Reads committed to port 1
+     - Default build
+     - ``CACHE_KB`` = 0
+   * - reads of bypassed jobs in gather's queue for port 1
+     - 4
+     - 4
+   * - reads taken by the port-1 read manager and not yet transferred on AR
+     - 2
+     - 2
+   * - a fill of an odd bank or a non-allocating read of an odd entry
+       presented by stage 3 in the previous cycle, one per bank
+     - 8
+     - 0
+   * - total
+     - 14
+     - 6
+
+Port 1 takes at most one AR per cycle, and each read it takes frees a place
+that gather or a bank can fill again in the same cycle. Every cycle by which
+the hold lags the first BVALID cycle can therefore add one transfer, so the
+bound holds only with the hold in place by then.
+
+While the change waits for its drain point, a bank whose stage 3 holds back
+a read stops. Its stages 1 to 3 take nothing further, hits included, and its
+fill writes wait. Fills of the bank that return meanwhile are written into
+their MSHRs' line data, which take a return from each port in every cycle,
+and stay there as returned fill data not yet written, at most one per MSHR
+of the bank. No return is stalled. Requests for the stopped bank collect in
+its four-entry queue, and once that is full gather issue stops. The bank's
+hit queue keeps draining into the reorder buffer, and the other banks go on.
+
+The stopped bank resumes at the switch, so its fills wait for the giving
+port to drain:
+
+- when port 1 is disabled, no new read goes to port 1, and the switch
+  follows once the reads committed to it (at most 14) have been transferred
+  and the last of them has returned, one port-1 round trip after its last
+  AR, plus any AR backpressure on port 1 before that;
+- when port 1 is enabled, port 0 keeps taking the reads that stay on it
+  until issue stops, at the latest when the reorder buffer is full behind
+  the entry of the held read, which cannot retire before the switch, or the
+  destination slots run out. The switch follows one port-0 round trip after
+  the last AR of port 0.
+
+The giving port drains on its returns alone, which are never stalled, so a
+waiting change cannot deadlock the engine, and results do not depend on
+when it switches.
 
 AXI read managers
 -----------------

@@ -265,8 +265,11 @@ Findings
      - low
      - None yet in the documents. The measured count stays within the
        bound.
-     - top_port1_held ``test_port1_change_with_reads_held`` (at most 12
-       seen)
+     - top_review_port1_bound ``test_port1_disable_bound_sweep`` (the write
+       at 14 phases of a port-1 ARREADY release and in 6 free-running
+       rounds, at most 10 seen) and top_review_port1_bound_nocache (bound 6,
+       at most 6 seen); top_port1_held
+       ``test_port1_change_with_reads_held`` (at most 12 seen)
    * - R3-6
      - During a pending port-1 change, a bank whose stage 3 holds a read
        stops, and its fill write can wait a full round trip for the switch,
@@ -275,7 +278,10 @@ Findings
      - low
      - None yet. No deadlock follows, because the giving port drains on
        returns alone.
-     - none
+     - top_review_port1_fills ``test_port1_change_with_fills_waiting``
+       (four disables and four enables under random latency and
+       backpressure, with reads returning and lookups hitting while each
+       change waits; which bank stops is not visible at the ports)
    * - R3-7
      - The reduction's node-result queue of 32 takes up to 9 results a
        cycle. The documents give no rule that keeps a burst of degree-1
@@ -312,4 +318,8 @@ Findings
        4.0 edges per beat figure does not hold.
      - low
      - None yet in the documents.
-     - none
+     - top_review_line_phases ``test_weighted_sum_line_phases`` (12 offset
+       pairs, FP32 and INT8 features, rows of 8 to 200 elements, against
+       the model); top_review_line_phase_rate
+       ``test_weighted_sum_line_phase_rate`` (edges per cycle at six phase
+       pairs, as no port shows beats)

@@ -497,14 +497,15 @@ meanwhile. A write that restores the setting in force before the drain point can
 the change. Results never depend on the setting. With ``FEAT_PORTS`` = 1
 the bit reads 0 and writes to it are ignored.
 
-A read that the block has already committed to port 1 when a write clearing
-port1_enable takes effect is still issued on port 1. These are at most 4 reads
-of bypassed jobs waiting for the port, at most 2 reads accepted by the port
-and not yet transferred on AR, and at most one cache fill or non-allocating
-read per cache bank that was already presented to the port. From the first
-cycle in which BVALID of that write is high until STATUS.port1_active reads 0,
-port 1 therefore completes at most 14 AR transfers, or 6 when ``CACHE_KB`` is
-0, and no AR transfer after that. Once ARVALID is high on a feature port, the
+A read that the block has committed to port 1 before the first cycle in
+which BVALID of a write clearing port1_enable is high is still issued on
+port 1. These are at most 4 reads of bypassed jobs waiting for the port, at
+most 2 reads accepted by the port and not yet transferred on AR, and at most
+one cache fill or non-allocating read per cache bank that was already
+presented to the port. From the first cycle in which BVALID of that write is
+high until STATUS.port1_active reads 0, port 1 therefore completes at most
+14 AR transfers, or 6 when ``CACHE_KB`` is 0, and no AR transfer after
+that. Once ARVALID is high on a feature port, the
 request and its ID stay on that port until ARREADY, whatever happens to the
 setting meanwhile.
 
