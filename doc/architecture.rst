@@ -580,8 +580,9 @@ fill writes wait. Fills of the bank that return meanwhile are written into
 their MSHRs' line data, which take a return from each port in every cycle,
 and stay there as returned fill data not yet written, at most one per MSHR
 of the bank. No return is stalled. Requests for the stopped bank collect in
-its four-entry queue, and once that is full gather issue stops. The bank's
-hit queue keeps draining into the reorder buffer, and the other banks go on.
+its four-entry queue, and once that is full gather issue holds at the next
+request for the bank. The bank's hit queue keeps draining into the reorder
+buffer, and the other banks go on.
 
 The stopped bank resumes at the switch, so its fills wait for the giving
 port to drain:
