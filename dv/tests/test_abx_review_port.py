@@ -136,7 +136,7 @@ async def disable_round(env, watch, held, phase):
 async def test_port1_disable_bound_sweep(dut):
     """The disabling write lands at every phase of a port-1 ARREADY release around it, and at
     random points of free-running traffic, over cached and bypassed reads."""
-    env = await bring_up(dut, rings=(0, 1), budget=80_000, lite_pause=0.0,
+    env = await bring_up(dut, rings=(0, 1), budget=30_000, lite_pause=0.0,
                          latency=Latency(low=30, high=120, seed=seed_from_env()))
     if not await env.read(REG_CTRL) & 1:
         raise TestFailure("port 1 not enabled out of reset on this build")
@@ -149,10 +149,12 @@ async def test_port1_disable_bound_sweep(dut):
 
     rounds = [(True, phase) for phase in HELD_PHASES] + [(False, 0)] * FREE_ROUNDS
     counts = []
+    early = []
     for held, phase in rounds:
         await traffic.top_up()
         transfers, from_handshake, delay = await disable_round(env, watch, held, phase)
         counts.append(transfers)
+        early.append(from_handshake)
         dut._log.info("%s, phase %d: %d port-1 AR transfers from the first BVALID cycle (%d from "
                       "the AW and W handshake, BVALID %d cycles after it), bound %d",
                       "ARREADY held" if held else "free", phase, transfers, from_handshake, delay,
@@ -161,9 +163,11 @@ async def test_port1_disable_bound_sweep(dut):
             env.deferred.append(f"{transfers} port-1 AR transfers after the first BVALID of the "
                                 f"disabling write ({'held' if held else 'free'}, phase {phase}), "
                                 f"at most {PORT1_BOUND} allowed")
-    dut._log.info("port-1 AR transfers after a disabling write: at most %d over %d rounds, bound %d",
-                  max(counts), len(counts), PORT1_BOUND)
-    print(f"PORT1_BOUND max_transfers={max(counts)} rounds={len(counts)} bound={PORT1_BOUND}")
+    dut._log.info("port-1 AR transfers after a disabling write: at most %d from the first BVALID "
+                  "cycle and %d from the AW and W handshake over %d rounds, bound %d", max(counts),
+                  max(early), len(counts), PORT1_BOUND)
+    print(f"PORT1_BOUND max_transfers={max(counts)} from_handshake={max(early)} "
+          f"rounds={len(counts)} bound={PORT1_BOUND}")
 
     await traffic.finish()
     problems = cache_identities(await env.counters(), traffic.jobs)
@@ -188,7 +192,7 @@ def squeeze(env, port, turn):
 
 async def pending_change(env, watch, enable, turn):
     """Write the setting with the giving port squeezed and return the length of the wait,
-    the R beats of each port and the hits seen during it."""
+    the R beats of each port and the hits seen during it, and the cycle of the change."""
     squeeze(env, 0 if enable else 1, turn)
     hits = await counter_low(env, "CACHE_HIT")
     ctrl = await env.read(REG_CTRL)
@@ -198,7 +202,7 @@ async def pending_change(env, watch, enable, turn):
     hits = (await counter_low(env, "CACHE_HIT") - hits) % (1 << 32)
     squeeze(env, None, turn)
     beats = [len(watch.within(watch.r[p], handshake, changed)) for p in (0, 1)]
-    return changed - handshake, beats, hits
+    return changed - handshake, beats, hits, changed
 
 
 @cocotb.skipif(not CACHED, reason="needs the feature cache")
@@ -207,7 +211,7 @@ async def test_port1_change_with_fills_waiting(dut):
     """Hot rows and misses on two rings under random latency and backpressure on both feature
     ports, with port 1 disabled and enabled again while fills return and hits queue."""
     seed = seed_from_env()
-    env = await bring_up(dut, rings=(0, 1), budget=120_000, pause=0.3,
+    env = await bring_up(dut, rings=(0, 1), budget=30_000, pause=0.3,
                          latency=Latency(low=20, high=160, seed=seed))
     watch = PortWatch(env)
     traffic = Traffic(env, {0: lambda: mixed_job(env, 40), 1: lambda: mixed_job(env, 40, hot_rows=4)},
@@ -225,8 +229,12 @@ async def test_port1_change_with_fills_waiting(dut):
                               "STATUS.port1_active low")
         await ClockCycles(dut.clk, int(env.rng.integers(100, 300)))
         await traffic.top_up()
+        late = watch.within(watch.ar[1], off[3])
+        if late:
+            raise TestFailure(f"{len(late)} AR transfers on port 1 after STATUS.port1_active read "
+                              f"0 (cycle {off[3]}), first at {late[0]}")
         on = await pending_change(env, watch, 1, turn)
-        waits += [off, on]
+        waits += [off[:3], on[:3]]
         dut._log.info("round %d: disable waited %d cycles (%s R beats on ports 0 and 1, %d hits), "
                       "enable waited %d cycles (%s R beats, %d hits)", turn, off[0], off[1], off[2],
                       on[0], on[1], on[2])
@@ -287,7 +295,7 @@ def phase_job(env, case, phases):
 async def test_weighted_sum_line_phases(dut):
     """FP32 and INT8 features, FP32 and fixed-point weights, rows short and long, index and
     weight arrays at different offsets within a line, against the model."""
-    env = await bring_up(dut, budget=150_000)
+    env = await bring_up(dut, budget=40_000)
     specs = []
     for i, phases in enumerate(PHASES):
         specs.append(phase_job(env, FORMATS[i % len(FORMATS)], phases))
@@ -345,7 +353,7 @@ async def test_weighted_sum_line_phase_rate(dut):
     and weight arrays with a fixed latency and no pauses, edges per cycle compared. Rows of
     8 INT8 elements leave retire, unpack and the tree room for more than four edges per
     cycle, so the index side and gather's four lookups set the rate."""
-    env = await bring_up(dut, budget=60_000, latency=Latency(fixed=RATE_LATENCY), pause=0.0,
+    env = await bring_up(dut, budget=30_000, latency=Latency(fixed=RATE_LATENCY), pause=0.0,
                          lite_pause=0.0)
     indptr = degrees(np.full(100, 40))
     indices = env.rng.integers(0, 64, int(indptr[-1]))
