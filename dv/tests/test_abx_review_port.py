@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from abx_model.desc import IN_FP32, IN_INT8, OP_WSUM, OUT_FP32, OUT_INT32
 from abx_model import fp
+from abx_model.desc import IN_FP32, IN_INT8, OP_WSUM, OUT_FP32, OUT_INT32
 from abx_tb import Latency, TestFailure, bring_up, graphs, seed_from_env
 from abx_tb.env import COUNTERS, REG_COUNTER, REG_CPL_PROD, REG_CTRL
 from abx_tb.jobs import degrees, make_job
@@ -100,7 +100,8 @@ async def disable_round(env, watch, held, phase):
     """Clear port1_enable and set it again. With held, ARREADY of port 1 is held low until
     reads wait at every stage, then released phase cycles after the write's AW and W
     handshakes (before them for a negative phase). Returns the port-1 AR transfers counted
-    from the write's first BVALID cycle and from its handshake."""
+    from the write's first BVALID cycle and from its handshake, and the cycles between the
+    two."""
     dut = env.dut
     port = env.feat_mem[1]
     if held:
