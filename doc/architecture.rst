@@ -574,6 +574,12 @@ that gather or a bank can fill again in the same cycle. Every cycle by which
 the hold lags the first BVALID cycle can therefore add one transfer, so the
 bound holds only with the hold in place by then.
 
+In the RTL the hold has no delay of its own. ``port1_drain`` is the
+comparison of the CTRL bit with gather's ``port1_active`` flop, formed
+without a register, so gather issue and stage 3 of every bank see it in the
+cycle in which the write takes effect, one cycle ahead of the first BVALID
+cycle.
+
 While the change waits for its drain point, a bank whose stage 3 holds back
 a read stops. Its stages 1 to 3 take nothing further, hits included, and its
 fill writes wait. Fills of the bank that return meanwhile are written into
