@@ -263,8 +263,10 @@ Findings
        cycle of the write, which no document states. Each cycle of delay can
        add one transfer.
      - low
-     - None yet in the documents. The measured count stays within the
-       bound.
+     - The architecture (Port-1 change) requires the hold at gather issue
+       and stage 3 by the write's first BVALID cycle and counts 4 + 2 + 8 =
+       14 committed reads (6 without a cache). In the RTL the hold is formed
+       without a register, one cycle ahead of that bound.
      - top_review_port1_bound ``test_port1_disable_bound_sweep`` (the write
        at 14 phases of a port-1 ARREADY release and in 6 free-running
        rounds, at most 10 seen) and top_review_port1_bound_nocache (bound 6,
@@ -276,8 +278,11 @@ Findings
        not the two cycles that the cache section states. Where further
        returned fills of the bank wait is not documented.
      - low
-     - None yet. No deadlock follows, because the giving port drains on
-       returns alone.
+     - Specified in the architecture (Feature cache, Port-1 change). Returned
+       fills wait in their MSHRs' line data, at most 8 per bank, with no
+       return stalled, until the switch. The wait is bounded by the giving
+       port's drain, and when port 1 is enabled, by issue stopping behind
+       the held read.
      - top_review_port1_fills ``test_port1_change_with_fills_waiting``
        (four disables and four enables under random latency and
        backpressure, with reads returning and lookups hitting while each
@@ -317,7 +322,10 @@ Findings
        within a line gives beats whose weights come from two lines, and the
        4.0 edges per beat figure does not hold.
      - low
-     - None yet in the documents.
+     - Specified in the architecture (Index streamer). Each edge takes its
+       index and weight from its own stream's line, and line ends of either
+       stream end no beat except a job's first, so long nodes keep four
+       edges per beat whatever the phases.
      - top_review_line_phases ``test_weighted_sum_line_phases`` (12 offset
        pairs, FP32 and INT8 features, rows of 8 to 200 elements, against
        the model); top_review_line_phase_rate
