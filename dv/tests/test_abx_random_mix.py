@@ -1,0 +1,419 @@
+import os
+from collections import Counter
+
+import cocotb
+import ml_dtypes
+import numpy as np
+
+from abx_model import bursts_of, predicted_counters
+from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
+from abx_model.desc import (DESC_BYTES, IN_BF16, IN_FP32, IN_INT8, LINE, OP_MAX, OP_MEAN, OP_MIN,
+                            OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32)
+from abx_tb import Latency, TestFailure, bring_up, seed_from_env
+from abx_tb.env import REG_CTRL, REG_IRQ_STATUS, REG_SPLIT
+from abx_tb.random_job import FORMATS, OPS, Coverage, RandomJobs, describe, split_threshold
+
+SPLIT_VALUES = (0, 64, 128, 192, 320, 2048)
+TINY = {OUT_FP32: 2.0**-149, OUT_BF16: 2.0**-133}
+RELATIVE = {OUT_FP32: 2.0**-24, OUT_BF16: 2.0**-8}
+OVERFLOW = {OUT_FP32: 2.0**128 * (1 - 2.0**-25), OUT_BF16: 2.0**128 * (1 - 2.0**-9)}
+
+
+def log(dut, text):
+    dut._log.info("%s", text)
+    print(text, flush=True)
+
+
+# independent checks
+
+def gathered(env, desc, info):
+    """Distinct feature rows of a job (float64 or int64) and each edge's position among them."""
+    indices = info["indices"]
+    distinct, position = np.unique(indices, return_inverse=True)
+    dtype = {IN_FP32: "<u4", IN_BF16: "<u2", IN_INT8: "i1"}[desc.in_fmt]
+    rows = np.stack([np.frombuffer(env.memory.read(desc.feat_base + int(i) * desc.feat_stride,
+                                                   desc.row_bytes), dtype) for i in distinct]) \
+        if len(distinct) else np.zeros((0, desc.row_len), dtype)
+    if desc.in_fmt == IN_INT8:
+        return rows.astype(np.int64), position
+    bits = rows.astype(np.uint32) << (16 if desc.in_fmt == IN_BF16 else 0)
+    return bits.view(np.float32), position
+
+
+def written(env, desc):
+    dtype = {OUT_FP32: "<u4", OUT_BF16: "<u2", OUT_INT32: "<i4"}[desc.out_fmt]
+    size = desc.out_row_bytes
+    raw = b"".join(env.memory.read(desc.out_base + n * desc.out_stride, size)
+                   for n in range(desc.node_first, desc.node_first + desc.node_count))
+    return np.frombuffer(raw, dtype).reshape(desc.node_count, desc.row_len)
+
+
+def as_values(codes, out_fmt):
+    if out_fmt == OUT_BF16:
+        return codes.astype(np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+    if out_fmt == OUT_FP32:
+        with np.errstate(invalid="ignore"):
+            return codes.astype(np.uint32).view(np.float32).astype(np.float64)
+    return codes.astype(np.float64)
+
+
+def fixed_weights(bits, wfrac):
+    w = np.asarray(bits, np.uint32).view(np.float32).astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        fixed = np.clip(np.rint(w * 2.0**wfrac), -32768, 32767)
+    return np.where(np.isnan(w), 0, fixed).astype(np.int64)
+
+
+def scaled_problems(out, value, desc, degree):
+    """Rows of an exactly scaled result rounded once: within one ulp, infinity past the
+    format's largest value."""
+    values = as_values(out, desc.out_fmt)
+    relative = RELATIVE[desc.out_fmt] * (2 if desc.op == OP_MEAN else 1)
+    big = np.abs(value) >= OVERFLOW[desc.out_fmt]
+    with np.errstate(invalid="ignore"):
+        inf_wrong = big & ~(np.isinf(values) & (np.sign(values) == np.sign(value)))
+        error = np.abs(values - value)
+    near = ~big & (error <= relative * np.abs(value) + TINY[desc.out_fmt])
+    bad = (inf_wrong | (~big & ~near)) & (degree > 0)
+    if bad.any():
+        node, lane = np.argwhere(bad)[0]
+        return [f"node {desc.node_first + node} lane {lane}: {values[node, lane]!r}, "
+                f"exact {value[node, lane]!r}"]
+    return []
+
+
+def check_int8(env, desc, info, out, degree):
+    table, position = gathered(env, desc, info)
+    indptr = info["indptr"]
+    if desc.op in (OP_MAX, OP_MIN):
+        exact = np.zeros((desc.node_count, desc.row_len), np.int64)
+        rows = table[position]
+        for n in np.flatnonzero(degree[:, 0]):
+            part = rows[indptr[n]:indptr[n + 1]]
+            exact[n] = part.max(axis=0) if desc.op == OP_MAX else part.min(axis=0)
+    else:
+        w16 = fixed_weights(info["weights"], desc.wfrac) if desc.op == OP_WSUM else None
+        exact = int_sum_reference(indptr, position, table, w16).astype(np.int64)
+    if desc.out_fmt == OUT_INT32:
+        want = np.maximum(exact, 0) if desc.relu else exact
+        if not np.array_equal(out.astype(np.int64), want):
+            node = int(np.flatnonzero((out != want).any(axis=1))[0])
+            return [f"node {desc.node_first + node}: INT32 row differs from NumPy int32"], "int32 exact"
+        return [], "int32 exact"
+    scale = float(np.uint32(desc.int8_scale).view(np.float32))
+    if not np.isfinite(scale):
+        return [], "skipped, scale not finite (model only)"
+    value = exact * scale * 2.0**-(desc.wfrac if desc.op == OP_WSUM else 0)
+    if desc.op == OP_MEAN:
+        value = value / np.maximum(degree, 1)
+    if desc.relu:
+        value = np.maximum(value, 0.0)
+    return scaled_problems(out, value, desc, degree), "within one rounding"
+
+
+def check_float(env, desc, info, out, degree):
+    table, position = gathered(env, desc, info)
+    indptr = info["indptr"]
+    values = as_values(out, desc.out_fmt)
+    canon = 0x7FC0 if desc.out_fmt == OUT_BF16 else 0x7FC00000
+    if desc.op in (OP_MAX, OP_MIN):
+        ref = reduceat_maxmin(indptr, table[position], desc.op == OP_MAX)
+        if desc.relu:
+            negative = (ref < 0) | ((ref == 0) & np.signbit(ref))
+            ref = np.where(negative & ~np.isnan(ref), np.float32(0.0), ref).astype(np.float32)
+        want = bf16_reference(ref) if desc.out_fmt == OUT_BF16 else ref.view(np.uint32)
+        if not np.array_equal(out, want):
+            node, lane = np.argwhere(out != want)[0]
+            return [f"node {desc.node_first + node} lane {lane}: {int(out[node, lane]):#x}, "
+                    f"NumPy reduceat {int(want[node, lane]):#x}"], "bit-exact"
+        return [], "bit-exact"
+
+    # sums against SciPy in float64, lanes with a NaN or infinity only for NaN
+    finite = np.isfinite(table)
+    x = np.where(finite, table, 0).astype(np.float64)
+    weights = None
+    node_bad = np.zeros(desc.node_count, bool)
+    node_nan = np.zeros(desc.node_count, bool)
+    if desc.op == OP_WSUM:
+        w = np.asarray(info["weights"], np.uint32).view(np.float32).astype(np.float64)
+        per_edge_bad = ~np.isfinite(w)
+        edge_node = np.repeat(np.arange(desc.node_count), np.diff(indptr))
+        node_bad[edge_node[per_edge_bad]] = True
+        node_nan[edge_node[np.isnan(w)]] = True
+        weights = np.where(per_edge_bad, 0.0, w)
+    columns = len(table)
+    ones = csr(indptr, position, columns)
+    lane_bad = (ones @ (~finite).astype(np.float64) > 0) | node_bad[:, None]
+    lane_nan = (ones @ np.isnan(table).astype(np.float64) > 0) | node_nan[:, None]
+    a = csr(indptr, position, columns, weights)
+    exact = a @ x
+    absolute = None if weights is None else np.abs(weights)
+    magnitude = csr(indptr, position, columns, absolute) @ np.abs(x)
+    terms = degree if weights is not None else np.maximum(degree - 1, 0)
+    relative = RELATIVE[desc.out_fmt]
+    got = values
+    if desc.op == OP_MEAN:
+        got = values * degree
+        relative *= 2
+    if desc.relu:
+        exact = np.maximum(exact, 0.0)
+    bound = (terms * U32 * (1 + U32) ** (degree + 1) * magnitude + relative * np.abs(got)
+             + (degree + 1) * TINY[desc.out_fmt] * np.maximum(degree, 1))
+    with np.errstate(invalid="ignore"):
+        ratio = np.where(lane_bad | (degree == 0), 0.0, np.abs(got - exact) / bound)
+    problems = []
+    if ratio.max(initial=0.0) > 1.0 or np.isnan(ratio).any():
+        node, lane = np.argwhere(~(ratio <= 1.0))[0]
+        problems.append(f"node {desc.node_first + node} lane {lane}: {values[node, lane]!r}, "
+                        f"SciPy {exact[node, lane]!r}, {ratio[node, lane]:.3g} of the bound")
+    nan_wrong = lane_nan & (degree > 0) & (out != canon)
+    if nan_wrong.any():
+        node, lane = np.argwhere(nan_wrong)[0]
+        problems.append(f"node {desc.node_first + node} lane {lane}: NaN input gave "
+                        f"{int(out[node, lane]):#x}")
+    return problems, f"worst {ratio.max(initial=0.0):.3f} of the bound"
+
+
+def independent_check(env, job, info):
+    """Written rows against NumPy and SciPy; returns (problems, what was compared)."""
+    desc = job.desc
+    if not desc.node_count:
+        return [], "no rows"
+    out = written(env, desc)
+    degree = np.diff(info["indptr"]).astype(np.int64)[:, None]
+    zero_rows = (degree[:, 0] == 0) & (out != 0).any(axis=1)
+    problems = [f"node {desc.node_first + n}: degree 0 gave a nonzero row"
+                for n in np.flatnonzero(zero_rows)[:1]]
+    if desc.in_fmt == IN_INT8:
+        more, how = check_int8(env, desc, info, out, degree)
+    else:
+        more, how = check_float(env, desc, info, out, degree.astype(np.float64))
+    return problems + more, how
+
+
+# whole-batch checks
+
+def burst_problems(env, jobs, first_entry):
+    base, size_log2 = env.cpl
+    want = Counter()
+    for job in jobs:
+        for burst in bursts_of(job.result):
+            want[(burst.addr, tuple(s for _, s in burst.beats))] += 1
+    got = Counter()
+    for entry in env.out_mem.log[first_entry:]:
+        if base <= entry["addr"] < base + (64 << size_log2):
+            continue
+        got[(entry["addr"], tuple(s for _, _, s in entry["lines"]))] += 1
+    if got == want:
+        return []
+    extra, missing = got - want, want - got
+    return [f"row bursts differ from the model: extra {[(hex(a), len(s)) for a, s in sorted(extra)][:4]}, "
+            f"missing {[(hex(a), len(s)) for a, s in sorted(missing)][:4]}"]
+
+
+def desc_problems(env, jobs, before):
+    want = Counter()
+    for job in jobs:
+        info = env.rings[job.ring]
+        want[info["base"] + DESC_BYTES * (job.index % (1 << info["size"]))] += 1
+        want.update(job.result.desc_lines)
+    got = env.desc_mem.addresses - before
+    if got == want:
+        return []
+    return [f"descriptor-port reads differ from the model: extra "
+            f"{[hex(a) for a in sorted(got - want)][:4]}, missing "
+            f"{[hex(a) for a in sorted(want - got)][:4]}"]
+
+
+def feature_problems(env, jobs, before, cache_kb):
+    """Bypassed line requests are read exactly once each. Any further read is a line that a
+    cached job requested."""
+    got = env.feat_mem[0].addresses + env.feat_mem[1].addresses - before
+    direct, cached = Counter(), Counter()
+    for job in jobs:
+        (direct if job.desc.bypass or not cache_kb else cached).update(job.result.feature_lines)
+    missing = direct - got
+    extra = got - direct
+    problems = []
+    if missing:
+        problems.append(f"{sum(missing.values())} bypassed line requests not read, e.g. "
+                        f"{[hex(a) for a in list(missing)[:3]]}")
+    stray = [a for a in extra if a not in cached]
+    if stray:
+        problems.append(f"{len(stray)} feature lines read that no job requested, e.g. "
+                        f"{[hex(a) for a in stray[:3]]}")
+    if sum(extra.values()) > sum(cached.values()):
+        problems.append(f"{sum(extra.values())} reads for {sum(cached.values())} cached line requests")
+    return problems
+
+
+def counter_problems(got, jobs, cache_kb, ports, beats_seen):
+    want = predicted_counters([j.result for j in jobs])
+    problems = [f"{name} {got[name]}, model {want[name]}" for name in ("EDGES", "ROWS", "PF_N")
+                if got[name] != want[name]]
+    direct = sum(len(j.result.feature_lines) for j in jobs if j.desc.bypass or not cache_kb)
+    cached = sum(len(j.result.feature_lines) for j in jobs if not (j.desc.bypass or not cache_kb))
+    beats = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
+    checks = [
+        ("FEAT_BEATS0 + FEAT_BEATS1 = R beats seen", beats == beats_seen),
+        ("FEAT_BEATS1 = 0 with one port", ports == 2 or got["FEAT_BEATS1"] == 0),
+        ("CACHE_LOOKUP = cached line requests", got["CACHE_LOOKUP"] == cached),
+        ("CACHE_BYPASS = bypassed line requests" if not cached else
+         "CACHE_BYPASS >= bypassed line requests",
+         got["CACHE_BYPASS"] == direct if not cached else got["CACHE_BYPASS"] >= direct),
+        ("hits + misses + merges <= lookups",
+         got["CACHE_HIT"] + got["CACHE_MISS"] + got["CACHE_MERGE"] <= got["CACHE_LOOKUP"]),
+        ("beats = misses + bypass reads", beats == got["CACHE_MISS"] + got["CACHE_BYPASS"]),
+        ("PF_M = PF_MD + PF_MF", got["PF_M"] == got["PF_MD"] + got["PF_MF"]),
+        ("PF_MD = PF_A", got["PF_MD"] == got["PF_A"]),
+        ("PF_MF = PF_ALPHA", got["PF_MF"] == got["PF_ALPHA"]),
+        ("PF_MP = PF_B", got["PF_MP"] == got["PF_B"]),
+        ("PF_A + PF_B = PF_N", got["PF_A"] + got["PF_B"] == want["PF_N"]),
+        ("PF_D + PF_DELTA = PF_B", got["PF_D"] + got["PF_DELTA"] == got["PF_B"]),
+        ("PF_DELTA = 0", got["PF_DELTA"] == 0),
+        ("PF_N >= PF_M", got["PF_N"] >= got["PF_M"]),
+        ("PF_P >= PF_B + PF_BETA", got["PF_P"] >= got["PF_B"] + got["PF_BETA"]),
+        ("TREE_BUSY <= ACTIVE", got["TREE_BUSY"] <= got["ACTIVE"]),
+        ("INDEX_STALL <= ACTIVE", got["INDEX_STALL"] <= got["ACTIVE"]),
+    ]
+    failed = [name for name, ok in checks if not ok]
+    if failed:
+        problems.append(f"counter checks fail: {', '.join(failed)} (counters "
+                        f"{', '.join(f'{k}={v}' for k, v in got.items() if v)})")
+    return problems
+
+
+def pick_kinds(rng, count):
+    """(in_fmt, op) pairs for a batch, every format and op drawn at least once where the
+    batch is long enough."""
+    pairs = [(f, op) for f in FORMATS for op in OPS]
+    while True:
+        chosen = [pairs[i] for i in rng.permutation(len(pairs))[:min(count, len(pairs))]]
+        chosen += [pairs[i] for i in rng.integers(0, len(pairs), max(0, count - len(pairs)))]
+        if count < 5 or ({op for _, op in chosen} == set(OPS) and {f for f, _ in chosen} == set(FORMATS)):
+            return [chosen[i] for i in rng.permutation(count)]
+
+
+async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, only=None):
+    dut = env.dut
+    value = int(rng.choice(SPLIT_VALUES)) | int(rng.integers(0, 64))
+    await env.write(REG_SPLIT, value)
+    readback = await env.read(REG_SPLIT)
+    problems = []
+    if readback != value & ~0x3F:
+        problems.append(f"SPLIT wrote {value:#x}, read {readback:#x}")
+    gen.threshold = split_threshold(value)
+    await env.write(REG_CTRL, (await env.read(REG_CTRL)) & 1 | 4)
+
+    desc_before = Counter(env.desc_mem.addresses)
+    feat_before = env.feat_mem[0].addresses + env.feat_mem[1].addresses
+    beats_before = sum(p.r_bursts for p in env.feat_mem)
+    log_first = len(env.out_mem.log)
+
+    jobs, infos = [], {}
+    rings_used = set()
+    lines = nodes = edges = 0
+    for position, (in_fmt, op) in enumerate(pick_kinds(rng, count)):
+        desc, info = gen.draw(op=op, in_fmt=in_fmt)
+        ring = int(rng.integers(0, 4))
+        if only is not None and (number, position) not in only:
+            log(dut, f"batch {number} job {position} drawn and left out: {describe(desc, info)}")
+            continue
+        job = env.post(ring, desc)
+        jobs.append(job)
+        infos[id(job)] = info
+        rings_used.add(ring)
+        coverage.add(desc, info)
+        lines += len(job.result.feature_lines)
+        nodes += info["nodes"]
+        edges += info["edges"]
+        log(dut, f"batch {number} ring {ring} index {job.index}: {describe(desc, info)}")
+    log(dut, f"batch {number}: SPLIT {value:#x} (threshold {gen.threshold}), {len(jobs)} jobs, "
+        f"{nodes} nodes, {edges} edges, {lines} feature line requests, rings {sorted(rings_used)}")
+
+    # the watchdog allows each batch its own share of cycles
+    env.cycle_budget = env.cycles.now + 40_000 + 12 * lines + 40 * nodes + 4 * edges
+    for ring in rng.permutation(4):
+        if int(ring) in rings_used:
+            await env.doorbell(int(ring))
+
+    records = await env.wait_records(len(jobs))
+    for record in records:
+        job = env.match(record)
+        try:
+            env.check_record(job)
+        except TestFailure as failure:
+            problems.append(str(failure))
+    for job in jobs:
+        try:
+            env.check_rows(job)
+        except TestFailure as failure:
+            problems.append(str(failure))
+        found, how = independent_check(env, job, infos[id(job)])
+        problems += [f"job {job.desc.job_id} against NumPy/SciPy: {p}" for p in found]
+        log(dut, f"batch {number} job {job.desc.job_id}: independent check {how}"
+            f"{', FAILED' if found else ''}")
+
+    irq = await env.read(REG_IRQ_STATUS)
+    want_irq = int(any(j.desc.irq_en for j in jobs))
+    if irq != want_irq:
+        problems.append(f"IRQ_STATUS {irq:#x}, expected {want_irq:#x}")
+    await env.write(REG_IRQ_STATUS, irq)
+
+    await env.drain(max_cycles=40_000)
+    problems += burst_problems(env, jobs, log_first)
+    problems += desc_problems(env, jobs, desc_before)
+    problems += feature_problems(env, jobs, feat_before, cache_kb)
+    got = await env.counters()
+    beats_seen = sum(p.r_bursts for p in env.feat_mem) - beats_before
+    problems += counter_problems(got, jobs, cache_kb, ports, beats_seen)
+    log(dut, f"batch {number}: {env.cycles.now} cycles, counters "
+        f"{ {k: v for k, v in got.items() if v} }")
+    return problems, len(jobs), nodes, edges
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Constrained-random legal jobs over every descriptor field, on four rings with random
+    priorities, latency and pauses, checked against the model and NumPy/SciPy."""
+    seed = seed_from_env()
+    count = int(os.environ.get("ABX_RANDOM_JOBS", "6"))
+    # replays chosen jobs of a run, as batch.position pairs, with the run's draws unchanged
+    only = os.environ.get("ABX_RANDOM_ONLY")
+    only = None if not only else {tuple(int(v) for v in item.split(".")) for item in only.split(",")}
+    batches = int(os.environ.get("ABX_RANDOM_BATCHES", "2"))
+    rng = np.random.default_rng([seed, 0x61])
+    low = int(rng.integers(1, 30))
+    high = int(rng.integers(low + 20, 240))
+    pause = float(rng.uniform(0.02, 0.3))
+    write_high = int(rng.integers(5, 80))
+    env = await bring_up(dut, seed=seed, rings=(), budget=100_000,
+                         latency=Latency(low=low, high=high, seed=seed), pause=pause,
+                         write_latency=Latency(low=1, high=write_high, seed=seed + 99))
+    priorities = [int(p) for p in rng.integers(0, 4, 4)]
+    for ring in range(4):
+        await env.setup_ring(ring, size_log2=5, priority=priorities[ring])
+    cache_kb = int(dut.CACHE_KB.value)
+    ports = int(dut.FEAT_PORTS.value)
+    log(dut, f"random mix: seed {seed}, {batches} batches of {count} jobs, read latency {low} to "
+        f"{high} cycles, write latency 1 to {write_high}, pause odds {pause:.2f} on every channel, "
+        f"ring priorities {priorities}, CACHE_KB {cache_kb}, FEAT_PORTS {ports}, DEST_SLOTS "
+        f"{int(dut.DEST_SLOTS.value)}, FEAT_OUTSTANDING {int(dut.FEAT_OUTSTANDING.value)}")
+
+    gen = RandomJobs(env, rng)
+    coverage = Coverage()
+    problems = []
+    totals = [0, 0, 0]
+    for number in range(batches):
+        found, jobs, nodes, edges = await run_batch(env, gen, rng, count, cache_kb, ports, coverage,
+                                                    number, only)
+        problems += [f"batch {number}: {p}" for p in found]
+        totals = [totals[0] + jobs, totals[1] + nodes, totals[2] + edges]
+    env.raise_deferred()
+
+    log(dut, f"random mix seed {seed}: {totals[0]} jobs, {totals[1]} nodes, {totals[2]} edges, "
+        f"{env.cycles.now} cycles, {len(problems)} problems")
+    for line in coverage.lines():
+        log(dut, f"drawn {line}")
+    if problems:
+        raise TestFailure(f"seed {seed}: " + "; ".join(problems[:12]))
