@@ -182,6 +182,91 @@ exponent range, BF16 codes or INT8 values, optionally salted with NaNs of
 both signs and payloads, infinities, signed zeros and subnormals. Seeds are
 fixed per test and can be changed with ``ABX_SEED``.
 
+Random job mixes
+----------------
+
+``dv/tb/abx_tb/random_job.py`` draws legal descriptors field by field and
+places each job's arrays itself, so that a run reaches field values that the
+directed tests fix. A drawn descriptor is put through the model's descriptor
+check, and the test fails if any bit of the mask is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Drawn values
+   * - in_fmt, op, out_fmt
+     - every format and op, and every output format allowed for the pair;
+       a batch of 5 or more jobs holds every format and every op
+   * - row_len
+     - 1 to 32, 33 to 256 and 257 to 1,024, and the chunk and slot edges
+       (1, 8, 9, 16, 17, 32, 33, 64, 65, 128, 1,023, 1,024)
+   * - feat_stride
+     - row_bytes, row_bytes plus a few elements, a multiple of 64, or any
+       multiple of elem up to the 16-bit limit
+   * - feat_base, feat_rows, feat_lines
+     - a new line-aligned table, or a table of an earlier job of the same
+       format read with another row length and stride; tables sometimes
+       end in spare lines, and some edges name the last row
+   * - rowptr_base, col_base, weight_base
+     - each array at its own 4-byte offset within a line; the first edge
+       number is 0, small or up to 2^32 - 1 minus the edges, so the bases lie
+       below the arrays by 4 bytes per edge; weight_base of other ops is
+       any 48-bit value
+   * - node_first, node_count
+     - node_first 0, small or large (up to 2^32 - 1 minus node_count, with
+       the output rows inside memory); node_count 0 to 160
+   * - out_base, out_stride
+     - out_stride as feat_stride, also a multiple of 64 plus a few elements;
+       out_base at any element offset in a line, rows of consecutive jobs
+       sometimes sharing a line
+   * - degrees
+     - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes whose
+       edges name one or two rows only, and a hub of up to 3T + 7 edges
+       above the split threshold T
+   * - relu, bypass, irq_en, fence, invalidate
+     - 30%, 50%, 30%, 10% and 5% of jobs
+   * - int8_scale, wfrac
+     - scales of both signs over several decades and the special values 0,
+       -0, infinity, NaN, the smallest subnormal and the largest normal;
+       wfrac 0 to 15; both are any value where the descriptor ignores them
+   * - edge weights
+     - normal values at three spreads, with NaN, infinities, signed zeros
+       and 100,000 in some jobs
+   * - SPLIT
+     - per batch 0 (acting as 64), 64, 128, 192, 320 or 2,048, with random
+       bits 5:0, which must read back as 0
+
+A run draws its read latency range, write latency, pause odds (the same on
+every channel) and ring priorities from the seed, posts each job on a random
+ring of four and rings the doorbells in random order. Each batch is checked
+against the model and independently. The checks are:
+
+- every record and every output row bit for bit, and the fill pattern in
+  every gap;
+- each job's rows against NumPy and SciPy: ``maximum.reduceat`` bit for bit
+  for max and min, the float64 summation bound of the Independent checks for
+  FP sums (lanes with a NaN or an infinity input checked only for the
+  canonical NaN where a NaN is present), NumPy int32 for INT32 output, one
+  rounding of the exact value for scaled INT8 output, and zero rows for
+  degree 0;
+- the batch's write bursts, descriptor-port reads and feature reads (each
+  bypassed line request read once, further reads only of lines requested by
+  cached jobs);
+- EDGES, ROWS and PF_N against the model, the cache counts against the line
+  requests and the identities of the specification, FEAT_BEATS1 zero with one
+  port, and IRQ_STATUS.done set exactly when a job had irq_en.
+
+Each batch has its own cycle budget for the watchdog, set from its line
+requests, nodes and edges. Every job of a run is printed on a line starting
+with ``batch``, with its drawn fields, and the run ends with the seed, the
+totals and a tally of the drawn values on lines starting with ``drawn``.
+``ABX_RANDOM_JOBS`` and ``ABX_RANDOM_BATCHES`` size a run (6 and 2 unless
+given) and ``ABX_RANDOM_ONLY`` (for example ``0.2,1.5``, batch and position)
+posts only the named jobs while the draws stay those of the full run, so a
+failing job can be replayed alone.
+
 Running
 =======
 
