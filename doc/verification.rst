@@ -277,8 +277,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
 ``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
-``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``
-and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
+``test_abx_random_mix`` and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -831,6 +831,17 @@ Operations and formats
      - ``test_cached_jobs``
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to
        the line requests, beats equal to misses plus bypass reads
+     - written
+   * - every descriptor field drawn over its legal range, mixed on four
+       rings
+     - ``test_random_mix`` (``dv/tests_random.mk``), 2 batches of 6 jobs per
+       run: ``top_random_mix`` (seed 1) and ``top_random_mix_seed2`` on both
+       simulators, and on the simulator ``top_random_mix_slots16`` (seed 16),
+       ``_slots128`` (128), ``_out32`` (32), ``_out256`` (256),
+       ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and
+       ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
+       is a mean over 767-element rows with runs of degree-0 nodes)
+     - the drawn values tallied on ``drawn`` lines (see Random job mixes)
      - written
    * - cache invalidate, fence, fill errors
      - ``test_fence_orders_behind_ring_writes``,
