@@ -7,8 +7,8 @@ import numpy as np
 
 from abx_model import bursts_of, predicted_counters
 from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
-from abx_model.desc import (DESC_BYTES, IN_BF16, IN_FP32, IN_INT8, LINE, OP_MAX, OP_MEAN, OP_MIN,
-                            OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32)
+from abx_model.desc import (DESC_BYTES, IN_BF16, IN_FP32, IN_INT8, OP_MAX, OP_MEAN, OP_MIN, OP_WSUM,
+                            OUT_BF16, OUT_FP32, OUT_INT32)
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
 from abx_tb.env import REG_CTRL, REG_IRQ_STATUS, REG_SPLIT
 from abx_tb.random_job import FORMATS, OPS, Coverage, RandomJobs, describe, split_threshold

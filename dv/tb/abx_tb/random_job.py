@@ -158,7 +158,8 @@ class RandomJobs:
             rows = self.between(1, min(512, most))
         else:
             rows = self.between(1, most)
-        lines = -(-((rows - 1) * stride + row_bytes) // LINE) + (self.between(1, 3) if self.chance(0.25) else 0)
+        spare = self.between(1, 3) if self.chance(0.25) else 0
+        lines = -(-((rows - 1) * stride + row_bytes) // LINE) + spare
         base = self.env.alloc.take(lines * LINE, LINE)
         special = 0.0 if in_fmt == IN_INT8 or self.chance(0.5) else 0.02
         self.env.memory.write(base, random_elements(lines * LINE // elem, in_fmt, self.rng, special))
@@ -283,7 +284,8 @@ class RandomJobs:
 
         info.update(
             fmt=f"{FORMATS[in_fmt]}/{OPS[op]}/{OUTPUTS[out_fmt]}", r=r, nodes=nodes, edges=edges,
-            edge_first=edge_first, max_degree=int(d.max()) if nodes else 0, hubs=int(np.sum(d > self.threshold)),
+            edge_first=edge_first, max_degree=int(d.max()) if nodes else 0,
+            hubs=int(np.sum(d > self.threshold)),
             zero_nodes=int(np.sum(d == 0)), repeated=repeated, reused=reused,
             indptr=starts, indices=indices, weights=weights)
         return desc, info
