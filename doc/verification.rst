@@ -223,8 +223,9 @@ check, and the test fails if any bit of the mask is set.
        sometimes sharing a line
    * - degrees
      - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes whose
-       edges name one or two rows only, and a hub of up to 3T + 7 edges
-       above the split threshold T
+       edges name one or two rows only, and, where the job's budget of 1,500
+       feature line requests allows, a hub of T + 1 to 3T + 7 edges for the
+       split threshold T
    * - relu, bypass, irq_en, fence, invalidate
      - 30%, 50%, 30%, 10% and 5% of jobs
    * - int8_scale, wfrac
