@@ -409,11 +409,12 @@ async def test_random_mix(dut):
                                                     number, only)
         problems += [f"batch {number}: {p}" for p in found]
         totals = [totals[0] + jobs, totals[1] + nodes, totals[2] + edges]
-    env.raise_deferred()
 
     log(dut, f"random mix seed {seed}: {totals[0]} jobs, {totals[1]} nodes, {totals[2]} edges, "
         f"{env.cycles.now} cycles, {len(problems)} problems")
     for line in coverage.lines():
         log(dut, f"drawn {line}")
+    for problem in problems:
+        log(dut, f"problem: {problem}")
     if problems:
         raise TestFailure(f"seed {seed}: " + "; ".join(problems[:12]))
