@@ -223,7 +223,7 @@ check, and the test fails if any bit of the mask is set.
        sometimes sharing a line
    * - degrees
      - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes whose
-       edges name one or two rows only, and, where the job's budget of 1,500
+       edges name one or two rows only, and, where the job's budget of about 1,500
        feature line requests allows, a hub of T + 1 to 3T + 7 edges for the
        split threshold T
    * - relu, bypass, irq_en, fence, invalidate
