@@ -843,7 +843,8 @@ Operations and formats
        ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
        is a mean over 767-element rows with runs of degree-0 nodes)
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
-     - written
+     - written, ``top_random_mix_four``, ``_out256`` and ``_nocache`` fail
+       on an assertion of normalization (see Known Issues)
    * - cache invalidate, fence, fill errors
      - ``test_fence_orders_behind_ring_writes``,
        ``test_invalidate_sees_bypass_writes``, ``test_fill_error_not_installed``
