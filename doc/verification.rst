@@ -197,8 +197,8 @@ check, and the test fails if any bit of the mask is set.
    * - Field
      - Drawn values
    * - in_fmt, op, out_fmt
-     - every format and op, and every output format allowed for the pair;
-       a batch of 5 or more jobs holds every format and every op
+     - every format and op, and every output format allowed for the pair.
+       A batch of 5 or more jobs holds every format and every op
    * - row_len
      - 1 to 32, 33 to 256 and 257 to 1,024, and the chunk and slot edges
        (1, 8, 9, 16, 17, 32, 33, 64, 65, 128, 1,023, 1,024)
@@ -207,31 +207,32 @@ check, and the test fails if any bit of the mask is set.
        multiple of elem up to the 16-bit limit
    * - feat_base, feat_rows, feat_lines
      - a new line-aligned table, or a table of an earlier job of the same
-       format read with another row length and stride; tables sometimes
+       format read with another row length and stride. Tables sometimes
        end in spare lines, and some edges name the last row
    * - rowptr_base, col_base, weight_base
-     - each array at its own 4-byte offset within a line; the first edge
-       number is 0, small or up to 2^32 - 1 minus the edges, so the bases lie
-       below the arrays by 4 bytes per edge; weight_base of other ops is
-       any 48-bit value
+     - each array at its own 4-byte offset within a line. The first node
+       and the first edge number are 0, small or large, so the bases lie
+       below the arrays by 4 bytes per node or edge. weight_base of other
+       ops is any 48-bit value
    * - node_first, node_count
      - node_first 0, small or large (up to 2^32 - 1 minus node_count, with
-       the output rows inside memory); node_count 0 to 160
+       the output rows inside memory), and node_count 0 to 160
    * - out_base, out_stride
-     - out_stride as feat_stride, also a multiple of 64 plus a few elements;
-       out_base at any element offset in a line, rows of consecutive jobs
-       sometimes sharing a line
+     - out_stride as feat_stride, also a multiple of 64 plus a few
+       elements, and out_base at any element offset in a line. Rows of
+       consecutive jobs sometimes share a line
    * - degrees
-     - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes whose
-       edges name one or two rows only, and, where the job's budget of about 1,500
-       feature line requests allows, a hub of T + 1 to 3T + 7 edges for the
-       split threshold T
+     - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes
+       whose edges name one or two rows only, and, where the job's budget of
+       about 1,500 feature line requests allows, a hub of T + 1 to 3T + 7
+       edges for the split threshold T
    * - relu, bypass, irq_en, fence, invalidate
      - 30%, 50%, 30%, 10% and 5% of jobs
    * - int8_scale, wfrac
      - scales of both signs over several decades and the special values 0,
-       -0, infinity, NaN, the smallest subnormal and the largest normal;
-       wfrac 0 to 15; both are any value where the descriptor ignores them
+       -0, infinity, NaN, the smallest subnormal and the largest normal,
+       and wfrac 0 to 15. Where the descriptor ignores them, both are any
+       value
    * - edge weights
      - normal values at three spreads, with NaN, infinities, signed zeros
        and 100,000 in some jobs
@@ -250,8 +251,8 @@ against the model and independently. The checks are:
   for max and min, the float64 summation bound of the Independent checks for
   FP sums (lanes with a NaN or an infinity input checked only for the
   canonical NaN where a NaN is present), NumPy int32 for INT32 output, one
-  rounding of the exact value for scaled INT8 output, and zero rows for
-  degree 0;
+  rounding of the exact value for scaled INT8 output (an infinite or NaN
+  scale against the model only), and zero rows for degree 0;
 - the batch's write bursts, descriptor-port reads and feature reads (each
   bypassed line request read once, further reads only of lines requested by
   cached jobs);
