@@ -182,6 +182,93 @@ exponent range, BF16 codes or INT8 values, optionally salted with NaNs of
 both signs and payloads, infinities, signed zeros and subnormals. Seeds are
 fixed per test and can be changed with ``ABX_SEED``.
 
+Random job mixes
+----------------
+
+``dv/tb/abx_tb/random_job.py`` draws legal descriptors field by field and
+places each job's arrays itself, so that a run reaches field values that the
+directed tests fix. A drawn descriptor is put through the model's descriptor
+check, and the test fails if any bit of the mask is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Drawn values
+   * - in_fmt, op, out_fmt
+     - every format and op, and every output format allowed for the pair.
+       A batch of 5 or more jobs holds every format and every op
+   * - row_len
+     - 1 to 32, 33 to 256 and 257 to 1,024, and the chunk and slot edges
+       (1, 8, 9, 16, 17, 32, 33, 64, 65, 128, 1,023, 1,024)
+   * - feat_stride
+     - row_bytes, row_bytes plus a few elements, a multiple of 64, or any
+       multiple of elem up to the 16-bit limit
+   * - feat_base, feat_rows, feat_lines
+     - a new line-aligned table, or a table of an earlier job of the same
+       format read with another row length and stride. Tables sometimes
+       end in spare lines, and some edges name the last row
+   * - rowptr_base, col_base, weight_base
+     - each array at its own 4-byte offset within a line. The first node
+       and the first edge number are 0, small or large, so the bases lie
+       below the arrays by 4 bytes per node or edge. weight_base of other
+       ops is any 48-bit value
+   * - node_first, node_count
+     - node_first 0, small or large (up to 2^32 - 1 minus node_count, with
+       the output rows inside memory), and node_count 0 to 160
+   * - out_base, out_stride
+     - out_stride as feat_stride, also a multiple of 64 plus a few
+       elements, and out_base at any element offset in a line. Rows of
+       consecutive jobs sometimes share a line
+   * - degrees
+     - Poisson degrees of mean 0.5 to 24, runs of degree-0 nodes, nodes
+       whose edges name one or two rows only, and, where the job's budget of
+       about 1,500 feature line requests allows, a hub of T + 1 to 3T + 7
+       edges for the split threshold T
+   * - relu, bypass, irq_en, fence, invalidate
+     - 30%, 50%, 30%, 10% and 5% of jobs
+   * - int8_scale, wfrac
+     - scales of both signs over several decades and the special values 0,
+       -0, infinity, NaN, the smallest subnormal and the largest normal,
+       and wfrac 0 to 15. Where the descriptor ignores them, both are any
+       value
+   * - edge weights
+     - normal values at three spreads, with NaN, infinities, signed zeros
+       and 100,000 in some jobs
+   * - SPLIT
+     - per batch 0 (acting as 64), 64, 128, 192, 320 or 2,048, with random
+       bits 5:0, which must read back as 0
+
+A run draws its read latency range, write latency, pause odds (the same on
+every channel) and ring priorities from the seed, posts each job on a random
+ring of four and rings the doorbells in random order. Each batch is checked
+against the model and independently. The checks are:
+
+- every record and every output row bit for bit, and the fill pattern in
+  every gap;
+- each job's rows against NumPy and SciPy: ``maximum.reduceat`` bit for bit
+  for max and min, the float64 summation bound of the Independent checks for
+  FP sums (lanes with a NaN or an infinity input checked only for the
+  canonical NaN where a NaN is present), NumPy int32 for INT32 output, one
+  rounding of the exact value for scaled INT8 output (an infinite or NaN
+  scale against the model only), and zero rows for degree 0;
+- the batch's write bursts, descriptor-port reads and feature reads (each
+  bypassed line request read once, further reads only of lines requested by
+  cached jobs);
+- EDGES, ROWS and PF_N against the model, the cache counts against the line
+  requests and the identities of the specification, FEAT_BEATS1 zero with one
+  port, and IRQ_STATUS.done set exactly when a job had irq_en.
+
+Each batch has its own cycle budget for the watchdog, set from its line
+requests, nodes and edges. Every job of a run is printed on a line starting
+with ``batch``, with its drawn fields, and the run ends with the seed, the
+totals and a tally of the drawn values on lines starting with ``drawn``.
+``ABX_RANDOM_JOBS`` and ``ABX_RANDOM_BATCHES`` size a run (6 and 2 unless
+given) and ``ABX_RANDOM_ONLY`` (for example ``0.2,1.5``, batch and position)
+posts only the named jobs while the draws stay those of the full run, so a
+failing job can be replayed alone.
+
 Running
 =======
 
@@ -192,8 +279,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
 ``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
-``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``
-and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
+``test_abx_random_mix`` and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -747,6 +834,18 @@ Operations and formats
      - hits, misses and merges on a 40-row table, CACHE_LOOKUP equal to
        the line requests, beats equal to misses plus bypass reads
      - written
+   * - every descriptor field drawn over its legal range, mixed on four
+       rings
+     - ``test_random_mix`` (``dv/tests_random.mk``), 2 batches of 6 jobs per
+       run: ``top_random_mix`` (seed 1) and ``top_random_mix_seed2`` on both
+       simulators, and on the simulator ``top_random_mix_slots16`` (seed 16),
+       ``_slots128`` (128), ``_out32`` (32), ``_out256`` (256),
+       ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and
+       ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
+       is a mean over 767-element rows with runs of degree-0 nodes)
+     - the drawn values tallied on ``drawn`` lines (see Random job mixes)
+     - written, ``top_random_mix_four``, ``_out256`` and ``_nocache`` fail
+       on an assertion of normalization (see Known Issues)
    * - cache invalidate, fence, fill errors
      - ``test_fence_orders_behind_ring_writes``,
        ``test_invalidate_sees_bypass_writes``, ``test_fill_error_not_installed``
