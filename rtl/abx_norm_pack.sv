@@ -29,6 +29,7 @@ module abx_norm_pack
   localparam int unsigned NodeCountW = $clog2(NodeQueueDepth + 1);
   localparam int unsigned NodeTakeW = $clog2(NodesPerBeat + 1);
   localparam int unsigned SlotUnits = HalfLanes / 8;
+  localparam int unsigned TableDegrees = 8;
   localparam int unsigned EntryQueueDepth = 32;
   localparam int unsigned EntryCountW = $clog2(EntryQueueDepth + 1);
 
@@ -68,16 +69,18 @@ module abx_norm_pack
   edge_idx_t [NumJobs-1:0] fail_edge_q;
 
   // jobs whose short rows may share an entry: whole row slots laid back to
-  // back in memory, one line holding two or four of them, and no mean, which
-  // takes one reciprocal per cycle
+  // back in memory, one line holding two or four of them
   logic [NumJobs-1:0] packed_q;
+  logic [NumJobs-1:0] mean_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       packed_q <= '0;
+      mean_q   <= '0;
     end else begin
       for (int job = 0; job < NumJobs; job++) begin
-        packed_q[job] <= job_ctx_i[job].op != OP_MEAN && job_ctx_i[job].row_slot != '0
+        mean_q[job] <= job_ctx_i[job].op == OP_MEAN;
+        packed_q[job] <= job_ctx_i[job].row_slot != '0
             && RowLenW'(job_ctx_i[job].row_slot) == job_ctx_i[job].row_len
             && (job_ctx_i[job].out_row_bytes == RowBytesW'(16)
                 || job_ctx_i[job].out_row_bytes == RowBytesW'(32))
@@ -86,6 +89,12 @@ module abx_norm_pack
       end
     end
   end
+
+  // mean nodes of degree 1 to 8 take their reciprocal from a table, which
+  // serves every row of an entry in the same cycle
+  function automatic logic table_degree(input logic [31:0] degree);
+    return degree != '0 && degree <= 32'(TableDegrees);
+  endfunction
 
   // a result that may share an entry with the one pushed before it is marked
   // on the way in, so that the head takes only a chain of these marks
@@ -105,7 +114,8 @@ module abx_norm_pack
       node_push_count = node_push_count + NodeTakeW'(node_valid_i[lane] && node_ready[lane]);
       node_alone[lane] = node_i[lane].info.kind != ITEM_NODE || node_i[lane].err != ERR_NONE
           || node_i[lane].info.err != ERR_NONE || node_i[lane].partials_used != 4'd1
-          || !packed_q[node_i[lane].info.tag];
+          || !packed_q[node_i[lane].info.tag]
+          || (mean_q[node_i[lane].info.tag] && !table_degree(node_i[lane].info.degree));
     end
     for (int lane = 0; lane < NodesPerBeat; lane++) begin
       node_result_t prior;
@@ -196,6 +206,8 @@ module abx_norm_pack
   node_result_t cur_q;
   logic [1:0] cur_extra_q;
   logic [NodesPerBeat-1:0][1:0] cur_units_q;
+  logic [NodesPerBeat-1:0][2:0] cur_degrees_q;
+  logic cur_small_q;
   logic [SlotUnits-1:0][1:0] cur_unit_sel;
   logic [3:0] cur_chunk_q;
   logic [2:0] cur_partial_q;
@@ -205,6 +217,7 @@ module abx_norm_pack
   job_ctx_t cur_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cur_short;
+  logic cur_table;
   logic [4:0] cur_chunks;
   logic [RowLenW-1:0] cur_left;
   logic cur_wide;
@@ -228,6 +241,7 @@ module abx_norm_pack
   assign cur_short = cur_ctx.row_slot != '0;
   assign cur_chunks = cur_short ? 5'd1 : cur_ctx.chunks;
   assign cur_left = cur_ctx.row_len - RowLenW'({cur_chunk_q, 6'd0});
+  assign cur_table = cur_ctx.op == OP_MEAN && cur_short && cur_q.partials_used == 4'd1 && cur_small_q;
 
   // a chunk of more than 32 lanes is combined in two halves on consecutive
   // cycles, a short row only in the half that holds its row slot
@@ -305,21 +319,29 @@ module abx_norm_pack
       cur_q <= head[0];
       cur_q.release_words <= head_release;
       cur_extra_q <= 2'(head_take - NodeTakeW'(1));
+      cur_small_q <= table_degree(head[0].info.degree);
       for (int lane = 0; lane < NodesPerBeat; lane++) begin
         cur_units_q[lane] <= head_join[lane] ? head[lane].lane_base[4:3] : head[0].lane_base[4:3];
+        cur_degrees_q[lane] <= head_join[lane] ? head[lane].info.degree[2:0] : head[0].info.degree[2:0];
       end
     end
   end
 
-  // 8-lane units of the combined half that the entry keeps, in order
+  // 8-lane units of the combined half that the entry keeps, in order, and
+  // the low degree bits of the row in each
+  logic [SlotUnits-1:0][2:0] cur_unit_degree;
+
   always_comb begin
     for (int unit = 0; unit < SlotUnits; unit++) begin
       if (!cur_short || cur_ctx.row_slot == 6'd32) begin
         cur_unit_sel[unit] = 2'(unit);
+        cur_unit_degree[unit] = cur_degrees_q[0];
       end else if (cur_ctx.row_slot == 6'd16) begin
         cur_unit_sel[unit] = {cur_units_q[unit/2][1], 1'(unit % 2)};
+        cur_unit_degree[unit] = cur_degrees_q[unit/2];
       end else begin
         cur_unit_sel[unit] = cur_units_q[unit];
+        cur_unit_degree[unit] = cur_degrees_q[unit];
       end
     end
   end
@@ -410,16 +432,20 @@ module abx_norm_pack
   entry_meta_t entry_meta_q;
   logic upper_entry_q;
   entry_meta_t upper_meta_q;
+  logic entry_table_q;
+  logic [SlotUnits-1:0][2:0] entry_degree_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q  <= 1'b0;
       entry_valid_q <= 1'b0;
       upper_entry_q <= 1'b0;
+      entry_table_q <= 1'b0;
     end else begin
       word_valid_q  <= read;
       entry_valid_q <= (read && cur_last_partial) || (start_entry && !cur_row) || upper_entry_q;
       upper_entry_q <= read && cur_last_partial && cur_wide;
+      entry_table_q <= read && cur_last_partial && cur_table;
     end
   end
 
@@ -431,6 +457,7 @@ module abx_norm_pack
     word_half_q  <= cur_half;
     entry_meta_q <= upper_entry_q ? upper_meta_q : new_meta;
     upper_meta_q <= upper_meta;
+    entry_degree_q <= cur_unit_degree;
   end
 
   // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials
@@ -708,6 +735,25 @@ module abx_norm_pack
   assign push_valid = meta_valid_q[MetaLatency-1];
   assign push_meta  = meta_q[MetaLatency-1];
 
+  // table entries with their row degrees, handed to the scaling two cycles
+  // ahead of their value so that the unit factors are ready with it
+  localparam int unsigned TableLead = CombineLatency - 2;
+
+  logic [TableLead:0] table_valid_q;
+  logic [TableLead:0][SlotUnits-1:0][2:0] table_degree_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_valid_q <= '0;
+    end else begin
+      table_valid_q <= {table_valid_q[TableLead-1:0], entry_table_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    table_degree_q <= {table_degree_q[TableLead-1:0], entry_degree_q};
+  end
+
   // combined value, registered ahead of the scaling
   logic [HalfLanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
@@ -732,9 +778,13 @@ module abx_norm_pack
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .job_ctx_i      (job_ctx_i),
-      .recip_start_i  (read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN),
+      .recip_start_i  (read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN
+                       && !cur_table),
       .recip_degree_i (cur_q.info.degree),
       .recip_tag_i    (cur_q.info.tag),
+      .unit_start_i   (table_valid_q[TableLead]),
+      .unit_tag_i     (meta_q[TableLead].tag),
+      .unit_degree_i  (table_degree_q[TableLead]),
       .value_valid_i  (post_valid && post_meta.kind == ENTRY_CHUNK),
       .value_tag_i    (post_meta.tag),
       .value_last_i   (post_meta.row_last),
@@ -829,6 +879,11 @@ module abx_norm_pack
     `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_i[lane], node_ready_o[0], node_i[lane])
   end
   `ABX_COVER(SeveralRowsShared, head_pop && head_take > NodeTakeW'(2))
+  `ABX_COVER(SeveralMeanRowsShared, head_pop && head_take > NodeTakeW'(1) && mean_q[head[0].info.tag])
+  `ABX_ASSERT_IMPLIES(SharedMeanRowsTabled, cur_valid_q && cur_row && cur_extra_q != '0
+                      && cur_ctx.op == OP_MEAN, cur_table)
+  `ABX_ASSERT_IMPLIES(TableInStep, table_valid_q[TableLead], meta_valid_q[TableLead]
+                      && meta_q[TableLead].kind == ENTRY_CHUNK)
   `ABX_ASSERT_NEVER(FactorsOutnumberEntries, factor_count > in_flight_q)
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
   `ABX_ASSERT_IMPLIES(

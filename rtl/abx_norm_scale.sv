@@ -5,7 +5,9 @@ module abx_norm_scale
 #(
     parameter int unsigned FactorDepth = 32,
     localparam int unsigned FactorCountW = $clog2(FactorDepth + 1),
-    localparam int unsigned HalfLanes = Lanes / 2
+    localparam int unsigned HalfLanes = Lanes / 2,
+    localparam int unsigned UnitLanes = 8,
+    localparam int unsigned Units = HalfLanes / UnitLanes
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -13,6 +15,9 @@ module abx_norm_scale
     input  logic                                   recip_start_i,
     input  logic     [            31:0]            recip_degree_i,
     input  job_tag_t                               recip_tag_i,
+    input  logic                                   unit_start_i,
+    input  job_tag_t                               unit_tag_i,
+    input  logic     [       Units-1:0][       2:0] unit_degree_i,
     input  logic                                   value_valid_i,
     input  job_tag_t                               value_tag_i,
     input  logic                                   value_last_i,
@@ -156,10 +161,85 @@ module abx_norm_scale
   assign node_factor.exp = node_exp_q[FactorLatency-1];
   assign node_factor.factor = node_product;
 
+  // reciprocals of degrees 1 to 8, indexed by the low three degree bits, in
+  // the form that the reciprocal unit hands to the node factor
+  typedef struct packed {
+    logic [31:0] recip;
+    logic [5:0] shift;
+  } small_recip_t;
+
+  typedef small_recip_t [7:0] small_table_t;
+
+  function automatic small_table_t small_table();
+    small_table_t table_value;
+    for (int index = 0; index < 8; index++) begin
+      longint unsigned degree;
+      longint unsigned log2;
+      longint unsigned recip;
+      small_recip_t entry;
+      degree = (index == 0) ? 8 : longint'(index);
+      log2 = 0;
+      for (int bit_index = 1; bit_index < 4; bit_index++) begin
+        if ((degree >> bit_index) != 0) begin
+          log2 = longint'(bit_index);
+        end
+      end
+      recip = (64'd1 << (31 + log2)) / degree;
+      entry.recip = recip[31] ? 32'(recip) : 32'(recip << 1);
+      entry.shift = 6'(31 + log2 + (recip[31] ? 0 : 1));
+      table_value[index] = entry;
+    end
+    return table_value;
+  endfunction
+
+  localparam small_table_t SmallRecips = small_table();
+
+  // unit factors of a table entry, one per 8-lane unit, started two cycles
+  // ahead of the value and ready the cycle after it, as the scalers take them
+  localparam int unsigned UnitLead = 2;
+
+  logic [UnitLead-1:0] unit_valid_q;
+  scale_t unit_scale_q;
+  logic [Units-1:0][31:0] unit_recip_q;
+  logic [Units-1:0][5:0] unit_shift_q;
+  logic [Units-1:0][1:0][ExpW-1:0] unit_exp_q;
+  logic [Units-1:0][FactorW-1:0] unit_product;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_valid_q <= '0;
+    end else begin
+      unit_valid_q <= {unit_valid_q[UnitLead-2:0], unit_start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unit_scale_q <= job_scale_q[unit_tag_i];
+    for (int unit = 0; unit < Units; unit++) begin
+      unit_recip_q[unit] <= SmallRecips[unit_degree_i[unit]].recip;
+      unit_shift_q[unit] <= SmallRecips[unit_degree_i[unit]].shift;
+      unit_exp_q[unit][0] <= unit_scale_q.exp - ExpW'(unit_shift_q[unit]);
+      unit_exp_q[unit][1] <= unit_exp_q[unit][0];
+    end
+  end
+
+  for (genvar unit = 0; unit < Units; unit++) begin : g_unit
+    abx_mul_split #(
+        .AWidth(24),
+        .BWidth(32)
+    ) u_unit_factor (
+        .clk_i    (clk_i),
+        .a_i      (unit_scale_q.sig),
+        .b_i      (unit_recip_q[unit]),
+        .product_o(unit_product[unit])
+    );
+  end
+
   // the scalers take the factor one cycle after the value; a one-partial node
   // reaches them two cycles after its factor is formed, so the factor is
   // always at the queue head by then
   logic use_mean_q;
+  logic use_table_q;
   logic use_last_q;
   job_tag_t use_tag_q;
   logic factor_head_valid;
@@ -169,13 +249,15 @@ module abx_norm_scale
   logic factor_ready;
   logic value_mean;
 
-  assign value_mean = value_valid_i && value_ctx.op == OP_MEAN;
+  assign value_mean = value_valid_i && value_ctx.op == OP_MEAN && !unit_valid_q[UnitLead-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      use_mean_q <= 1'b0;
+      use_mean_q  <= 1'b0;
+      use_table_q <= 1'b0;
     end else begin
-      use_mean_q <= value_mean;
+      use_mean_q  <= value_mean;
+      use_table_q <= unit_valid_q[UnitLead-1];
     end
   end
 
@@ -203,12 +285,25 @@ module abx_norm_scale
   );
 
   scale_t use_scale;
-  logic [FactorW-1:0] lane_factor;
-  logic signed [ExpW-1:0] lane_factor_exp;
+  logic [Units-1:0][FactorW-1:0] lane_factor;
+  logic [Units-1:0][ExpW-1:0] lane_factor_exp;
 
   assign use_scale = job_scale_q[use_tag_q];
-  assign lane_factor = use_mean_q ? factor_head.factor : {use_scale.sig, 32'd0};
-  assign lane_factor_exp = use_mean_q ? factor_head.exp : use_scale.exp - ExpW'(32);
+
+  always_comb begin
+    for (int unit = 0; unit < Units; unit++) begin
+      if (use_table_q) begin
+        lane_factor[unit] = unit_product[unit];
+        lane_factor_exp[unit] = unit_exp_q[unit][1];
+      end else if (use_mean_q) begin
+        lane_factor[unit] = factor_head.factor;
+        lane_factor_exp[unit] = factor_head.exp;
+      end else begin
+        lane_factor[unit] = {use_scale.sig, 32'd0};
+        lane_factor_exp[unit] = use_scale.exp - ExpW'(32);
+      end
+    end
+  end
 
   // scaling and rounding to the output precision, INT32 output passing untouched
   logic [HalfLanes-1:0][LaneW-1:0] scaled;
@@ -226,8 +321,8 @@ module abx_norm_scale
         .bf16_i       (value_ctx.out_fmt == OUT_BF16),
         .relu_i       (value_ctx.relu),
         .x_i          (value_i[lane]),
-        .factor_i     (lane_factor),
-        .factor_exp_i (lane_factor_exp),
+        .factor_i     (lane_factor[lane/UnitLanes]),
+        .factor_exp_i (lane_factor_exp[lane/UnitLanes]),
         .factor_sign_i(use_scale.sign),
         .factor_nan_i (use_scale.is_nan),
         .factor_inf_i (use_scale.is_inf),
@@ -251,6 +346,8 @@ module abx_norm_scale
   assign result_o = narrow_q[ScaleLatency-1] ? {(HalfLanes * 16)'(0), narrowed} : scaled;
 
   `ABX_ASSERT_IMPLIES(FactorReady, use_mean_q, factor_head_valid)
+  `ABX_ASSERT_IMPLIES(UnitFactorsInStep, unit_valid_q[UnitLead-1],
+                      value_valid_i && value_ctx.op == OP_MEAN)
   `ABX_ASSERT_IMPLIES(FactorQueueRoom, factor_push, factor_ready)
   `ABX_ASSERT_IMPLIES(RecipScaleKnown, recip_valid, !$isunknown(recip_scale_q))
   `ABX_ASSERT(ScaledLanesAgree, scaled_valid == '0 || scaled_valid == '1)

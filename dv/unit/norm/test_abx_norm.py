@@ -44,8 +44,9 @@ class Stimulus:
                 "int8_scale": int8_scale, "wfrac": wfrac, "items": [],
                 "out_stride": row_bytes if out_stride is None else out_stride, "out_base": out_base}
 
-    def add_set(self, job, used, slots=None, special_rate=0.02, degree=None):
-        """One set of pool words, shared by nodes in the given row slots (short rows) or one long row."""
+    def add_set(self, job, used, slots=None, special_rate=0.02, degree=None, degrees=(1, 200)):
+        """One set of pool words, shared by nodes in the given row slots (short rows) or one long row.
+        Every node has the given degree, or one drawn from the degrees range (inclusive)."""
         chunks, slot, per_word, partials = model.row_shape(job["row_len"])
         assert 1 <= used <= partials
         if slot:
@@ -55,7 +56,7 @@ class Stimulus:
             slots = sorted(self.rng.sample(range(per_word), self.rng.randrange(1, per_word + 1))) if slot else [0]
         nodes = []
         for index in slots:
-            node_degree = degree if degree is not None else self.rng.randrange(1, 200)
+            node_degree = degree if degree is not None else self.rng.randint(*degrees)
             nodes.append((self.next_node, index * slot, node_degree))
             self.next_node += 1
         job["items"].append(("set", used, chunks, words, nodes))
@@ -150,8 +151,8 @@ def shared_piece_allowed(job):
     """Whether the job's short rows may leave several to a piece."""
     chunks, slot, _, _ = model.row_shape(job["row_len"])
     row_bytes = job["row_len"] * model.output_elem_bytes(job)
-    return (job["op"] != model.OP_MEAN and slot == job["row_len"] and row_bytes <= 32
-            and job["out_stride"] == row_bytes and job["out_base"] % row_bytes == 0)
+    return (slot == job["row_len"] and row_bytes <= 32 and job["out_stride"] == row_bytes
+            and job["out_base"] % row_bytes == 0)
 
 
 async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
@@ -388,11 +389,11 @@ async def short_rows_unpacked_stride(dut):
     stimulus = Stimulus(371)
     jobs = [stimulus.job(0, model.OP_MAX, 8, out_stride=48),
             stimulus.job(1, model.OP_SUM, 8, out_fmt=model.OUT_BF16, out_base=8),
-            stimulus.job(2, model.OP_MEAN, 8),
+            stimulus.job(2, model.OP_MEAN, 8, out_stride=64),
             stimulus.job(3, model.OP_MIN, 7)]
     for job in jobs:
         for _ in range(6):
-            stimulus.add_set(job, 1, slots=list(range(8)))
+            stimulus.add_set(job, 1, slots=list(range(8)), degrees=(1, 8))
     pieces = await run_jobs(dut, jobs, seed=372)
     assert all(count == 1 for _, count in pieces), "rows shared a piece"
 
@@ -416,6 +417,61 @@ async def short_rows_shared_pieces(dut):
                 stimulus.add_zeros(job, rng.randrange(1, 3))
     pieces = await run_jobs(dut, jobs, seed=382)
     assert any(count > 2 for _, count in pieces), "no piece held more than two rows"
+
+
+@cocotb.test()
+async def mean_rows_shared_pieces(dut):
+    """Mean rows of degree 1 to 8 share entries and pieces, each row with its own reciprocal, among
+    rows of larger degree or more partials that take the reciprocal unit and leave alone."""
+    stimulus = Stimulus(391)
+    rng = stimulus.rng
+    jobs = [stimulus.job(0, model.OP_MEAN, 8, out_fmt=model.OUT_BF16, out_base=16),
+            stimulus.job(1, model.OP_MEAN, 8, in_fmt=model.IN_INT8, out_fmt=model.OUT_FP32, int8_scale=0xBD23D70A,
+                         relu=1),
+            stimulus.job(2, model.OP_MEAN, 16, out_fmt=model.OUT_BF16),
+            stimulus.job(3, model.OP_MEAN, 8, in_fmt=model.IN_INT8, out_fmt=model.OUT_BF16, int8_scale=0x3C4CCCCD,
+                         out_base=32)]
+    for job in jobs:
+        per_word = model.row_shape(job["row_len"])[2]
+
+        # every degree of the table in every row slot, then mixed degrees
+        for degree in range(1, 9):
+            stimulus.add_set(job, 1, slots=list(range(per_word)), degree=degree)
+        for _ in range(24):
+            slots = sorted(rng.sample(range(per_word), rng.randrange(1, per_word + 1)))
+            pick = rng.random()
+            if pick < 0.7:
+                stimulus.add_set(job, 1, slots=slots, degrees=(1, 8), special_rate=0.05)
+            elif pick < 0.85:
+                stimulus.add_set(job, 1, slots=slots, degrees=(1, 12), special_rate=0.05)
+            else:
+                stimulus.add_set(job, rng.randrange(2, 9), slots=slots, degrees=(1, 8))
+            if rng.random() < 0.1:
+                stimulus.add_zeros(job, rng.randrange(1, 3))
+    pieces = await run_jobs(dut, jobs, seed=392)
+    assert any(count > 2 for _, count in pieces), "no piece held more than two rows"
+
+
+@cocotb.test()
+async def mean_bf16_rows_four_per_cycle(dut):
+    """Mean rows of degree 1 to 8 on 8-element BF16 rows leave four to a line per cycle, as sums do."""
+    stimulus = Stimulus(395)
+    job = stimulus.job(0, model.OP_MEAN, 8, out_fmt=model.OUT_BF16)
+    for _ in range(24):
+        stimulus.add_set(job, 1, slots=list(range(8)), degrees=(1, 8))
+    pieces, rows = await piece_rate(dut, job, 396)
+    assert pieces >= 0.95 and rows >= 3.8, f"{pieces:.3f} pieces and {rows:.3f} rows per cycle"
+
+
+@cocotb.test()
+async def mean_fp32_rows_two_per_cycle(dut):
+    """Degree-1 mean nodes on 8-element FP32 rows leave two to a line per cycle, as max does."""
+    stimulus = Stimulus(397)
+    job = stimulus.job(0, model.OP_MEAN, 8)
+    for _ in range(24):
+        stimulus.add_set(job, 1, slots=list(range(8)), degree=1)
+    pieces, rows = await piece_rate(dut, job, 398)
+    assert pieces >= 0.95 and rows >= 1.9, f"{pieces:.3f} pieces and {rows:.3f} rows per cycle"
 
 
 @cocotb.test()
