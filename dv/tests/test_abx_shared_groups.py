@@ -690,10 +690,10 @@ async def test_rate_sum_mean_bf16_short_rows(dut):
 
 @cocotb.test()
 async def test_rate_degree_one_fp32_rows(dut):
-    """Rows per cycle of degree-1 nodes on 8-element FP32 rows, max and sum."""
-    env = await start(dut, budget=600_000)
+    """Rows per cycle of degree-1 nodes on 8-element FP32 rows, max, sum and mean."""
+    env = await start(dut, budget=800_000)
     table = SharedTable(env, 8, IN_FP32)
-    for op, op_name in ((OP_MAX, "max"), (OP_SUM, "sum")):
+    for op, op_name in ((OP_MAX, "max"), (OP_SUM, "sum"), (OP_MEAN, "mean")):
         def make(_, op=op):
             indptr, indices = graphs.from_degrees(np.ones(1_500, np.int64), table.rows, env.rng)
             return table.job(indptr, indices, op, OUT_FP32)
