@@ -735,13 +735,13 @@ shorter than a line leave at up to one line per cycle. The reader takes up
 to four results from the head of its queue in one cycle when all of them are
 nodes of one job with one partial in use and no error, end in the same half
 of the same pool word, have consecutive node numbers, and only the last of
-them may release a word. The job must allow it as well. Its rows must fill
-their slot exactly (8 or 16 elements), an output row must be 16 or 32 bytes,
-the output stride must equal the row size, the output base must be a
-multiple of the row size, and the operation must not be mean, because the
-reciprocal unit forms one reciprocal per cycle. Each result is compared with
-the one before it as it enters the queue, and the outcome is kept as a side
-bit of its entry, so the head only chains these bits. The half word is read
+them may release a word. A mean node must also have a degree of 1 to 8. The
+job must allow it as well. Its rows must fill their slot exactly (8 or 16
+elements), an output row must be 16 or 32 bytes, the output stride must
+equal the row size, and the output base must be a multiple of the row size.
+Each result is compared with the one before it as it enters the queue, and
+the outcome is kept as a side bit of its entry, so the head only chains
+these bits. The half word is read
 once, and after the last level the 8-lane units of the rows are moved down
 to lane 0 one after another, so the entry holds the rows back to back.
 
@@ -758,6 +758,15 @@ once to the output format, with ReLU applied before the rounding. Degree-0 runs 
 expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
 per cycle, so an entry leaves as one piece in BF16 and as two in FP32 or
 INT32.
+
+A mean node of short rows with one partial and a degree of 1 to 8 takes its
+reciprocal from an 8-entry table instead, indexed by the low three bits of
+the degree and built at elaboration from the same definition. Each 8-lane
+unit of an entry has its own table read and factor multiplier, so every row
+of a shared entry is scaled by its own reciprocal in the same cycle. The
+table read starts two cycles before the entry's value reaches the scalers,
+and its factors are ready when the scalers take them. The reciprocal unit and
+its queue serve the other mean nodes.
 
 An entry of several rows is cut at line ends, so that each of its pieces
 holds whole rows of one line. The piece names its first node and gives the
@@ -780,6 +789,12 @@ lane and no stalls (``make test-unit_norm``).
      - 1.00
      - 4.00
    * - 8 FP32 elements, eight to a word, shared entries (degree-1 max)
+     - 1.00
+     - 2.00
+   * - 8 BF16 elements, eight to a word, shared entries (mean of degree 1 to 8)
+     - 1.00
+     - 4.00
+   * - 8 FP32 elements, eight to a word, shared entries (degree-1 mean)
      - 1.00
      - 2.00
    * - short rows that may not share an entry
