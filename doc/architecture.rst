@@ -1108,6 +1108,13 @@ The figures below are recomputed from the sizes above at 400 MHz.
      - 14 B per cycle of indices and 0.9 B of row pointers out of 32 B per
        cycle. At 150 cycles, 35 reads in flight of 64 and 33 lines of run-ahead
        of 64. The 64-line window covers round trips up to 292 cycles
+   * - write port and short rows
+     - one 64-byte line per cycle, so at most four 16-byte output rows
+       (8 BF16 elements) or two 32-byte rows (8 FP32 or 16 BF16 elements)
+       leave per cycle. Shared sum groups with blocks of two rows already hold
+       four degree-1 nodes of 8-lane rows or two of 16-lane rows per group, at
+       one group per cycle, and normalization takes four results per cycle, so
+       one-row blocks or eight results per cycle would raise no rate
    * - weighted sum at 3.5 edges per cycle
      - 29 B per cycle on the descriptor port, 68 reads in flight at
        150 cycles, above the 64 available, so weighted jobs reach about
