@@ -17,7 +17,7 @@ module abx_norm_scale
     input  job_tag_t                               recip_tag_i,
     input  logic                                   unit_start_i,
     input  job_tag_t                               unit_tag_i,
-    input  logic     [       Units-1:0][       2:0] unit_degree_i,
+    input  logic     [       Units-1:0][      2:0] unit_degree_i,
     input  logic                                   value_valid_i,
     input  job_tag_t                               value_tag_i,
     input  logic                                   value_last_i,
@@ -165,7 +165,7 @@ module abx_norm_scale
   // the form that the reciprocal unit hands to the node factor
   typedef struct packed {
     logic [31:0] recip;
-    logic [5:0] shift;
+    logic [5:0]  shift;
   } small_recip_t;
 
   typedef small_recip_t [7:0] small_table_t;
@@ -178,7 +178,7 @@ module abx_norm_scale
       longint unsigned recip;
       small_recip_t entry;
       degree = (index == 0) ? 8 : longint'(index);
-      log2 = 0;
+      log2   = 0;
       for (int bit_index = 1; bit_index < 4; bit_index++) begin
         if ((degree >> bit_index) != 0) begin
           log2 = longint'(bit_index);
@@ -216,8 +216,8 @@ module abx_norm_scale
   always_ff @(posedge clk_i) begin
     unit_scale_q <= job_scale_q[unit_tag_i];
     for (int unit = 0; unit < Units; unit++) begin
-      unit_recip_q[unit] <= SmallRecips[unit_degree_i[unit]].recip;
-      unit_shift_q[unit] <= SmallRecips[unit_degree_i[unit]].shift;
+      unit_recip_q[unit]  <= SmallRecips[unit_degree_i[unit]].recip;
+      unit_shift_q[unit]  <= SmallRecips[unit_degree_i[unit]].shift;
       unit_exp_q[unit][0] <= unit_scale_q.exp - ExpW'(unit_shift_q[unit]);
       unit_exp_q[unit][1] <= unit_exp_q[unit][0];
     end

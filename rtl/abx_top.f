@@ -37,6 +37,8 @@ abx_reduce_tree.sv
 abx_reduce_blocks.sv
 abx_reduce_queue.sv
 abx_reduce.sv
+abx_norm_pack_intake.sv
+abx_norm_pack_combine.sv
 abx_norm_pack_out.sv
 abx_norm_scale.sv
 abx_norm_pack.sv

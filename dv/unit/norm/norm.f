@@ -9,6 +9,8 @@
 ../../../rtl/arith/abx_fp32_scale.sv
 ../../../rtl/abx_degree_recip.sv
 ../../../rtl/abx_reduce_queue.sv
+../../../rtl/abx_norm_pack_intake.sv
+../../../rtl/abx_norm_pack_combine.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_scale.sv
 ../../../rtl/abx_norm_pack.sv

@@ -14,6 +14,8 @@
 ../../../rtl/abx_reduce_blocks.sv
 ../../../rtl/abx_reduce_queue.sv
 ../../../rtl/abx_reduce.sv
+../../../rtl/abx_norm_pack_intake.sv
+../../../rtl/abx_norm_pack_combine.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_scale.sv
 ../../../rtl/abx_norm_pack.sv
