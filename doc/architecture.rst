@@ -824,13 +824,13 @@ shorter than a line leave at up to one line per cycle. The reader takes up
 to four results from the head of its queue in one cycle when all of them are
 nodes of one job with one partial in use and no error, end in the same half
 of the same pool word, have consecutive node numbers, and only the last of
-them may release a word. The job must allow it as well. Its rows must fill
-their slot exactly (8 or 16 elements), an output row must be 16 or 32 bytes,
-the output stride must equal the row size, the output base must be a
-multiple of the row size, and the operation must not be mean, because the
-reciprocal unit forms one reciprocal per cycle. Each result is compared with
-the one before it as it enters the queue, and the outcome is kept as a side
-bit of its entry, so the head only chains these bits. The half word is read
+them may release a word. A mean node must also have a degree of 1 to 8. The
+job must allow it as well. Its rows must fill their slot exactly (8 or 16
+elements), an output row must be 16 or 32 bytes, the output stride must
+equal the row size, and the output base must be a multiple of the row size.
+Each result is compared with the one before it as it enters the queue, and
+the outcome is kept as a side bit of its entry, so the head only chains
+these bits. The half word is read
 once, and after the last level the 8-lane units of the rows are moved down
 to lane 0 one after another, so the entry holds the rows back to back.
 
@@ -847,6 +847,15 @@ once to the output format, with ReLU applied before the rounding. Degree-0 runs 
 expanded into zero rows. The queue emits output pieces of up to 64 bytes, one
 per cycle, so an entry leaves as one piece in BF16 and as two in FP32 or
 INT32.
+
+A mean node of short rows with one partial and a degree of 1 to 8 takes its
+reciprocal from an 8-entry table instead, indexed by the low three bits of
+the degree and built at elaboration from the same definition. Each 8-lane
+unit of an entry has its own table read and factor multiplier, so every row
+of a shared entry is scaled by its own reciprocal in the same cycle. The
+table read starts two cycles before the entry's value reaches the scalers,
+and its factors are ready when the scalers take them. The reciprocal unit and
+its queue serve the other mean nodes.
 
 An entry of several rows is cut at line ends, so that each of its pieces
 holds whole rows of one line. The piece names its first node and gives the
@@ -869,6 +878,12 @@ lane and no stalls (``make test-unit_norm``).
      - 1.00
      - 4.00
    * - 8 FP32 elements, eight to a word, shared entries (degree-1 max)
+     - 1.00
+     - 2.00
+   * - 8 BF16 elements, eight to a word, shared entries (mean of degree 1 to 8)
+     - 1.00
+     - 4.00
+   * - 8 FP32 elements, eight to a word, shared entries (degree-1 mean)
      - 1.00
      - 2.00
    * - short rows that may not share an entry
@@ -1207,6 +1222,13 @@ The figures below are recomputed from the sizes above at 400 MHz.
      - 14 B per cycle of indices and 0.9 B of row pointers out of 32 B per
        cycle. At 150 cycles, 35 reads in flight of 64 and 33 lines of run-ahead
        of 64. The 64-line window covers round trips up to 292 cycles
+   * - write port and short rows
+     - one 64-byte line per cycle, so at most four 16-byte output rows
+       (8 BF16 elements) or two 32-byte rows (8 FP32 or 16 BF16 elements)
+       leave per cycle. Shared sum groups with blocks of two rows already hold
+       four degree-1 nodes of 8-lane rows or two of 16-lane rows per group, at
+       one group per cycle, and normalization takes four results per cycle, so
+       one-row blocks or eight results per cycle would raise no rate
    * - weighted sum at 3.5 edges per cycle
      - 29 B per cycle on the descriptor port, 68 reads in flight at
        150 cycles, above the 64 available, so weighted jobs reach about
