@@ -917,9 +917,12 @@ module abx_reduce
     end
   end
 
+  // the pushes are registered in the queue, which keeps the result selection
+  // off the entry write
   abx_reduce_queue #(
-      .Depth (NodeQueueDepth),
-      .Pushes(Results)
+      .Depth  (NodeQueueDepth),
+      .Pushes (Results),
+      .PushReg(1'b1)
   ) u_node_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
