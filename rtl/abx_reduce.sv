@@ -32,6 +32,22 @@ module abx_reduce
   localparam int unsigned FillLatency = 3;
   localparam int unsigned SlotLanes = 32;
 
+  // group input, registered both ways so that no port path enters the issue logic
+  logic grp_valid;
+  lane_group_t grp;
+  logic accept;
+
+  abx_reduce_skid u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (grp_valid_i),
+      .in_ready_o (grp_ready_o),
+      .in_i       (grp_i),
+      .out_valid_o(grp_valid),
+      .out_ready_i(accept),
+      .out_o      (grp)
+  );
+
   typedef struct packed {
     logic valid;
     logic has_data;
@@ -146,23 +162,23 @@ module abx_reduce
   err_e in_err;
   edge_idx_t in_err_edge;
 
-  assign ctx = job_info_q[grp_i.info.tag];
-  assign in_data = grp_i.kind != GRP_MARKER;
+  assign ctx = job_info_q[grp.info.tag];
+  assign in_data = grp.kind != GRP_MARKER;
   assign in_levels = ctx.levels;
   assign in_weighted = ctx.weighted;
   assign in_kind = ctx.kind;
   assign in_fill = ctx.fill;
-  assign in_pack = ctx.pack && grp_i.kind == GRP_SHORT;
+  assign in_pack = ctx.pack && grp.kind == GRP_SHORT;
   // a short group that also closes a marker holds the marker's facts in info. the
   // select leaves out the job lookup to keep it off the ready path, as a filled
   // group reserves nothing whatever it picks
-  assign lead_info = (grp_i.kind == GRP_SHORT && grp_i.marker_tail) ? grp_i.row_info[0]
-                                                                     : grp_i.info;
-  assign in_err = in_pack ? lead_err : grp_i.err;
-  assign in_err_edge = in_pack ? lead_err_edge : grp_i.err_edge;
+  assign lead_info = (grp.kind == GRP_SHORT && grp.marker_tail) ? grp.row_info[0]
+                                                                     : grp.info;
+  assign in_err = in_pack ? lead_err : grp.err;
+  assign in_err_edge = in_pack ? lead_err_edge : grp.err_edge;
   assign in_chunks = ctx.chunks;
   assign in_partials = ctx.partials;
-  assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp_i.chunk);
+  assign in_expected = (in_levels != 2'd0) ? '1 : chunk_mask(ctx.row_len, grp.chunk);
 
   // partials in use, min(P, G) with G the node's group count
   always_comb begin
@@ -178,7 +194,7 @@ module abx_reduce
 
   assign in_words = 7'(in_used) * 7'(in_chunks);
   assign in_reserves = !in_fill && lead_info.kind == ITEM_NODE && lead_info.degree != '0
-      && !(grp_i.kind == GRP_MARKER && grp_i.node_last);
+      && !(grp.kind == GRP_MARKER && grp.node_last);
 
   // open node
   logic node_open_q;
@@ -219,11 +235,11 @@ module abx_reduce
   assign eff_err_edge = (!starting && node_err_q != ERR_NONE) ? node_err_edge_q : in_err_edge;
   assign room = !starting || !in_reserves || (free_q >= in_words);
 
-  assign same_chunk = grp_i.kind == GRP_LONG && pend_q.group == grp_i.group
-      && pend_q.chunk == grp_i.chunk;
-  assign merged_mask = pend_mask_q | grp_i.lane_valid;
+  assign same_chunk = grp.kind == GRP_LONG && pend_q.group == grp.group
+      && pend_q.chunk == grp.chunk;
+  assign merged_mask = pend_mask_q | grp.lane_valid;
   assign merged_complete = (merged_mask & in_expected) == in_expected;
-  assign alone_complete = (grp_i.lane_valid & in_expected) == in_expected;
+  assign alone_complete = (grp.lane_valid & in_expected) == in_expected;
 
   // path of the ops between issue and the accumulator
   logic path_weighted_q;
@@ -277,9 +293,9 @@ module abx_reduce
     err_e err;
     edge_idx_t err_edge;
     logic [ResultsW-1:0] last_end;
-    fill_rows = (grp_i.kind == GRP_SHORT) ? grp_i.row_valid : '0;
-    fill_ends = fill_rows & grp_i.row_end;
-    fill_marker = grp_i.kind == GRP_MARKER || grp_i.marker_tail;
+    fill_rows = (grp.kind == GRP_SHORT) ? grp.row_valid : '0;
+    fill_ends = fill_rows & grp.row_end;
+    fill_marker = grp.kind == GRP_MARKER || grp.marker_tail;
     fill_word = fill_ends != '0;
     open = fill_open_q;
     err = fill_err_q;
@@ -295,13 +311,13 @@ module abx_reduce
           err = ERR_NONE;
           err_edge = '0;
         end
-        if (err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
-          err = grp_i.row_err[row];
-          err_edge = grp_i.row_err_edge[row];
+        if (err == ERR_NONE && grp.row_err[row] != ERR_NONE) begin
+          err = grp.row_err[row];
+          err_edge = grp.row_err_edge[row];
         end
         open = !fill_ends[row];
         if (fill_ends[row]) begin
-          fill_results[fill_count].info = grp_i.row_info[row];
+          fill_results[fill_count].info = grp.row_info[row];
           fill_results[fill_count].pool_base = alloc_q;
           fill_results[fill_count].lane_base = 6'(row * 32'(ctx.row_slot));
           fill_results[fill_count].partials_used = 4'd1;
@@ -318,13 +334,13 @@ module abx_reduce
 
     // a marker closes the open node and reports its first error
     if (fill_marker) begin
-      fill_results[fill_count].info = grp_i.info;
+      fill_results[fill_count].info = grp.info;
       if (open && err != ERR_NONE) begin
         fill_results[fill_count].err = err;
         fill_results[fill_count].err_edge = err_edge;
       end else begin
-        fill_results[fill_count].err = grp_i.err;
-        fill_results[fill_count].err_edge = grp_i.err_edge;
+        fill_results[fill_count].err = grp.err;
+        fill_results[fill_count].err_edge = grp.err_edge;
       end
       fill_count = fill_count + 1'b1;
       open = 1'b0;
@@ -356,13 +372,13 @@ module abx_reduce
     pack_blocks = '0;
     pack_blocks[0] = in_levels;
     for (int row = 0; row < MaxRowsPerGroup; row++) begin
-      if (grp_i.row_valid[row]) begin
+      if (grp.row_valid[row]) begin
         if (!lead_done) begin
-          if (lead_err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
-            lead_err = grp_i.row_err[row];
-            lead_err_edge = grp_i.row_err_edge[row];
+          if (lead_err == ERR_NONE && grp.row_err[row] != ERR_NONE) begin
+            lead_err = grp.row_err[row];
+            lead_err_edge = grp.row_err_edge[row];
           end
-          if (grp_i.row_end[row]) begin
+          if (grp.row_end[row]) begin
             lead_done = 1'b1;
             pack_blocks[0] = block_level(4'(row) + 4'd1);
           end
@@ -371,7 +387,7 @@ module abx_reduce
             open = 1'b1;
             start = 4'(row);
           end
-          if (grp_i.row_end[row]) begin
+          if (grp.row_end[row]) begin
             pack_blocks[start[2:0]] = block_level(4'(row) - start + 4'd1);
             pack_followers = pack_followers + 1'b1;
             open = 1'b0;
@@ -379,11 +395,11 @@ module abx_reduce
         end
       end
     end
-    pack_count = pack_followers + ResultsW'(grp_i.node_last) + ResultsW'(grp_i.marker_tail);
+    pack_count = pack_followers + ResultsW'(grp.node_last) + ResultsW'(grp.marker_tail);
   end
 
   assign results_fit = in_pack ? 32'(pack_count) <= 32'(queue_free)
-                               : (!grp_i.node_last || queue_ready);
+                               : (!grp.node_last || queue_ready);
 
   // decision
   typedef enum logic [1:0] {
@@ -394,26 +410,25 @@ module abx_reduce
   } action_e;
 
   action_e action;
-  logic accept;
 
   always_comb begin
     action = ACT_NONE;
     if (pend_valid_q) begin
-      if (grp_valid_i && same_chunk) begin
-        if (merged_complete || grp_i.node_last) begin
+      if (grp_valid && same_chunk) begin
+        if (merged_complete || grp.node_last) begin
           action = (in_path_ok && results_fit) ? ACT_ISSUE : ACT_NONE;
         end else begin
           action = ACT_HOLD;
         end
-      end else if (grp_valid_i) begin
+      end else if (grp_valid) begin
         action = pend_path_ok ? ACT_FLUSH : ACT_NONE;
       end
-    end else if (grp_valid_i && in_fill) begin
+    end else if (grp_valid && in_fill) begin
       action = (fill_room && in_path_ok) ? ACT_ISSUE : ACT_NONE;
-    end else if (grp_valid_i && room) begin
-      if (grp_i.kind == GRP_LONG && !alone_complete && !grp_i.node_last) begin
+    end else if (grp_valid && room) begin
+      if (grp.kind == GRP_LONG && !alone_complete && !grp.node_last) begin
         action = ACT_HOLD;
-      end else if (grp_i.kind == GRP_MARKER && !grp_i.node_last) begin
+      end else if (grp.kind == GRP_MARKER && !grp.node_last) begin
         action = ACT_HOLD;
       end else begin
         action = (in_path_ok && results_fit) ? ACT_ISSUE : ACT_NONE;
@@ -422,7 +437,6 @@ module abx_reduce
   end
 
   assign accept = action == ACT_HOLD || action == ACT_ISSUE;
-  assign grp_ready_o = accept;
 
   // op being issued
   grp_kind_e op_src_kind;
@@ -438,22 +452,22 @@ module abx_reduce
   logic op_last;
   logic op_fill;
 
-  assign op_src_kind = (action == ACT_FLUSH) ? pend_q.kind : grp_i.kind;
-  assign op_src_group = (action == ACT_FLUSH) ? pend_q.group : grp_i.group;
-  assign op_src_chunk = (action == ACT_FLUSH) ? pend_q.chunk : grp_i.chunk;
-  assign op_src_rows = (action == ACT_FLUSH) ? pend_q.row_valid : grp_i.row_valid;
-  assign op_src_weight = (action == ACT_FLUSH) ? pend_q.weight : grp_i.weight;
+  assign op_src_kind = (action == ACT_FLUSH) ? pend_q.kind : grp.kind;
+  assign op_src_group = (action == ACT_FLUSH) ? pend_q.group : grp.group;
+  assign op_src_chunk = (action == ACT_FLUSH) ? pend_q.chunk : grp.chunk;
+  assign op_src_rows = (action == ACT_FLUSH) ? pend_q.row_valid : grp.row_valid;
+  assign op_src_weight = (action == ACT_FLUSH) ? pend_q.weight : grp.weight;
   assign op_base = (action == ACT_FLUSH) ? node_base_q : eff_base;
   assign op_fill = action == ACT_ISSUE && in_fill;
   assign op_data = op_fill ? fill_rows != '0 : op_src_kind != GRP_MARKER && eff_used != '0;
-  assign op_last = action == ACT_ISSUE && !in_fill && grp_i.node_last;
+  assign op_last = action == ACT_ISSUE && !in_fill && grp.node_last;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge
     always_comb begin
-      if (action == ACT_FLUSH || (pend_valid_q && !grp_i.lane_valid[lane])) begin
+      if (action == ACT_FLUSH || (pend_valid_q && !grp.lane_valid[lane])) begin
         op_lanes[lane] = pend_q.lanes[lane];
       end else begin
-        op_lanes[lane] = grp_i.lanes[lane];
+        op_lanes[lane] = grp.lanes[lane];
       end
     end
   end
@@ -496,11 +510,11 @@ module abx_reduce
     err = ERR_NONE;
     err_edge = '0;
     for (int row = 0; row < MaxRowsPerGroup; row++) begin
-      if (grp_i.row_valid[row]) begin
+      if (grp.row_valid[row]) begin
         if (!lead_done) begin
-          lead_done = grp_i.row_end[row];
+          lead_done = grp.row_end[row];
           if (lead_done) begin
-            pack_results[0].info = grp_i.row_info[row];
+            pack_results[0].info = grp.row_info[row];
           end
         end else begin
           if (!open) begin
@@ -509,12 +523,12 @@ module abx_reduce
             err = ERR_NONE;
             err_edge = '0;
           end
-          if (err == ERR_NONE && grp_i.row_err[row] != ERR_NONE) begin
-            err = grp_i.row_err[row];
-            err_edge = grp_i.row_err_edge[row];
+          if (err == ERR_NONE && grp.row_err[row] != ERR_NONE) begin
+            err = grp.row_err[row];
+            err_edge = grp.row_err_edge[row];
           end
-          if (grp_i.row_end[row]) begin
-            pack_results[count].info = grp_i.row_info[row];
+          if (grp.row_end[row]) begin
+            pack_results[count].info = grp.row_info[row];
             pack_results[count].pool_base = op_word;
             pack_results[count].lane_base = 6'(32'(start) * 32'(ctx.row_slot));
             pack_results[count].partials_used = 4'd1;
@@ -528,10 +542,10 @@ module abx_reduce
       end
     end
     // a marker closes a follower cut short and reports its first error
-    if (grp_i.marker_tail) begin
-      pack_results[count].info = grp_i.info;
-      pack_results[count].err = (open && err != ERR_NONE) ? err : grp_i.err;
-      pack_results[count].err_edge = (open && err != ERR_NONE) ? err_edge : grp_i.err_edge;
+    if (grp.marker_tail) begin
+      pack_results[count].info = grp.info;
+      pack_results[count].err = (open && err != ERR_NONE) ? err : grp.err;
+      pack_results[count].err_edge = (open && err != ERR_NONE) ? err_edge : grp.err_edge;
     end
   end
 
@@ -618,16 +632,16 @@ module abx_reduce
       end
 
       if (accept && !in_fill) begin
-        node_open_q <= !grp_i.node_last;
+        node_open_q <= !grp.node_last;
         node_base_q <= eff_base;
         node_used_q <= eff_used;
         node_err_q <= eff_err;
         node_err_edge_q <= eff_err_edge;
       end
 
-      if (action == ACT_HOLD && grp_i.kind == GRP_LONG) begin
+      if (action == ACT_HOLD && grp.kind == GRP_LONG) begin
         pend_valid_q <= 1'b1;
-        pend_mask_q  <= pend_valid_q ? merged_mask : grp_i.lane_valid;
+        pend_mask_q  <= pend_valid_q ? merged_mask : grp.lane_valid;
       end else if (action == ACT_ISSUE || action == ACT_FLUSH) begin
         pend_valid_q <= 1'b0;
         pend_mask_q  <= '0;
@@ -647,13 +661,13 @@ module abx_reduce
   logic [Lanes-1:0][LaneW-1:0] op_lanes_merge_hold;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_hold
-    assign op_lanes_merge_hold[lane] = grp_i.lane_valid[lane] ? grp_i.lanes[lane]
+    assign op_lanes_merge_hold[lane] = grp.lane_valid[lane] ? grp.lanes[lane]
                                                               : pend_q.lanes[lane];
   end
 
   always_ff @(posedge clk_i) begin
-    if (action == ACT_HOLD && grp_i.kind == GRP_LONG) begin
-      pend_q <= grp_i;
+    if (action == ACT_HOLD && grp.kind == GRP_LONG) begin
+      pend_q <= grp;
       if (pend_valid_q) begin
         pend_q.lanes <= op_lanes_merge_hold;
       end
@@ -906,7 +920,7 @@ module abx_reduce
       queue_push_data  = pack_results;
       queue_push_count = pack_count;
     end else if (op_last) begin
-      queue_push_data[0].info = grp_i.info;
+      queue_push_data[0].info = grp.info;
       queue_push_data[0].pool_base = eff_base;
       queue_push_data[0].partials_used = eff_used;
       queue_push_data[0].lane_base = '0;
@@ -963,7 +977,7 @@ module abx_reduce
 
   always_comb begin
     events_o = '0;
-    events_o.tree_busy = grp_valid_i && grp_ready_o && in_data;
+    events_o.tree_busy = grp_valid && accept && in_data;
   end
 
   // a partial must never be read while its previous update is still in the adders
@@ -978,9 +992,9 @@ module abx_reduce
     end
   end
 
-  `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid_i)
-  `ABX_ASSERT_IMPLIES(JobInfoCurrent, grp_valid_i,
-                      ctx == job_info_of(job_ctx_i[grp_i.info.tag]))
+  `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid)
+  `ABX_ASSERT_IMPLIES(JobInfoCurrent, grp_valid,
+                      ctx == job_info_of(job_ctx_i[grp.info.tag]))
   `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
   `ABX_ASSERT_NEVER(NodeReadyGaps, ((node_ready_i + 1'b1) & node_ready_i) != '0)
@@ -995,11 +1009,11 @@ module abx_reduce
   `ABX_ASSERT_IMPLIES(FillRowsFromZero, op_fill, ((fill_rows + 8'd1) & fill_rows) == '0)
   `ABX_ASSERT_IMPLIES(FillJoinHasValue, acc_in.valid && acc_in.joins, acc_in.rows[0])
   `ABX_ASSERT_IMPLIES(FlushOnlyOnError, action == ACT_FLUSH,
-                      pend_q.err != ERR_NONE || grp_i.err != ERR_NONE || node_err_q != ERR_NONE)
-  `ABX_ASSERT_IMPLIES(ChunkInRange, grp_valid_i && grp_i.kind == GRP_LONG,
-                      5'(grp_i.chunk) < in_chunks || in_chunks == 5'd16)
-  `ABX_ASSERT_IMPLIES(LanesWithinRow, grp_valid_i && grp_i.kind == GRP_LONG,
-                      (grp_i.lane_valid & ~in_expected) == '0)
+                      pend_q.err != ERR_NONE || grp.err != ERR_NONE || node_err_q != ERR_NONE)
+  `ABX_ASSERT_IMPLIES(ChunkInRange, grp_valid && grp.kind == GRP_LONG,
+                      5'(grp.chunk) < in_chunks || in_chunks == 5'd16)
+  `ABX_ASSERT_IMPLIES(LanesWithinRow, grp_valid && grp.kind == GRP_LONG,
+                      (grp.lane_valid & ~in_expected) == '0)
   `ABX_ASSERT_IMPLIES(GroupWithinPartials, issue && !op_fill && op_data && eff_err == ERR_NONE,
                       (op_src_group < 32'(in_partials)) == op_first)
   `ABX_ASSERT_IMPLIES(DataHasWords,
@@ -1018,14 +1032,14 @@ module abx_reduce
   `ABX_ASSERT_IMPLIES(SharedWordFirstWrite, action == ACT_ISSUE && in_pack && pack_followers != '0,
                       op_first && op_word == eff_base + PoolAddrW'(eff_used) - 1'b1)
   `ABX_ASSERT_IMPLIES(FollowersAfterEnd, action == ACT_ISSUE && in_pack && pack_followers != '0,
-                      grp_i.node_last)
+                      grp.node_last)
   for (genvar row = 0; row < MaxRowsPerGroup; row++) begin : g_block_check
     `ABX_ASSERT_IMPLIES(BlockWithinTree, acc_in.valid && acc_in.pack,
                         acc_in.blocks[row] <= path_levels_q)
   end
   `ABX_COVER(HalfChunkMerged, action == ACT_ISSUE && pend_valid_q)
   `ABX_COVER(PackedFollowers, action == ACT_ISSUE && in_pack && pack_followers > ResultsW'(1))
-  `ABX_COVER(PackedMarkerTail, action == ACT_ISSUE && in_pack && grp_i.marker_tail)
+  `ABX_COVER(PackedMarkerTail, action == ACT_ISSUE && in_pack && grp.marker_tail)
   `ABX_COVER(FillSeveralNodes, op_fill && fill_count > ResultsW'(2))
   `ABX_COVER(FillJoinEnds, acc_in.valid && acc_in.joins && acc_in.ends != '0)
 

@@ -36,6 +36,7 @@ abx_reduce_scan.sv
 abx_reduce_tree.sv
 abx_reduce_blocks.sv
 abx_reduce_queue.sv
+abx_reduce_skid.sv
 abx_reduce.sv
 abx_norm_pack_out.sv
 abx_norm_scale.sv

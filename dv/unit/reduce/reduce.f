@@ -13,6 +13,7 @@
 ../../../rtl/abx_reduce_tree.sv
 ../../../rtl/abx_reduce_blocks.sv
 ../../../rtl/abx_reduce_queue.sv
+../../../rtl/abx_reduce_skid.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_out.sv
 ../../../rtl/abx_norm_scale.sv
