@@ -675,10 +675,15 @@ its last row (``r * S``) and one partial, and the last of them carries the
 release of the word. A node thus costs one pool write and one read whatever
 its degree, and a node that continues takes no word until it ends.
 
+Groups enter through a two-entry skid buffer, so the ready toward unpack is a
+register and no path from the group port reaches the issue logic. A group
+spends one cycle more in the unit and the rate is unchanged.
+
 Node results wait in a queue of 32 that takes up to nine results per cycle
 (one per node ending in the group and one for a marker) and offers the first
-four to normalization once the writes of their groups have landed. An op
-counts as pending until it lands. A data op whose path (weights, tree depth
+four to normalization once the writes of their groups have landed. The
+results of an issued group are registered once before they are written into
+the queue entries. An op counts as pending until it lands. A data op whose path (weights, tree depth
 or scan) differs from the ops in flight waits until they have landed, so
 the accumulate stage of the sums and the end of the scan never write the
 pool in the same cycle. Results pass to normalization in order, up to four
@@ -686,6 +691,18 @@ per cycle on lanes that are valid from lane 0 up, with markers and failed
 nodes passing as results too. Normalization asserts ready on as many lanes
 as its own queue has room for, from lane 0 up, so the lanes taken are always
 the first ones.
+
+A group is accepted only when every result that it will push fits in the
+free entries of the queue, and a filled group that takes a pool word only
+when a word is free. The free count drops when results are pushed at issue,
+registered pushes included, and rises only when normalization takes results.
+A group that does not fit waits at the input whole, so no result is pushed in
+part or lost. Every result in the queue belongs to an ended node whose ops
+are issued and land at most 22 cycles later, so the queue drains whenever
+normalization takes results, whatever waits behind it. A burst of degree-1
+max or min nodes on 8-lane rows (eight results per group) fills the queue
+with four groups while they are in the scan, and then holds unpack back until
+results leave.
 
 .. list-table::
    :header-rows: 1

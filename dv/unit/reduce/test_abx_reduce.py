@@ -305,7 +305,7 @@ def expectations(job, aborted=False):
     return rows, end
 
 
-async def run_jobs(dut, jobs, seed, aborted_tags=(), bubble_rate=0.2, stall_rate=0.3):
+async def run_jobs(dut, jobs, seed, aborted_tags=(), bubble_rate=0.2, stall_rate=0.3, hold_cycles=0):
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
     by_tag = {}
@@ -329,6 +329,7 @@ async def run_jobs(dut, jobs, seed, aborted_tags=(), bubble_rate=0.2, stall_rate
     index = 0
     idle = 0
     offered = False
+    cycle = 0
     while len(ends) < len(jobs):
         await FallingEdge(dut.clk_i)
         # a group once offered stays offered until it is taken
@@ -338,7 +339,8 @@ async def run_jobs(dut, jobs, seed, aborted_tags=(), bubble_rate=0.2, stall_rate
             for name in PIECE_PORTS:
                 getattr(dut, name).value = pieces[index].get(name, 0)
         dut.grp_valid_i.value = int(driving)
-        dut.out_ready_i.value = int(rng.random() >= stall_rate)
+        dut.out_ready_i.value = int(cycle >= hold_cycles and rng.random() >= stall_rate)
+        cycle += 1
         await ReadOnly()
         if driving and int(dut.grp_ready_o.value):
             index += 1
@@ -645,3 +647,40 @@ async def packed_sums_at_full_rate(dut):
             stimulus.job(1, model.OP_WSUM, 16, degrees(rng, 60, 3), special_rate=0.1),
             stimulus.job(2, model.OP_MEAN, 4, degrees(rng, 60, 6), special_rate=0.1)]
     await run_jobs(dut, jobs, seed=262, bubble_rate=0.0, stall_rate=0.0)
+
+
+@cocotb.test()
+async def node_queue_burst_output_held(dut):
+    """Degree-1 max and min nodes on 8 and 16-lane rows, up to eight results a group, sent back
+    to back while the output is held. The node-result queue must fill and hold the groups back,
+    and every result must arrive once the output is let go."""
+    stimulus = Stimulus(271)
+    jobs = [stimulus.job(0, model.OP_MAX, 8, [1] * 96, special_rate=0.1, zero_runs={37: 1, 64: 2}),
+            stimulus.job(1, model.OP_MIN, 16, [1] * 60, special_rate=0.1, zero_runs={5: 1}),
+            stimulus.job(2, model.OP_MIN, 8, [1] * 30 + [2, 1, 3] + [1] * 30, special_rate=0.1,
+                         error_node=50),
+            stimulus.job(3, model.OP_MAX, 16, [1] * 40, in_fmt=model.IN_BF16, out_fmt=model.OUT_BF16,
+                         special_rate=0.1)]
+    hold = 600
+    seen = {"least_free": 32, "refused": 0}
+
+    async def watch():
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if not int(dut.rst_ni.value):
+                continue
+            cycle += 1
+            if cycle < hold:
+                seen["least_free"] = min(seen["least_free"], int(dut.node_queue_free.value))
+                if int(dut.grp_valid_i.value) and not int(dut.grp_ready_o.value):
+                    seen["refused"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    await run_jobs(dut, jobs, seed=272, bubble_rate=0.0, stall_rate=0.3, hold_cycles=hold)
+    watcher.cancel()
+    dut._log.info("least free queue entries %d, groups refused on %d held cycles", seen["least_free"],
+                  seen["refused"])
+    assert seen["least_free"] < 8, f"the queue kept {seen['least_free']} free entries while held"
+    assert seen["refused"] > hold // 2, f"groups refused on only {seen['refused']} of {hold} cycles"
