@@ -704,6 +704,14 @@ max or min nodes on 8-lane rows (eight results per group) fills the queue
 with four groups while they are in the scan, and then holds unpack back until
 results leave.
 
+The modules follow the stages. ``abx_reduce_skid`` holds the group input,
+``abx_reduce_issue`` admits groups, keeps the pool count and forms the ops,
+and ``abx_reduce_results`` forms the node results of each group.
+``abx_reduce_accum`` holds the tree (``abx_reduce_tree`` with
+``abx_reduce_scan`` and ``abx_reduce_blocks``), the accumulate stage, the
+open value and both pool copies, and ``abx_reduce_queue`` holds the node
+results.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76

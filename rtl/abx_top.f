@@ -32,11 +32,15 @@ abx_neighbor_reorder.sv
 abx_unpack_lane.sv
 abx_unpack_merge.sv
 abx_unpack.sv
+abx_reduce_pkg.sv
 abx_reduce_scan.sv
 abx_reduce_tree.sv
 abx_reduce_blocks.sv
 abx_reduce_queue.sv
 abx_reduce_skid.sv
+abx_reduce_results.sv
+abx_reduce_issue.sv
+abx_reduce_accum.sv
 abx_reduce.sv
 abx_norm_pack_out.sv
 abx_norm_scale.sv

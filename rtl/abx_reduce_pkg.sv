@@ -1,0 +1,119 @@
+package abx_reduce_pkg;
+  import abx_pkg::*;
+
+  localparam int unsigned PoolAddrW = 6;
+  localparam int unsigned Results = MaxRowsPerGroup + 1;
+  localparam int unsigned ResultsW = $clog2(Results + 1);
+  localparam int unsigned NodeQueueDepth = 32;
+  localparam int unsigned NodeQueueCountW = $clog2(NodeQueueDepth + 1);
+
+  // op facts that travel with the data from issue to the pool write
+  typedef struct packed {
+    logic valid;
+    logic has_data;
+    logic first;
+    logic fill;
+    logic joins;
+    logic write;
+    logic [MaxRowsPerGroup-1:0] rows;
+    logic [MaxRowsPerGroup-1:0] ends;
+    logic [ResultsW-1:0] results;
+    logic [PoolAddrW-1:0] word;
+    logic [2:0] kind;
+    logic pack;
+    logic [MaxRowsPerGroup-1:0][1:0] blocks;
+  } acc_meta_t;
+
+  // job facts, decoded a cycle ahead for every tag
+  typedef struct packed {
+    logic [1:0] levels;
+    logic weighted;
+    logic [2:0] kind;
+    logic fill;
+    logic pack;
+    logic [4:0] chunks;
+    logic [3:0] partials;
+    logic [RowLenW-1:0] row_len;
+    logic [5:0] row_slot;
+    logic [3:0] wfrac;
+  } job_info_t;
+
+  typedef struct packed {
+    err_e err;
+    edge_idx_t edge_num;
+  } first_err_t;
+
+  // tree levels of a short-row job, 0 for long rows
+  function automatic logic [1:0] tree_levels(input logic [5:0] row_slot);
+    unique case (row_slot)
+      6'd32: return 2'd1;
+      6'd16: return 2'd2;
+      6'd8: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
+  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
+    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
+  endfunction
+
+  // tree level that closes a block of r rows
+  function automatic logic [1:0] block_level(input logic [3:0] rows);
+    if (rows <= 4'd2) return 2'd1;
+    if (rows <= 4'd4) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic [Lanes-1:0] chunk_mask(input logic [RowLenW-1:0] row_len,
+                                                  input logic [3:0] chunk);
+    logic [RowLenW-1:0] remaining;
+    remaining = row_len - {chunk, 6'd0};
+    if (remaining >= RowLenW'(Lanes)) begin
+      return '1;
+    end
+    return (Lanes'(1) << remaining) - Lanes'(1);
+  endfunction
+
+  // waiver: only the row shape, the operation and the weight format of a job are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic job_info_t job_info_of(input job_ctx_t job);
+    job_info_t info;
+    info.levels = tree_levels(job.row_slot);
+    info.weighted = job.op == OP_WSUM;
+    info.kind = lane_kind_of(job.op, job.in_fmt);
+    info.fill = fills_groups(job.row_slot, job.op);
+    info.pack = packs_groups(job.row_slot, job.op);
+    info.chunks = (info.levels != 2'd0) ? 5'd1 : job.chunks;
+    info.partials = job.partials;
+    info.row_len = job.row_len;
+    info.row_slot = job.row_slot;
+    info.wfrac = job.wfrac;
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // first error of every row's node up to and including the row. a node starts
+  // after a row that ends one, and the first continues the carried node
+  function automatic first_err_t [MaxRowsPerGroup-1:0] node_errors(
+      input logic [MaxRowsPerGroup-1:0] rows, input logic [MaxRowsPerGroup-1:0] ends,
+      input err_e [MaxRowsPerGroup-1:0] row_err,
+      input edge_idx_t [MaxRowsPerGroup-1:0] row_err_edge, input first_err_t carried);
+    first_err_t [MaxRowsPerGroup-1:0] seen;
+    first_err_t err;
+    err = carried;
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      if (rows[row] && err.err == ERR_NONE && row_err[row] != ERR_NONE) begin
+        err.err = row_err[row];
+        err.edge_num = row_err_edge[row];
+      end
+      seen[row] = err;
+      if (rows[row] && ends[row]) begin
+        err.err = ERR_NONE;
+        err.edge_num = '0;
+      end
+    end
+    return seen;
+  endfunction
+
+endpackage
