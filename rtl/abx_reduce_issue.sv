@@ -172,6 +172,7 @@ module abx_reduce_issue
   logic [MaxRowsPerGroup-1:0][1:0] pack_blocks;
   logic results_fit;
   logic [PoolAddrW-1:0] op_word;
+  logic [PoolAddrW-1:0] group_word;
   logic op_fill;
   logic op_last;
 
@@ -192,7 +193,7 @@ module abx_reduce_issue
       .lead_used_i     (eff_used),
       .lead_err_i      (node_first_err),
       .chunks_i        (in_chunks),
-      .shared_word_i   (op_word),
+      .shared_word_i   (group_word),
       .fill_issue_i    (op_fill),
       .last_issue_i    (op_last),
       .fill_rows_o     (fill_rows),
@@ -281,16 +282,13 @@ module abx_reduce_issue
     end
   end
 
-  // partial q = g mod P, chunk c of it at q * C + c
-  always_comb begin
-    logic [3:0] partial;
-    partial = op_src_group[3:0] & (in_partials - 4'd1);
-    op_word = op_base + PoolAddrW'(partial * in_chunks[3:0] + 4'(op_src_chunk));
-    if (in_chunks == 5'd16) begin
-      op_word = op_base + PoolAddrW'(op_src_chunk);
-    end
-    op_first = op_src_group < 32'(in_partials);
-  end
+  // the word of the group itself is formed apart from the decision, so that the
+  // results of a shared group do not wait for it
+  assign group_word = word_of(eff_base, grp_i.group, grp_i.chunk, in_partials, in_chunks);
+  assign op_word = (action == ACT_FLUSH) ? word_of(
+      node_base_q, pend_q.group, pend_q.chunk, in_partials, in_chunks
+  ) : group_word;
+  assign op_first = op_src_group < 32'(in_partials);
 
   logic issue;
   assign issue = action == ACT_ISSUE || action == ACT_FLUSH;

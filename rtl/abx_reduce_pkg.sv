@@ -75,6 +75,18 @@ package abx_reduce_pkg;
     return (Lanes'(1) << remaining) - Lanes'(1);
   endfunction
 
+  // partial q = g mod P, chunk c of it at q * C + c
+  function automatic logic [PoolAddrW-1:0] word_of(
+      input logic [PoolAddrW-1:0] base, input logic [31:0] group, input logic [3:0] chunk,
+      input logic [3:0] partials, input logic [4:0] chunks);
+    logic [3:0] partial;
+    partial = group[3:0] & (partials - 4'd1);
+    if (chunks == 5'd16) begin
+      return base + PoolAddrW'(chunk);
+    end
+    return base + PoolAddrW'(partial * chunks[3:0] + 4'(chunk));
+  endfunction
+
   // waiver: only the row shape, the operation and the weight format of a job are used here
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic job_info_t job_info_of(input job_ctx_t job);

@@ -205,17 +205,15 @@ module abx_reduce_results
     end
   end
 
-  // results pushed for the op being issued
+  // results of the group whether or not it issues, so that only the count
+  // waits for the decision. entries past the count are never written.
   always_comb begin
-    push_data_o  = '0;
-    push_count_o = '0;
-    if (fill_issue_i) begin
-      push_data_o  = fill_results;
-      push_count_o = fill_count_o;
-    end else if (last_issue_i && pack_i) begin
-      push_data_o  = pack_results;
-      push_count_o = pack_count_o;
-    end else if (last_issue_i) begin
+    push_data_o = '0;
+    if (fill_i) begin
+      push_data_o = fill_results;
+    end else if (pack_i) begin
+      push_data_o = pack_results;
+    end else begin
       push_data_o[0].info = grp_i.info;
       push_data_o[0].pool_base = lead_base_i;
       push_data_o[0].partials_used = lead_used_i;
@@ -223,10 +221,22 @@ module abx_reduce_results
       push_data_o[0].release_words = 7'(lead_used_i) * 7'(chunks_i);
       push_data_o[0].err = lead_err_i.err;
       push_data_o[0].err_edge = lead_err_i.edge_num;
+    end
+  end
+
+  always_comb begin
+    push_count_o = '0;
+    if (fill_issue_i) begin
+      push_count_o = fill_count_o;
+    end else if (last_issue_i && pack_i) begin
+      push_count_o = pack_count_o;
+    end else if (last_issue_i) begin
       push_count_o = ResultsW'(1);
     end
   end
 
+  `ABX_ASSERT_NEVER(FillAndPack, fill_issue_i && pack_i)
+  `ABX_ASSERT_NEVER(FillAndLast, fill_issue_i && last_issue_i)
   `ABX_ASSERT_IMPLIES(FillRowsFromZero, fill_issue_i, ((fill_rows_o + 8'd1) & fill_rows_o) == '0)
   `ABX_ASSERT_IMPLIES(FillErrorCleared, !fill_open_q, fill_err_q.err == ERR_NONE)
   `ABX_COVER(FillSeveralNodes, fill_issue_i && fill_count_o > ResultsW'(2))
