@@ -683,10 +683,10 @@ Node results wait in a queue of 32 that takes up to nine results per cycle
 (one per node ending in the group and one for a marker) and offers the first
 four to normalization once the writes of their groups have landed. The
 results of an issued group are registered once before they are written into
-the queue entries. An op counts as pending until it lands. A data op whose path (weights, tree depth
-or scan) differs from the ops in flight waits until they have landed, so
-the accumulate stage of the sums and the end of the scan never write the
-pool in the same cycle. Results pass to normalization in order, up to four
+the queue entries. An op counts as pending until it lands. A data op whose
+path (weights, tree depth or scan) differs from the ops in flight waits
+until they have landed, so the accumulate stage of the sums and the end of
+the scan never write the pool in the same cycle. Results pass to normalization in order, up to four
 per cycle on lanes that are valid from lane 0 up, with markers and failed
 nodes passing as results too. Normalization asserts ready on as many lanes
 as its own queue has room for, from lane 0 up, so the lanes taken are always
@@ -697,9 +697,9 @@ free entries of the queue, and a filled group that takes a pool word only
 when a word is free. The free count drops when results are pushed at issue,
 registered pushes included, and rises only when normalization takes results.
 A group that does not fit waits at the input whole, so no result is pushed in
-part or lost. Every result in the queue belongs to an ended node whose ops
-are issued and land at most 22 cycles later, so the queue drains whenever
-normalization takes results, whatever waits behind it. A burst of degree-1
+part or lost. Every result in the queue belongs to an ended node or a
+marker whose ops are issued and land at most 22 cycles after issue, so the
+queue drains whenever normalization takes results, whatever waits behind it. A burst of degree-1
 max or min nodes on 8-lane rows (eight results per group) fills the queue
 with four groups while they are in the scan, and then holds unpack back until
 results leave.
