@@ -582,6 +582,13 @@ slots of S lanes. Their bytes are rotated in two steps: by the offset within
 the line as the retire beat enters unpack, and by the row's place in the
 group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
 
+The retire beat is registered as it is accepted, together with the row
+length, input format and op of each lane's job, and the intake logic works
+from that register. The register and the queue behind it hold three beats,
+so the retire ready is formed from flops and still takes a beat in every
+cycle in which the queue's head leaves. Every output of unpack comes from a
+flop.
+
 For sum, weighted sum and mean on rows of 32 lanes (k = 2) and on long rows
 every group holds rows of one node, edge j of the node in row j mod k, and
 the first error of a node travels with its last group.

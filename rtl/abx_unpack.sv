@@ -64,30 +64,68 @@ module abx_unpack
     in_fmt_e fmt;
   } header_t;
 
+  // the retire beat and its jobs' fields wait one cycle in a register, so
+  // that no retire or context input reaches the placement logic
+  typedef struct packed {
+    logic [RowLenW-1:0] row_len;
+    in_fmt_e in_fmt;
+    op_e op;
+  } lane_ctx_t;
+
+  logic stage_valid_q;
+  logic [Width-1:0] stage_lanes_q;
+  retire_t [Width-1:0] stage_q;
+  lane_ctx_t [Width-1:0] stage_ctx_q;
+  logic accept;
+  logic push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_lanes_q <= '0;
+    end else if (accept) begin
+      stage_valid_q <= 1'b1;
+      stage_lanes_q <= retire_valid_i;
+    end else if (push) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      stage_q <= retire_i;
+      for (int i = 0; i < Width; i++) begin
+        stage_ctx_q[i] <= '{
+            row_len: job_ctx_i[retire_i[i].info.tag].row_len,
+            in_fmt: job_ctx_i[retire_i[i].info.tag].in_fmt,
+            op: job_ctx_i[retire_i[i].info.tag].op
+        };
+      end
+    end
+  end
+
   // intake
+  logic [Width-1:0] lane_valid;
   piece_t [Width-1:0] incoming;
 
-  for (genvar i = 0; i < Width; i++) begin : g_lane
-    job_ctx_t ctx;
-    logic unused_ctx;
+  assign lane_valid = stage_valid_q ? stage_lanes_q : '0;
 
-    assign ctx = job_ctx_i[retire_i[i].info.tag];
-    assign unused_ctx = ^ctx;
-    assign incoming[i].edge_num = retire_i[i].meta.edge_num;
-    assign incoming[i].weight = retire_i[i].meta.weight;
-    assign incoming[i].info = retire_i[i].info;
-    assign incoming[i].fill = fills_groups(incoming[i].row_slot, ctx.op);
-    assign incoming[i].pack = packs_groups(incoming[i].row_slot, ctx.op);
-    assign incoming[i].node_start = retire_i[i].meta.edge_first && retire_i[i].meta.pos == '0;
+  for (genvar i = 0; i < Width; i++) begin : g_lane
+    assign incoming[i].edge_num = stage_q[i].meta.edge_num;
+    assign incoming[i].weight = stage_q[i].meta.weight;
+    assign incoming[i].info = stage_q[i].info;
+    assign incoming[i].fill = fills_groups(incoming[i].row_slot, stage_ctx_q[i].op);
+    assign incoming[i].pack = packs_groups(incoming[i].row_slot, stage_ctx_q[i].op);
+    assign incoming[i].node_start = stage_q[i].meta.edge_first && stage_q[i].meta.pos == '0;
     assign incoming[i].breaks = 1'b0;
 
     abx_unpack_lane u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .valid_i          (retire_valid_i[i]),
-        .retire_i         (retire_i[i]),
-        .row_len_i        (ctx.row_len),
-        .in_fmt_i         (ctx.in_fmt),
+        .valid_i          (lane_valid[i]),
+        .retire_i         (stage_q[i]),
+        .row_len_i        (stage_ctx_q[i].row_len),
+        .in_fmt_i         (stage_ctx_q[i].in_fmt),
         .marker_o         (incoming[i].marker),
         .completes_o      (incoming[i].completes),
         .node_end_o       (incoming[i].node_end),
@@ -201,12 +239,12 @@ module abx_unpack
         pack_completes[i][x] = incoming[i].edge_last && after >= rows;
         pack_row[i][x] = 3'(at);
         lane_map[i][x] = (after >= rows) ? 3'd0 : 3'(after);
-        if (!retire_valid_i[i] || !incoming[i].pack) begin
+        if (!stage_lanes_q[i] || !incoming[i].pack) begin
           lane_map[i][x] = 3'(x);
         end
-        if (retire_valid_i[i] && incoming[i].marker) begin
+        if (stage_lanes_q[i] && incoming[i].marker) begin
           lane_map[i][x] = '0;
-        end else if (retire_valid_i[i] && incoming[i].fill && incoming[i].edge_last) begin
+        end else if (stage_lanes_q[i] && incoming[i].fill && incoming[i].edge_last) begin
           lane_map[i][x] = (3'(x) + 3'd1) & last_row_of(incoming[i].row_slot);
         end
       end
@@ -234,7 +272,7 @@ module abx_unpack
   always_comb begin
     placed = incoming;
     for (int i = 0; i < Width; i++) begin
-      if (retire_valid_i[i] && !incoming[i].marker && incoming[i].fill) begin
+      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].fill) begin
         logic [2:0] slot_shift;
         logic [8:0] row_off;
         logic [8:0] row_stop;
@@ -248,8 +286,8 @@ module abx_unpack
           IN_BF16: slot_shift = slot_shift + 3'd1;
           default: ;
         endcase
-        row_off = 9'(retire_i[i].meta.row_off);
-        row_stop = row_off + 9'(retire_i[i].meta.byte_len);
+        row_off = 9'(stage_q[i].meta.row_off);
+        row_stop = row_off + 9'(stage_q[i].meta.byte_len);
         placed[i].start = row_off + (9'(filled[i]) << slot_shift);
         placed[i].head_end = row_stop + (9'(filled[i]) << slot_shift);
         placed[i].word_shift = filled[i] << (slot_shift - 3'd3);
@@ -258,7 +296,7 @@ module abx_unpack
         placed[i].completes = incoming[i].edge_last &&
             filled[i] == last_row_of(incoming[i].row_slot);
       end
-      if (retire_valid_i[i] && !incoming[i].marker && incoming[i].pack) begin
+      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].pack) begin
         logic [2:0] row;
         logic [2:0] slot_shift;
         logic [8:0] row_off;
@@ -270,8 +308,8 @@ module abx_unpack
           IN_BF16: slot_shift = slot_shift + 3'd1;
           default: ;
         endcase
-        row_off = 9'(retire_i[i].meta.row_off);
-        row_stop = row_off + 9'(retire_i[i].meta.byte_len);
+        row_off = 9'(stage_q[i].meta.row_off);
+        row_stop = row_off + 9'(stage_q[i].meta.byte_len);
         placed[i].start = row_off + (9'(row) << slot_shift);
         placed[i].head_end = row_stop + (9'(row) << slot_shift);
         placed[i].word_shift = row << (slot_shift - 3'd3);
@@ -282,13 +320,12 @@ module abx_unpack
     end
   end
 
-  // two-beat queue keeps retire_ready_o a flop
+  // two-beat queue of placed pieces
   logic [1:0][Width-1:0] queue_valid_q;
   piece_t [1:0][Width-1:0] queue_q;
   logic queue_wr_q;
   logic queue_rd_q;
   logic [1:0] queue_count_q;
-  logic push;
   logic pop;
 
   // no intake before the first cycle out of reset
@@ -302,8 +339,10 @@ module abx_unpack
     end
   end
 
-  assign retire_ready_o = active_q && queue_count_q != 2'd2;
-  assign push = retire_ready_o && retire_valid_i[0];
+  // the stage and the queue hold three beats, so that a ready from flops keeps full rate
+  assign retire_ready_o = active_q && !(stage_valid_q && queue_count_q == 2'd2);
+  assign accept = retire_ready_o && retire_valid_i[0];
+  assign push = stage_valid_q && queue_count_q != 2'd2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,7 +353,7 @@ module abx_unpack
       fill_q <= '0;
     end else begin
       if (push) begin
-        queue_valid_q[queue_wr_q] <= retire_valid_i;
+        queue_valid_q[queue_wr_q] <= stage_lanes_q;
         queue_wr_q <= !queue_wr_q;
         fill_q <= fill_after;
       end
@@ -999,6 +1038,7 @@ module abx_unpack
   `ABX_ASSERT_KNOWN(GroupReadyKnown, grp_ready_i)
   `ABX_ASSERT_KNOWN(RetireValidKnown, retire_valid_i)
   `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
+  `ABX_ASSERT_NEVER(StageOverwritten, accept && stage_valid_q && !push)
   `ABX_ASSERT_NEVER(HalfWithoutContent, send_half && !open_q && !any_current)
   `ABX_ASSERT_IMPLIES(HalfOnlyOnce, advance && send_half, !half_sent_q)
   `ABX_ASSERT_IMPLIES(ShortRowsFromZero, grp_valid_o && grp_o.kind == GRP_SHORT,

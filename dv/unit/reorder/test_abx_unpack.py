@@ -465,6 +465,7 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
     checker = Checker(dut, model.groups)
     current = None
     cycles = 0
+    refused = 0
     while checker.expected:
         if current is None and beats and rng.random() < valid_rate:
             current = beats.popleft()
@@ -473,8 +474,11 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
         ready = int(rng.random() < ready_rate)
         dut.grp_ready_i.value = ready
         await ReadOnly()
-        if current is not None and int(dut.retire_ready_o.value):
-            current = None
+        if current is not None:
+            if int(dut.retire_ready_o.value):
+                current = None
+            else:
+                refused += 1
         if ready and int(dut.grp_valid_o.value):
             checker.take(int(dut.grp_o.value))
         await RisingEdge(dut.clk_i)
@@ -491,7 +495,7 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
         packed = sum(1 for group in model.groups if group.get("packed"))
         dut._log.info(f"packed sums took {packed} groups, one node per group would take "
                       f"{model.solo_groups}")
-    return len(model.entries), checker.groups, cycles, rows
+    return len(model.entries), checker.groups, cycles, rows, refused
 
 
 @cocotb.test()
@@ -525,10 +529,16 @@ async def full_rate(dut):
     rng = random.Random(9)
     for setups, floor in [([(FP32, 1024)] * 4, 0.9), ([(BF16, 128)] * 4, 0.9),
                           ([(INT8, 256)] * 4, 0.9), ([(BF16, 16)] * 4, 0.0)]:
-        entries, groups, cycles, *_ = await run(dut, rng, setups, 4, 1.0, 1.0, greedy=True)
+        entries, groups, cycles, _, refused = await run(dut, rng, setups, 4, 1.0, 1.0,
+                                                        greedy=True)
         rate = groups / cycles
-        dut._log.info(f"{setups[0]}: {entries} entries, {groups} groups in {cycles} cycles")
+        dut._log.info(f"{setups[0]}: {entries} entries, {groups} groups in {cycles} cycles, "
+                      f"retire ready low on {refused} cycles with a beat waiting")
         assert rate >= floor, f"{setups[0]}: {rate:.2f} groups per cycle"
+        # FP32 and BF16 beats of two lines make about one group, so a beat waits only
+        # behind one that closes two chunks, well under 2% of the cycles
+        if setups[0][0] != INT8 and setups[0][1] > 16:
+            assert refused * 50 <= cycles, f"{setups[0]}: retire ready low on {refused} cycles"
 
 
 @cocotb.test()
@@ -548,8 +558,8 @@ async def max_fill_full_rate(dut):
     """Full beats of 16-element BF16 max rows: groups stay full whatever the degrees."""
     await reset(dut)
     rng = random.Random(13)
-    entries, groups, cycles, rows = await run(dut, rng, [(BF16, 16, OP_MAX)] * 4, 4, 1.0, 1.0,
-                                              greedy=True)
+    entries, groups, cycles, rows, _ = await run(dut, rng, [(BF16, 16, OP_MAX)] * 4, 4, 1.0,
+                                                 1.0, greedy=True)
     rate = rows / cycles
     dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
                   f"{rate:.2f} rows per cycle")
@@ -573,8 +583,8 @@ async def packed_sum_full_rate(dut):
     """Full beats of 16-element BF16 sum rows at degrees 1 to 12."""
     await reset(dut)
     rng = random.Random(17)
-    entries, groups, cycles, rows = await run(dut, rng, [(BF16, 16, OP_SUM)] * 4, 4, 1.0, 1.0,
-                                              greedy=True)
+    entries, groups, cycles, rows, _ = await run(dut, rng, [(BF16, 16, OP_SUM)] * 4, 4, 1.0,
+                                                 1.0, greedy=True)
     rate = rows / cycles
     dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
                   f"{rate:.2f} rows per cycle")
