@@ -304,7 +304,11 @@ A run of degree-0 nodes takes one slot. The job end also takes a slot, so
 that it retires through the reorder buffer like everything else. A slot
 returns to the pool when its last reorder entry retires (``slot_free``), and
 node state after that point travels with the in-order stream, so a hub of any
-length needs only one free slot to continue. On abort the walker stops
+length needs only one free slot to continue. At its first split a hub keeps
+its end pointer and the start and bound of its next segment, so the segments
+after the first are formed without reading the pointer window. Each job
+splits its hubs by the threshold in force when its start was accepted, which
+the walker keeps per job tag. On abort the walker stops
 reading pointers and issues one closing job end that also ends an open node.
 The closing job end of a failed or aborted job waits until every pointer line
 the job requested has returned, and a window slot is freed only after its line

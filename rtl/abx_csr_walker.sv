@@ -468,7 +468,9 @@ module abx_csr_walker
   logic [31:0] c_lines_q, c_lines_d;
   logic c_seg_q, c_seg_d;
   logic [31:0] c_seg_pos_q, c_seg_pos_d;
-  logic [31:0] c_rest_q, c_rest_d;
+  logic [31:0] c_end_q, c_end_d;
+  logic [31:0] c_base_q, c_base_d;
+  logic [33:0] c_bound_q, c_bound_d;
   logic c_zero_q, c_zero_d;
   node_t c_zero_node_q, c_zero_node_d;
   logic [31:0] c_zero_run_q, c_zero_run_d;
@@ -512,27 +514,37 @@ module abx_csr_walker
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
   logic item_room;
-  assign seg_rest  = c_seg_q ? c_rest_q : degree;
+  assign seg_rest = c_seg_q ? c_end_q - c_base_q : degree;
 
-  // the threshold is taken one cycle late, which keeps the register port off the
-  // split decision. a job reaches its first split decision several cycles after
-  // its start, so a threshold written before the start always applies.
-  logic [31:0] threshold_q;
+  // each job keeps the threshold of its start, in units of 64 edges
+  logic [NumJobs-1:0][25:0] job_threshold_q;
+  logic [25:0] c_threshold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      threshold_q <= 32'd64;
-    end else begin
-      threshold_q <= (split_threshold_i[31:6] == '0) ? 32'd64 : {split_threshold_i[31:6], 6'b0};
+      job_threshold_q <= {NumJobs{26'd1}};
+    end else if (start_accept) begin
+      job_threshold_q[job_start_tag_i] <= (split_threshold_i[31:6] == '0) ? 26'd1
+          : split_threshold_i[31:6];
     end
   end
 
-  assign threshold = threshold_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_threshold_q <= 26'd1;
+    end else if (walk_ready) begin
+      c_threshold_q <= job_threshold_q[walk_tag];
+    end
+  end
+
+  assign threshold = {c_threshold_q, 6'b0};
 
   // a new node is split when its end pointer passes the previous one by more
-  // than the threshold, which keeps the degree subtract off the decision path
+  // than the threshold, which keeps the degree subtract off the decision path.
+  // a hub keeps its end pointer and the start and bound of its next segment,
+  // so that no arithmetic follows the pointer window's read.
   assign split_bound = 33'(c_prev_q) + 33'(threshold);
-  assign split = c_seg_q ? c_rest_q > threshold : 33'(word_value) > split_bound;
+  assign split = c_seg_q ? 34'(c_end_q) > c_bound_q : 33'(word_value) > split_bound;
 
   always_comb begin
     c_state_d = c_state_q;
@@ -545,7 +557,9 @@ module abx_csr_walker
     c_lines_d = c_lines_q;
     c_seg_d = c_seg_q;
     c_seg_pos_d = c_seg_pos_q;
-    c_rest_d = c_rest_q;
+    c_end_d = c_end_q;
+    c_base_d = c_base_q;
+    c_bound_d = c_bound_q;
     c_zero_d = c_zero_q;
     c_zero_node_d = c_zero_node_q;
     c_zero_run_d = c_zero_run_q;
@@ -719,7 +733,7 @@ module abx_csr_walker
         default: begin
           // one segment of the current node, the whole node unless it is a hub
           item_d.degree = degree;
-          item_d.edge_base = c_prev_q + c_seg_pos_q;
+          item_d.edge_base = c_seg_q ? c_base_q : c_prev_q;
           item_d.seg_pos = c_seg_pos_q;
           item_d.seg_first = !c_seg_q;
           if (split) begin
@@ -727,7 +741,14 @@ module abx_csr_walker
             item_d.seg_last = 1'b0;
             c_seg_d = 1'b1;
             c_seg_pos_d = c_seg_pos_q + threshold;
-            c_rest_d = c_seg_q ? c_rest_q - threshold : word_value - split_bound[31:0];
+            if (c_seg_q) begin
+              c_base_d  = c_bound_q[31:0];
+              c_bound_d = c_bound_q + 34'(threshold);
+            end else begin
+              c_end_d   = word_value;
+              c_base_d  = split_bound[31:0];
+              c_bound_d = 34'(c_prev_q) + 34'({c_threshold_q, 7'b0});
+            end
           end else begin
             item_d.seg_edges = seg_rest;
             c_seg_d = 1'b0;
@@ -783,7 +804,9 @@ module abx_csr_walker
       c_lines_q <= '0;
       c_seg_q <= 1'b0;
       c_seg_pos_q <= '0;
-      c_rest_q <= '0;
+      c_end_q <= '0;
+      c_base_q <= '0;
+      c_bound_q <= '0;
       c_zero_q <= 1'b0;
       c_zero_node_q <= '0;
       c_zero_run_q <= '0;
@@ -802,7 +825,9 @@ module abx_csr_walker
       c_lines_q <= c_lines_d;
       c_seg_q <= c_seg_d;
       c_seg_pos_q <= c_seg_pos_d;
-      c_rest_q <= c_rest_d;
+      c_end_q <= c_end_d;
+      c_base_q <= c_base_d;
+      c_bound_q <= c_bound_d;
       c_zero_q <= c_zero_d;
       c_zero_node_q <= c_zero_node_d;
       c_zero_run_q <= c_zero_run_d;

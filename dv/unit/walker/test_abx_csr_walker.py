@@ -94,6 +94,7 @@ class Walker:
         self.requests = 0
         self.lines = []
         self.hold = False
+        self.thresholds = []
 
     def read_word(self, addr):
         return self.memory.get(addr, 0)
@@ -215,9 +216,10 @@ def check_aborted(tag, got, want):
 
 
 async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
-                   item_rate=0.8, hold=0):
-    """aborts maps a job to the cycle after its start at which its abort is raised, and
-    hold is the number of cycles for which every pointer read is left unanswered"""
+                   item_rate=0.8, hold=0, threshold_writes=None):
+    """aborts maps a job to the cycle after its start at which its abort is raised, hold is
+    the number of cycles for which every pointer read is left unanswered, and
+    threshold_writes lists (cycle, threshold) writes from the first start on"""
     aborts = aborts or {}
     rng = random.Random(seed)
     await setup(dut)
@@ -253,6 +255,15 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
     if hold:
         cocotb.start_soon(release())
 
+    async def write_thresholds():
+        for delay, value in threshold_writes:
+            for _ in range(delay):
+                await RisingEdge(dut.clk_i)
+            dut.split_threshold_i.value = value
+
+    if threshold_writes:
+        cocotb.start_soon(write_thresholds())
+
     async def raise_abort(tag, delay):
         nonlocal aborted
         for _ in range(delay + 1):
@@ -267,6 +278,10 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         while not int(dut.job_start_ready_o.value):
             await RisingEdge(dut.clk_i)
             await ReadOnly()
+        # a job splits its hubs by the threshold in force at its start
+        walker.thresholds.append(int(dut.split_threshold_i.value) & ~63 or 64)
+        rowptr, first, count = jobs[tag]
+        expect[tag] = (tag, *expected_items(rowptr, first, count, walker.thresholds[-1], tag))
         if tag in aborts:
             cocotb.start_soon(raise_abort(tag, aborts[tag]))
         await RisingEdge(dut.clk_i)
@@ -421,3 +436,15 @@ async def window_depth(dut):
     jobs = [(random_graph(rng, 600, 8, 0), 0, 600), (random_graph(rng, 100, 8, 0), 0, 100)]
     walker, _ = await run_jobs(dut, 19, jobs, 2048, 60, hold=400)
     assert walker.requests_held == 16, f"{walker.requests_held} lines in flight, want 16"
+
+
+@cocotb.test()
+async def threshold_written_while_walking(dut):
+    """Threshold writes while jobs start and hubs are walked: each job keeps the threshold
+    in force at its start."""
+    rng = random.Random(10)
+    jobs = [(random_graph(rng, 300, 12, 4), 0, 300) for _ in range(4)]
+    writes = [(rng.randint(3, 40), rng.choice([64, 128, 192, 256])) for _ in range(60)]
+    walker, _ = await run_jobs(dut, 20, jobs, 64, 40, item_rate=0.9, threshold_writes=writes)
+    dut._log.info("thresholds at the starts: %s", walker.thresholds)
+    assert len(set(walker.thresholds)) >= 2, f"jobs started with {walker.thresholds} only"
