@@ -276,7 +276,8 @@ offsets, the carries out of the low six address bits and a carry-save step
 for the final pointer, so that the first and final pointer lines are two
 independent two-operand adds when the start is taken. The copy relies on the
 command processor keeping a context unchanged from the start of its job to
-its completion.
+its completion. The start register, these adds and the pointer requests sit
+in ``abx_csr_walker_request``.
 
 The opener (``abx_csr_walker_open``) reads a job's final and first pointers
 as soon as their lines arrive and sends the job's edge range to the index
@@ -591,7 +592,10 @@ length, input format and op of each lane's job, and the intake logic works
 from that register. The register and the queue behind it hold three beats,
 so the retire ready is formed from flops and still takes a beat in every
 cycle in which the queue's head leaves. Every output of unpack comes from a
-flop.
+flop. The register, the per-lane conversion (``abx_unpack_lane``), the row
+placement and the queue form ``abx_unpack_intake``. Behind the queue, the
+group logic keeps the bytes of the open group (``abx_unpack_merge``) and the
+row slots of short rows (``abx_unpack_rows``).
 
 For sum, weighted sum and mean on rows of 32 lanes (k = 2) and on long rows
 every group holds rows of one node, edge j of the node in row j mod k, and

@@ -47,228 +47,62 @@ module abx_csr_walker
   localparam int unsigned WordsPerLine = LineBytes / 4;
 
   typedef logic [BufIdxW:0] buf_ptr_t;
-  typedef logic [AddrW-7:0] line_addr_t;
 
-  // request side: the final pointer's line, then every line of the pointer range
   job_tag_t c_tag_q;
   logic c_failed;
+  buf_ptr_t req_ptr;
+  buf_ptr_t cons_ptr_q;
 
-  typedef enum logic [1:0] {
-    REQ_IDLE,
-    REQ_FINAL,
-    REQ_STREAM
-  } req_state_e;
-
-  req_state_e req_state_q, req_state_d;
-  job_tag_t req_tag_q, req_tag_d;
-  line_addr_t req_line_q, req_line_d;
-  line_addr_t req_next_q, req_next_d;
-  line_addr_t req_last_q, req_last_d;
-  line_addr_t req_first_q, req_first_d;
-  logic req_one_q, req_one_d;
-  logic [31:0] req_count_q, req_count_d;
-  buf_ptr_t req_ptr_q, cons_ptr_q;
-
+  logic start_take;
+  job_tag_t start_tag;
+  logic start_reads;
+  logic start_weighted;
+  logic start_one_line;
+  logic [3:0] start_final_word;
+  logic [3:0] start_first_word;
   logic open_ready;
   logic walk_valid;
   logic walk_ready;
   job_tag_t walk_tag;
 
-  logic rc_push_valid;
-  logic rc_push_ready;
   logic rc_pop_valid;
   logic rc_pop_ready;
   logic [31:0] rc_count;
+  logic [NumJobs-1:0][25:0] job_threshold;
 
-  logic buf_room;
-  logic req_fire;
-  logic reads_none;
-
-  // a start waits one cycle in a register, so that neither the context lookup nor the
-  // ready reaches back to the command processor
-  logic start_valid_q;
-  job_tag_t start_tag_q;
-  logic start_take;
-  logic start_accept;
-
-  assign job_start_ready_o = !start_valid_q;
-  assign start_accept = job_start_valid_i && job_start_ready_o;
-  assign start_take = start_valid_q && (req_state_q == REQ_IDLE) && open_ready && rc_push_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_valid_q <= 1'b0;
-      start_tag_q   <= '0;
-    end else if (start_accept) begin
-      start_valid_q <= 1'b1;
-      start_tag_q   <= job_start_tag_i;
-    end else if (start_take) begin
-      start_valid_q <= 1'b0;
-    end
-  end
-
-  // the started job's pointer lines are prepared as the start is accepted: the
-  // word offsets, the carries out of the low six bits and one carry-save step
-  // for the final line, so that the lines are two independent two-operand adds
-  // when the start is taken. the command processor writes a context in the cycle
-  // it raises the start and keeps it until the job completes, so the copy
-  // equals the live context.
-  localparam int unsigned LineAddrW = AddrW - 6;
-  localparam int unsigned BlockW = LineAddrW / 3;
-  localparam int unsigned TopW = LineAddrW - 2 * BlockW;
-
-  job_ctx_t accept_ctx;
-  line_addr_t accept_base_line;
-  line_addr_t accept_first_high;
-  line_addr_t accept_count_high;
-  logic [6:0] accept_low_first;
-  logic [7:0] accept_low_final;
-  line_addr_t accept_final_carry;
-
-  assign accept_ctx = job_ctx_i[job_start_tag_i];
-  assign accept_base_line = accept_ctx.rowptr_base[AddrW-1:6];
-  assign accept_first_high = line_addr_t'(accept_ctx.node_first[31:4]);
-  assign accept_count_high = line_addr_t'(accept_ctx.node_count[31:4]);
-  assign accept_low_first = 7'(accept_ctx.rowptr_base[5:0]) + 7'({accept_ctx.node_first[3:0], 2'b00});
-  assign accept_low_final = 8'(accept_low_first) + 8'({accept_ctx.node_count[3:0], 2'b00});
-
-  // a low carry of two enters as two carries of one, the second in the free
-  // lowest bit of the carry word
-  always_comb begin
-    accept_final_carry = ((accept_base_line & accept_first_high)
-        | (accept_base_line & accept_count_high) | (accept_first_high & accept_count_high)) << 1;
-    accept_final_carry[0] = accept_low_final[7];
-  end
-
-  line_addr_t start_base_line_q;
-  line_addr_t start_first_high_q;
-  logic start_first_in_q;
-  line_addr_t start_final_sum_q;
-  line_addr_t start_final_carry_q;
-  logic start_final_in_q;
-  logic [3:0] start_first_word_q;
-  logic [3:0] start_final_word_q;
-  logic start_one_line_q;
-  logic start_reads_q;
-  logic start_weighted_q;
-
-  always_ff @(posedge clk_i) begin
-    if (start_accept) begin
-      start_base_line_q <= accept_base_line;
-      start_first_high_q <= accept_first_high;
-      start_first_in_q <= accept_low_first[6];
-      start_final_sum_q <= accept_base_line ^ accept_first_high ^ accept_count_high;
-      start_final_carry_q <= accept_final_carry;
-      start_final_in_q <= |accept_low_final[7:6];
-      start_first_word_q <= accept_low_first[5:2];
-      start_final_word_q <= accept_low_final[5:2];
-      start_one_line_q <= accept_ctx.node_count[31:4] == '0
-          && 5'(accept_low_first[5:2]) + 5'(accept_ctx.node_count[3:0]) < 5'(WordsPerLine);
-      start_reads_q <= !(accept_ctx.invalid || accept_ctx.fetch_error
-          || accept_ctx.node_count == '0);
-      start_weighted_q <= accept_ctx.op == OP_WSUM;
-    end
-  end
-
-  // 14-bit blocks whose upper two are formed for both carries in, because
-  // synthesis otherwise leaves one ripple chain
-  function automatic line_addr_t line_add(input line_addr_t a, input line_addr_t b,
-                                          input logic carry_in);
-    logic [BlockW:0] block0;
-    logic [1:0][BlockW:0] block1;
-    logic [1:0][TopW:0] block2;
-    logic carry1;
-    logic carry2;
-    block0 = (BlockW + 1)'(a[BlockW-1:0]) + (BlockW + 1)'(b[BlockW-1:0]) + (BlockW + 1)'(carry_in);
-    for (int k = 0; k < 2; k++) begin
-      block1[k] = (BlockW + 1)'(a[2*BlockW-1:BlockW]) + (BlockW + 1)'(b[2*BlockW-1:BlockW])
-          + (BlockW + 1)'(k);
-      block2[k] = (TopW + 1)'(a[LineAddrW-1:2*BlockW]) + (TopW + 1)'(b[LineAddrW-1:2*BlockW])
-          + (TopW + 1)'(k);
-    end
-    carry1 = block0[BlockW];
-    carry2 = block1[carry1][BlockW];
-    return {block2[carry2][TopW-1:0], block1[carry1][BlockW-1:0], block0[BlockW-1:0]};
-  endfunction
-
-  line_addr_t start_first_line;
-  line_addr_t start_final_line;
-
-  assign start_first_line = line_add(start_base_line_q, start_first_high_q, start_first_in_q);
-  assign start_final_line = line_add(start_final_sum_q, start_final_carry_q, start_final_in_q);
-  assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_q) < buf_ptr_t'(BufLines));
-  assign reads_none = !start_reads_q;
-
-  // a job that failed or was aborted in the consumer reads no further pointers
-  logic req_stop;
-  assign req_stop = job_abort_i[req_tag_q] || (c_failed && c_tag_q == req_tag_q);
-  assign rp_req_valid_o = (req_state_q != REQ_IDLE) && buf_room && !req_stop;
-  assign rp_req_o.addr = {req_line_q, 6'b0};
-  assign rp_req_o.dest = DescDestW'(req_ptr_q[BufIdxW-1:0]);
-  assign req_fire = rp_req_valid_o && rp_req_ready_i;
-
-  always_comb begin
-    req_state_d = req_state_q;
-    req_tag_d = req_tag_q;
-    req_line_d = req_line_q;
-    req_next_d = req_next_q;
-    req_last_d = req_last_q;
-    req_first_d = req_first_q;
-    req_one_d = req_one_q;
-    req_count_d = req_count_q;
-    rc_push_valid = 1'b0;
-
-    unique case (req_state_q)
-      REQ_IDLE: begin
-        if (start_take) begin
-          req_tag_d   = start_tag_q;
-          req_count_d = '0;
-          req_line_d  = start_final_line;
-          req_last_d  = start_final_line;
-          req_first_d = start_first_line;
-          req_one_d   = start_one_line_q;
-          if (!reads_none) begin
-            req_state_d = REQ_FINAL;
-          end
-        end
-      end
-      REQ_FINAL: begin
-        if (req_stop) begin
-          req_state_d = REQ_IDLE;
-        end else if (req_fire) begin
-          // the final pointer's line also closes the stream, so it is read only once
-          req_count_d = req_count_q + 32'd1;
-          req_line_d  = req_first_q;
-          req_next_d  = req_first_q + line_addr_t'(1);
-          if (req_one_q) begin
-            req_state_d = REQ_IDLE;
-          end else begin
-            req_state_d = REQ_STREAM;
-          end
-        end
-      end
-      REQ_STREAM: begin
-        if (req_stop) begin
-          req_state_d = REQ_IDLE;
-        end else if (req_fire) begin
-          req_count_d = req_count_q + 32'd1;
-          // the line after the current one is kept in a register, so that the end
-          // of the stream is an equality and not an increment
-          req_line_d  = req_next_q;
-          req_next_d  = req_next_q + line_addr_t'(1);
-          if (req_next_q == req_last_q) begin
-            req_state_d = REQ_IDLE;
-          end
-        end
-      end
-      default: req_state_d = REQ_IDLE;
-    endcase
-
-    // the consumer learns how many lines the job took when the request side lets go of it
-    if (req_state_q != REQ_IDLE && req_state_d == REQ_IDLE) begin
-      rc_push_valid = 1'b1;
-    end
-  end
+  // request side: the final pointer's line, then every line of the pointer range
+  abx_csr_walker_request #(
+      .BufLines     (BufLines),
+      .JobQueueDepth(JobQueueDepth)
+  ) u_request (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_ctx_i         (job_ctx_i),
+      .job_abort_i       (job_abort_i),
+      .job_start_valid_i (job_start_valid_i),
+      .job_start_ready_o (job_start_ready_o),
+      .job_start_tag_i   (job_start_tag_i),
+      .split_threshold_i (split_threshold_i),
+      .job_threshold_o   (job_threshold),
+      .rp_req_valid_o    (rp_req_valid_o),
+      .rp_req_ready_i    (rp_req_ready_i),
+      .rp_req_o          (rp_req_o),
+      .failed_i          (c_failed),
+      .failed_tag_i      (c_tag_q),
+      .cons_ptr_i        (cons_ptr_q),
+      .req_ptr_o         (req_ptr),
+      .start_valid_o     (start_take),
+      .start_ready_i     (open_ready),
+      .start_tag_o       (start_tag),
+      .start_reads_o     (start_reads),
+      .start_weighted_o  (start_weighted),
+      .start_one_line_o  (start_one_line),
+      .start_final_word_o(start_final_word),
+      .start_first_word_o(start_first_word),
+      .count_valid_o     (rc_pop_valid),
+      .count_ready_i     (rc_pop_ready),
+      .count_o           (rc_count)
+  );
 
   // lines past the first pointer's line up to the final pointer's line
   function automatic logic [28:0] line_span_of(input job_ctx_t ctx);
@@ -276,56 +110,6 @@ module abx_csr_walker
     words = 33'(ctx.node_count) + 33'(first_word_of(ctx));
     return words[32:4];
   endfunction
-
-  logic [$clog2(JobQueueDepth+1)-1:0] unused_rc_count;
-  logic [5:0] unused_split;
-  assign unused_split = split_threshold_i[5:0];
-
-  // a job without reads still reports a count of zero
-  logic start_no_reads;
-  assign start_no_reads = start_take && reads_none;
-
-  abx_fifo #(
-      .Width(32),
-      .Depth(JobQueueDepth)
-  ) u_req_counts (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rc_push_valid || start_no_reads),
-      .push_ready_o(rc_push_ready),
-      .push_data_i (start_no_reads ? 32'd0 : req_count_d),
-      .pop_valid_o (rc_pop_valid),
-      .pop_ready_i (rc_pop_ready),
-      .pop_data_o  (rc_count),
-      .count_o     (unused_rc_count)
-  );
-
-  // req_count_d is the final count on the cycle the request side goes idle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_state_q <= REQ_IDLE;
-      req_tag_q   <= '0;
-      req_line_q  <= '0;
-      req_next_q  <= '0;
-      req_last_q  <= '0;
-      req_first_q <= '0;
-      req_one_q   <= 1'b0;
-      req_count_q <= '0;
-      req_ptr_q   <= '0;
-    end else begin
-      req_state_q <= req_state_d;
-      req_tag_q   <= req_tag_d;
-      req_line_q  <= req_line_d;
-      req_next_q  <= req_next_d;
-      req_count_q <= req_count_d;
-      req_last_q  <= req_last_d;
-      req_first_q <= req_first_d;
-      req_one_q   <= req_one_d;
-      if (req_fire) begin
-        req_ptr_q <= req_ptr_q + buf_ptr_t'(1);
-      end
-    end
-  end
 
   // line buffer, filled out of order by line and in order by beat
   logic [BufLines-1:0][1:0][DescDataW-1:0] buf_data_q;
@@ -415,8 +199,7 @@ module abx_csr_walker
   end
 
   // the opener sends each job's edge range as soon as its two pointer lines are in, while
-  // earlier jobs may still be walked. the request side is idle at a start, so the final
-  // pointer's line takes the next buffer line.
+  // earlier jobs may still be walked
   abx_csr_walker_open #(
       .BufLines     (BufLines),
       .JobQueueDepth(JobQueueDepth)
@@ -426,17 +209,17 @@ module abx_csr_walker
       .job_abort_i       (job_abort_i),
       .start_valid_i     (start_take),
       .start_ready_o     (open_ready),
-      .start_tag_i       (start_tag_q),
-      .start_reads_i     (!reads_none),
-      .start_weighted_i  (start_weighted_q),
-      .start_final_ptr_i (req_ptr_q),
-      .start_one_line_i  (start_one_line_q),
-      .start_final_word_i(start_final_word_q),
-      .start_first_word_i(start_first_word_q),
+      .start_tag_i       (start_tag),
+      .start_reads_i     (start_reads),
+      .start_weighted_i  (start_weighted),
+      .start_final_ptr_i (req_ptr),
+      .start_one_line_i  (start_one_line),
+      .start_final_word_i(start_final_word),
+      .start_first_word_i(start_first_word),
       .buf_valid_i       (buf_valid_q),
       .buf_err_i         (buf_err_q),
       .buf_data_i        (buf_data_q),
-      .req_ptr_i         (req_ptr_q),
+      .req_ptr_i         (req_ptr),
       .cons_ptr_i        (cons_ptr_q),
       .cons_pop_i        (cons_pop),
       .so_valid_o        (so_valid_o),
@@ -516,24 +299,14 @@ module abx_csr_walker
   logic item_room;
   assign seg_rest = c_seg_q ? c_end_q - c_base_q : degree;
 
-  // each job keeps the threshold of its start, in units of 64 edges
-  logic [NumJobs-1:0][25:0] job_threshold_q;
+  // the walk takes its job's threshold, in units of 64 edges
   logic [25:0] c_threshold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_threshold_q <= {NumJobs{26'd1}};
-    end else if (start_accept) begin
-      job_threshold_q[job_start_tag_i] <= (split_threshold_i[31:6] == '0) ? 26'd1
-          : split_threshold_i[31:6];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_threshold_q <= 26'd1;
     end else if (walk_ready) begin
-      c_threshold_q <= job_threshold_q[walk_tag];
+      c_threshold_q <= job_threshold[walk_tag];
     end
   end
 
@@ -881,7 +654,6 @@ module abx_csr_walker
 
   // checks
   `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
-  `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
   `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
   `ABX_ASSERT_NEVER(take_without_slot, slot_take && !slot_any)
   `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
@@ -890,27 +662,6 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(pop_saved_line, cons_pop && c_fin_q)
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
-  `ABX_ASSERT_NEVER(count_lost, rc_push_valid && !rc_push_ready)
-  `ABX_ASSERT_IMPLIES(next_line_held, req_state_q == REQ_STREAM,
-                      req_next_q == req_line_q + line_addr_t'(1))
-  `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_q) > buf_ptr_t'(BufLines))
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
-`ifndef SYNTHESIS
-  // pointer addresses of the started job as two plain adds on the live context
-  addr_t start_check_first;
-  addr_t start_check_final;
-
-  assign start_check_first = job_ctx_i[start_tag_q].rowptr_base
-      + AddrW'({job_ctx_i[start_tag_q].node_first, 2'b00});
-  assign start_check_final = start_check_first + AddrW'({job_ctx_i[start_tag_q].node_count, 2'b00});
-`endif
-
-  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q,
-                      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2]
-                      && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2]
-                      && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6])
-                      && reads_none == (job_ctx_i[start_tag_q].invalid
-                      || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0)
-                      && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM))
 
 endmodule

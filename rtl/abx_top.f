@@ -16,6 +16,7 @@ abx_cmd_ring.sv
 abx_cmd_check.sv
 abx_cmd.sv
 abx_csr_walker_open.sv
+abx_csr_walker_request.sv
 abx_csr_walker.sv
 abx_index_streamer_stream.sv
 abx_index_streamer_distance.sv
@@ -29,8 +30,11 @@ abx_feature_cache_switch.sv
 abx_feature_cache_bank.sv
 abx_feature_cache.sv
 abx_neighbor_reorder.sv
+abx_unpack_pkg.sv
 abx_unpack_lane.sv
 abx_unpack_merge.sv
+abx_unpack_intake.sv
+abx_unpack_rows.sv
 abx_unpack.sv
 abx_reduce_scan.sv
 abx_reduce_tree.sv

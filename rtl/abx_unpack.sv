@@ -2,6 +2,7 @@
 
 module abx_unpack
   import abx_pkg::*;
+  import abx_unpack_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -23,38 +24,6 @@ module abx_unpack
   localparam int unsigned GroupBytes = Lanes * 4;
   localparam int unsigned HalfLanes = Lanes / 2;
 
-  // one retired entry after intake
-  typedef struct packed {
-    logic marker;
-    logic completes;
-    logic node_end;
-    logic edge_last;
-    logic straddle;
-    logic [8:0] start;
-    logic [8:0] head_end;
-    logic [6:0] tail_end;
-    logic half_reach;
-    logic tail_half_reach;
-    logic short_row;
-    logic fill;
-    logic pack;
-    logic node_start;
-    logic breaks;
-    in_fmt_e fmt;
-    logic [31:0] group;
-    logic [3:0] chunk;
-    logic [2:0] row_index;
-    logic [6:0] lane_count;
-    logic [6:0] tail_lanes;
-    logic [5:0] row_slot;
-    logic [2:0] word_shift;
-    err_e err;
-    edge_idx_t edge_num;
-    logic [31:0] weight;
-    slot_info_t info;
-    line_t data;
-  } piece_t;
-
   // facts of the open group, for a half chunk sent with no new piece
   typedef struct packed {
     slot_info_t info;
@@ -64,320 +33,31 @@ module abx_unpack
     in_fmt_e fmt;
   } header_t;
 
-  // the retire beat and its jobs' fields wait one cycle in a register, so
-  // that no retire or context input reaches the placement logic
-  typedef struct packed {
-    logic [RowLenW-1:0] row_len;
-    in_fmt_e in_fmt;
-    op_e op;
-  } lane_ctx_t;
-
-  logic stage_valid_q;
-  logic [Width-1:0] stage_lanes_q;
-  retire_t [Width-1:0] stage_q;
-  lane_ctx_t [Width-1:0] stage_ctx_q;
-  logic accept;
-  logic push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_lanes_q <= '0;
-    end else if (accept) begin
-      stage_valid_q <= 1'b1;
-      stage_lanes_q <= retire_valid_i;
-    end else if (push) begin
-      stage_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      stage_q <= retire_i;
-      for (int i = 0; i < Width; i++) begin
-        stage_ctx_q[i] <= '{
-            row_len: job_ctx_i[retire_i[i].info.tag].row_len,
-            in_fmt: job_ctx_i[retire_i[i].info.tag].in_fmt,
-            op: job_ctx_i[retire_i[i].info.tag].op
-        };
-      end
-    end
-  end
-
-  // intake
-  logic [Width-1:0] lane_valid;
-  piece_t [Width-1:0] incoming;
-
-  assign lane_valid = stage_valid_q ? stage_lanes_q : '0;
-
-  for (genvar i = 0; i < Width; i++) begin : g_lane
-    assign incoming[i].edge_num = stage_q[i].meta.edge_num;
-    assign incoming[i].weight = stage_q[i].meta.weight;
-    assign incoming[i].info = stage_q[i].info;
-    assign incoming[i].fill = fills_groups(incoming[i].row_slot, stage_ctx_q[i].op);
-    assign incoming[i].pack = packs_groups(incoming[i].row_slot, stage_ctx_q[i].op);
-    assign incoming[i].node_start = stage_q[i].meta.edge_first && stage_q[i].meta.pos == '0;
-    assign incoming[i].breaks = 1'b0;
-
-    abx_unpack_lane u_lane (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .valid_i          (lane_valid[i]),
-        .retire_i         (stage_q[i]),
-        .row_len_i        (stage_ctx_q[i].row_len),
-        .in_fmt_i         (stage_ctx_q[i].in_fmt),
-        .marker_o         (incoming[i].marker),
-        .completes_o      (incoming[i].completes),
-        .node_end_o       (incoming[i].node_end),
-        .edge_last_o      (incoming[i].edge_last),
-        .straddle_o       (incoming[i].straddle),
-        .start_o          (incoming[i].start),
-        .head_end_o       (incoming[i].head_end),
-        .tail_end_o       (incoming[i].tail_end),
-        .half_reach_o     (incoming[i].half_reach),
-        .tail_half_reach_o(incoming[i].tail_half_reach),
-        .short_row_o      (incoming[i].short_row),
-        .fmt_o            (incoming[i].fmt),
-        .group_o          (incoming[i].group),
-        .chunk_o          (incoming[i].chunk),
-        .row_index_o      (incoming[i].row_index),
-        .lane_count_o     (incoming[i].lane_count),
-        .tail_lanes_o     (incoming[i].tail_lanes),
-        .row_slot_o       (incoming[i].row_slot),
-        .word_shift_o     (incoming[i].word_shift),
-        .err_o            (incoming[i].err),
-        .data_o           (incoming[i].data)
-    );
-  end
-
-  // max and min rows take the next free row, whatever their node
-  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
-    unique case (row_slot)
-      6'd8: return 3'd7;
-      6'd16: return 3'd3;
-      default: return 3'd1;
-    endcase
-  endfunction
-
-  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
-  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
-    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
-  endfunction
-
-  // block of r rows, r from 1 to k
-  function automatic logic [3:0] block_of(input logic [3:0] rows);
-    if (rows <= 4'd2) return 4'd2;
-    if (rows <= 4'd4) return 4'd4;
-    return 4'd8;
-  endfunction
-
-  function automatic logic [3:0] round_up(input logic [3:0] position, input logic [3:0] block);
-    return (position + block - 4'd1) & ~(block - 4'd1);
-  endfunction
-
   function automatic line_t rotate_up(input line_t data, input logic [5:0] bytes);
     logic [2*LineW-1:0] doubled;
     doubled = {data, data};
     return doubled[(7'd64-7'(bytes))*8+:LineW];
   endfunction
 
-  // filled rows are placed at intake, so the group logic sees final rows
-  localparam int unsigned Rows = MaxRowsPerGroup;
-  localparam int unsigned ScanLevels = $clog2(Width);
-
-  typedef logic [Rows-1:0][2:0] row_map_t;
-
-  // row count after a lane as a map of the count before it, so that the lanes
-  // combine in a log tree instead of a chain
-  function automatic row_map_t then_map(input row_map_t first, input row_map_t second);
-    row_map_t both;
-    for (int x = 0; x < Rows; x++) begin
-      both[x] = second[first[x]];
-    end
-    return both;
-  endfunction
-
-  piece_t [Width-1:0] placed;
-  logic [2:0] fill_q;
-  logic [2:0] fill_after;
-  row_map_t [Width-1:0] lane_map;
-  row_map_t [Width-1:0] upto_map;
-  logic [Width-1:0][2:0] filled;
-
-  // a packed node starts at the next multiple of its first block and, at its end, moves the
-  // free row to the end of its last block; a node that does not fit breaks the group
-  row_map_t [Width-1:0] pack_row;
-  logic [Width-1:0][Rows-1:0] pack_completes;
-  logic [Width-1:0][Rows-1:0] pack_breaks;
-
-  always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      logic [3:0] rows;
-      logic [3:0] start_block;
-      logic [3:0] end_block;
-      logic [3:0] last_rows;
-      logic [31:0] degree;
-      rows = 4'(last_row_of(incoming[i].row_slot)) + 4'd1;
-      degree = incoming[i].info.degree;
-      last_rows = 4'((degree - 32'd1) & 32'(rows - 4'd1)) + 4'd1;
-      start_block = (degree > 32'(rows >> 1)) ? rows : block_of(4'(degree));
-      // a node of more than eight groups adds its last group into a used partial, so it
-      // shares no group
-      end_block = (degree > (32'(rows) << 3)) ? rows : block_of(last_rows);
-      for (int x = 0; x < Rows; x++) begin
-        logic [3:0] at;
-        logic [3:0] after;
-        at = incoming[i].node_start ? round_up(4'(x), start_block) : 4'(x);
-        pack_breaks[i][x] = x != 0 && at >= rows;
-        if (at >= rows) begin
-          at = '0;
-        end
-        after = at;
-        if (incoming[i].edge_last) begin
-          after = incoming[i].node_end ? round_up(at + 4'd1, end_block) : at + 4'd1;
-        end
-        pack_completes[i][x] = incoming[i].edge_last && after >= rows;
-        pack_row[i][x] = 3'(at);
-        lane_map[i][x] = (after >= rows) ? 3'd0 : 3'(after);
-        if (!stage_lanes_q[i] || !incoming[i].pack) begin
-          lane_map[i][x] = 3'(x);
-        end
-        if (stage_lanes_q[i] && incoming[i].marker) begin
-          lane_map[i][x] = '0;
-        end else if (stage_lanes_q[i] && incoming[i].fill && incoming[i].edge_last) begin
-          lane_map[i][x] = (3'(x) + 3'd1) & last_row_of(incoming[i].row_slot);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    upto_map = lane_map;
-    for (int level = 0; level < ScanLevels; level++) begin
-      row_map_t [Width-1:0] below;
-      below = upto_map;
-      for (int i = 0; i < Width; i++) begin
-        if (i >= (1 << level)) begin
-          upto_map[i] = then_map(below[i-(1<<level)], below[i]);
-        end
-      end
-    end
-    filled[0] = fill_q;
-    for (int i = 1; i < Width; i++) begin
-      filled[i] = upto_map[i-1][fill_q];
-    end
-    fill_after = upto_map[Width-1][fill_q];
-  end
-
-  always_comb begin
-    placed = incoming;
-    for (int i = 0; i < Width; i++) begin
-      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].fill) begin
-        logic [2:0] slot_shift;
-        logic [8:0] row_off;
-        logic [8:0] row_stop;
-        unique case (incoming[i].row_slot)
-          6'd8: slot_shift = 3'd3;
-          6'd16: slot_shift = 3'd4;
-          default: slot_shift = 3'd5;
-        endcase
-        unique case (incoming[i].fmt)
-          IN_FP32: slot_shift = slot_shift + 3'd2;
-          IN_BF16: slot_shift = slot_shift + 3'd1;
-          default: ;
-        endcase
-        row_off = 9'(stage_q[i].meta.row_off);
-        row_stop = row_off + 9'(stage_q[i].meta.byte_len);
-        placed[i].start = row_off + (9'(filled[i]) << slot_shift);
-        placed[i].head_end = row_stop + (9'(filled[i]) << slot_shift);
-        placed[i].word_shift = filled[i] << (slot_shift - 3'd3);
-        placed[i].row_index = filled[i];
-        placed[i].group = '0;
-        placed[i].completes = incoming[i].edge_last &&
-            filled[i] == last_row_of(incoming[i].row_slot);
-      end
-      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].pack) begin
-        logic [2:0] row;
-        logic [2:0] slot_shift;
-        logic [8:0] row_off;
-        logic [8:0] row_stop;
-        row = pack_row[i][filled[i]];
-        slot_shift = (incoming[i].row_slot == 6'd8) ? 3'd3 : 3'd4;
-        unique case (incoming[i].fmt)
-          IN_FP32: slot_shift = slot_shift + 3'd2;
-          IN_BF16: slot_shift = slot_shift + 3'd1;
-          default: ;
-        endcase
-        row_off = 9'(stage_q[i].meta.row_off);
-        row_stop = row_off + 9'(stage_q[i].meta.byte_len);
-        placed[i].start = row_off + (9'(row) << slot_shift);
-        placed[i].head_end = row_stop + (9'(row) << slot_shift);
-        placed[i].word_shift = row << (slot_shift - 3'd3);
-        placed[i].row_index = row;
-        placed[i].completes = pack_completes[i][filled[i]];
-        placed[i].breaks = pack_breaks[i][filled[i]];
-      end
-    end
-  end
-
-  // two-beat queue of placed pieces
-  logic [1:0][Width-1:0] queue_valid_q;
-  piece_t [1:0][Width-1:0] queue_q;
-  logic queue_wr_q;
-  logic queue_rd_q;
-  logic [1:0] queue_count_q;
-  logic pop;
-
-  // no intake before the first cycle out of reset
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  // the stage and the queue hold three beats, so that a ready from flops keeps full rate
-  assign retire_ready_o = active_q && !(stage_valid_q && queue_count_q == 2'd2);
-  assign accept = retire_ready_o && retire_valid_i[0];
-  assign push = stage_valid_q && queue_count_q != 2'd2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_wr_q <= 1'b0;
-      queue_rd_q <= 1'b0;
-      queue_count_q <= '0;
-      fill_q <= '0;
-    end else begin
-      if (push) begin
-        queue_valid_q[queue_wr_q] <= stage_lanes_q;
-        queue_wr_q <= !queue_wr_q;
-        fill_q <= fill_after;
-      end
-      if (pop) begin
-        queue_rd_q <= !queue_rd_q;
-      end
-      queue_count_q <= queue_count_q + 2'(push) - 2'(pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[queue_wr_q] <= placed;
-    end
-  end
-
   logic [Width-1:0] beat_valid;
   piece_t [Width-1:0] queued;
   piece_t [Width-1:0] beat;
+  logic pop;
   logic replay_q;
   logic [2:0] start_lane_q;
 
-  assign beat_valid = (queue_count_q != '0) ? queue_valid_q[queue_rd_q] : '0;
-  assign queued = queue_q[queue_rd_q];
+  // intake and placement
+  abx_unpack_intake u_intake (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_ctx_i     (job_ctx_i),
+      .retire_valid_i(retire_valid_i),
+      .retire_ready_o(retire_ready_o),
+      .retire_i      (retire_i),
+      .beat_valid_o  (beat_valid),
+      .beat_o        (queued),
+      .pop_i         (pop)
+  );
 
   // the last piece of a row can close two chunks, so it closes the first,
   // stays in the queue and comes back holding only its tail
@@ -404,12 +84,6 @@ module abx_unpack
   logic open_q;
   logic half_sent_q;
   logic half_full_q;
-  logic [MaxRowsPerGroup-1:0] rows_q;
-  logic [MaxRowsPerGroup-1:0][31:0] weights_q;
-  logic [MaxRowsPerGroup-1:0] ends_q;
-  slot_info_t [MaxRowsPerGroup-1:0] infos_q;
-  err_e [MaxRowsPerGroup-1:0] row_errs_q;
-  edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_q;
   header_t header_q;
   err_e node_err_q;
   edge_idx_t node_err_edge_q;
@@ -418,32 +92,6 @@ module abx_unpack
   logic advance;
 
   assign advance = !out_valid_q || grp_ready_i;
-
-  // lowest and highest set lane, each bit from an or of the lanes beside it
-  function automatic logic [Width-1:0] lowest_one(input logic [Width-1:0] bits);
-    logic [Width-1:0] hot;
-    for (int i = 0; i < Width; i++) begin
-      hot[i] = bits[i] && (bits & ((Width'(1) << i) - 1'b1)) == '0;
-    end
-    return hot;
-  endfunction
-
-  function automatic logic [Width-1:0] highest_one(input logic [Width-1:0] bits);
-    logic [Width-1:0] hot;
-    for (int i = 0; i < Width; i++) begin
-      hot[i] = bits[i] && (bits >> i) == Width'(1);
-    end
-    return hot;
-  endfunction
-
-  function automatic logic [2:0] lane_of(input logic [Width-1:0] hot);
-    logic [2:0] lane;
-    lane = '0;
-    for (int i = 0; i < Width; i++) begin
-      lane |= hot[i] ? 3'(i) : 3'd0;
-    end
-    return lane;
-  endfunction
 
   // which pieces go where this cycle
   logic [Width-1:0] avail;
@@ -638,136 +286,39 @@ module abx_unpack
       .next_o(next_bytes)
   );
 
-  // row slots of short rows, the latest piece of a row giving its weight and facts
-  // and the earliest its error
+  // row slots of short rows
   logic [MaxRowsPerGroup-1:0] rows_now;
   logic [MaxRowsPerGroup-1:0][31:0] weights_now;
-  logic [MaxRowsPerGroup-1:0] rows_next;
-  logic [MaxRowsPerGroup-1:0][31:0] weights_next;
   logic [MaxRowsPerGroup-1:0] ends_now;
   slot_info_t [MaxRowsPerGroup-1:0] infos_now;
   err_e [MaxRowsPerGroup-1:0] row_errs_now;
   edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_now;
-  logic [MaxRowsPerGroup-1:0] ends_next;
-  slot_info_t [MaxRowsPerGroup-1:0] infos_next;
-  err_e [MaxRowsPerGroup-1:0] row_errs_next;
-  edge_idx_t [MaxRowsPerGroup-1:0] row_err_edges_next;
-  logic [MaxRowsPerGroup-1:0][Width-1:0] on_row;
-  logic [Width-1:0] fill_lane;
-
-  always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      fill_lane[i] = beat[i].fill || beat[i].pack;
-      for (int r = 0; r < MaxRowsPerGroup; r++) begin
-        on_row[r][i] = beat[i].row_index == 3'(r);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < MaxRowsPerGroup; r++) begin
-      logic [Width-1:0] now_hit;
-      logic [Width-1:0] next_hit;
-      logic [Width-1:0] now_last;
-      logic [Width-1:0] next_last;
-      logic [Width-1:0] now_fill_last;
-      logic [Width-1:0] next_fill_last;
-      logic [Width-1:0] now_err_first;
-      logic [Width-1:0] next_err_first;
-      logic [31:0] now_weight;
-      logic [31:0] next_weight;
-      slot_info_t now_info;
-      slot_info_t next_info;
-      err_e now_err;
-      err_e next_err_row;
-      edge_idx_t now_edge;
-      edge_idx_t next_edge;
-
-      now_hit = to_current & on_row[r];
-      next_hit = to_next & on_row[r];
-      now_last = highest_one(now_hit);
-      next_last = highest_one(next_hit);
-      now_fill_last = highest_one(now_hit & fill_lane);
-      next_fill_last = highest_one(next_hit & fill_lane);
-      now_err_first = lowest_one(now_hit & fill_lane & has_err);
-      next_err_first = lowest_one(next_hit & fill_lane & has_err);
-
-      now_weight = '0;
-      next_weight = '0;
-      now_info = '0;
-      next_info = '0;
-      now_err = ERR_NONE;
-      next_err_row = ERR_NONE;
-      now_edge = '0;
-      next_edge = '0;
-      ends_now[r] = ends_q[r];
-      ends_next[r] = 1'b0;
-      for (int i = 0; i < Width; i++) begin
-        now_weight |= now_last[i] ? beat[i].weight : '0;
-        next_weight |= next_last[i] ? beat[i].weight : '0;
-        now_info |= now_fill_last[i] ? beat[i].info : '0;
-        next_info |= next_fill_last[i] ? beat[i].info : '0;
-        now_err = err_e'(now_err | (now_err_first[i] ? beat[i].err : ERR_NONE));
-        next_err_row = err_e'(next_err_row | (next_err_first[i] ? beat[i].err : ERR_NONE));
-        now_edge |= now_err_first[i] ? beat[i].edge_num : '0;
-        next_edge |= next_err_first[i] ? beat[i].edge_num : '0;
-        ends_now[r] |= now_hit[i] && fill_lane[i] && beat[i].node_end;
-        ends_next[r] |= next_hit[i] && fill_lane[i] && beat[i].node_end;
-      end
-
-      rows_now[r] = rows_q[r] || now_hit != '0;
-      weights_now[r] = now_hit != '0 ? now_weight : weights_q[r];
-      rows_next[r] = next_hit != '0;
-      weights_next[r] = next_weight;
-      infos_now[r] = (now_hit & fill_lane) != '0 ? now_info : infos_q[r];
-      infos_next[r] = next_info;
-      if (row_errs_q[r] == ERR_NONE && now_err_first != '0) begin
-        row_errs_now[r] = now_err;
-        row_err_edges_now[r] = now_edge;
-      end else begin
-        row_errs_now[r] = row_errs_q[r];
-        row_err_edges_now[r] = row_err_edges_q[r];
-      end
-      row_errs_next[r] = next_err_row;
-      row_err_edges_next[r] = next_edge;
-    end
-  end
-
-  assign flushes_rows = closes_marker
-      && (closing.fill ? rows_now != '0 : closing.pack && ends_now != '0);
-
-  // group of the node on row 0, the one packed node that can continue from earlier groups
-  logic [31:0] lead_group_q;
   logic [31:0] lead_group_now;
-  logic [31:0] lead_group_next;
-
-  always_comb begin
-    lead_group_now  = lead_group_q;
-    lead_group_next = '0;
-    for (int i = 0; i < Width; i++) begin
-      if (to_current[i] && on_row[0][i]) begin
-        lead_group_now = beat[i].group;
-      end
-      if (to_next[i] && on_row[0][i]) begin
-        lead_group_next = beat[i].group;
-      end
-    end
-  end
-
-  // first error of the rows of a packed group, for a marker that meets a failed node's rows
   err_e open_rows_err;
   edge_idx_t open_rows_err_edge;
 
-  always_comb begin
-    open_rows_err = ERR_NONE;
-    open_rows_err_edge = '0;
-    for (int r = MaxRowsPerGroup - 1; r >= 0; r--) begin
-      if (rows_now[r] && row_errs_now[r] != ERR_NONE) begin
-        open_rows_err = row_errs_now[r];
-        open_rows_err_edge = row_err_edges_now[r];
-      end
-    end
-  end
+  abx_unpack_rows u_rows (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .advance_i       (advance),
+      .close_i         (first_found),
+      .to_current_i    (to_current),
+      .to_next_i       (to_next),
+      .has_err_i       (has_err),
+      .beat_i          (beat),
+      .rows_o          (rows_now),
+      .weights_o       (weights_now),
+      .ends_o          (ends_now),
+      .infos_o         (infos_now),
+      .errs_o          (row_errs_now),
+      .err_edges_o     (row_err_edges_now),
+      .lead_group_o    (lead_group_now),
+      .first_err_o     (open_rows_err),
+      .first_err_edge_o(open_rows_err_edge)
+  );
+
+  assign flushes_rows = closes_marker
+      && (closing.fill ? rows_now != '0 : closing.pack && ends_now != '0);
 
   // half chunk when its first half is complete and nothing closes
   header_t header_now;
@@ -957,14 +508,7 @@ module abx_unpack
       open_q <= 1'b0;
       half_sent_q <= 1'b0;
       half_full_q <= 1'b0;
-      rows_q <= '0;
-      weights_q <= '0;
-      ends_q <= '0;
-      infos_q <= '0;
-      row_errs_q <= '{default: ERR_NONE};
-      row_err_edges_q <= '0;
       header_q <= '0;
-      lead_group_q <= '0;
       node_err_q <= ERR_NONE;
       node_err_edge_q <= '0;
       start_lane_q <= '0;
@@ -983,13 +527,6 @@ module abx_unpack
         half_sent_q <= 1'b0;
         half_full_q <= (closing.straddle && !double_close && closing.tail_half_reach)
             || (to_next & half_reach_lane) != '0;
-        rows_q <= rows_next;
-        weights_q <= weights_next;
-        ends_q <= ends_next;
-        infos_q <= infos_next;
-        row_errs_q <= row_errs_next;
-        row_err_edges_q <= row_err_edges_next;
-        lead_group_q <= lead_group_next;
         if (any_next) begin
           header_q <= '{
               info: last_next.info,
@@ -1013,13 +550,6 @@ module abx_unpack
         open_q <= open_q || any_current;
         half_sent_q <= half_sent_q || send_half;
         half_full_q <= half_full_now;
-        rows_q <= rows_now;
-        weights_q <= weights_now;
-        ends_q <= ends_now;
-        infos_q <= infos_now;
-        row_errs_q <= row_errs_now;
-        row_err_edges_q <= row_err_edges_now;
-        lead_group_q <= lead_group_now;
         header_q <= header_now;
         node_err_q <= current_err;
         node_err_edge_q <= current_err_edge;
@@ -1034,11 +564,7 @@ module abx_unpack
   end
 
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_o, grp_ready_i, grp_o)
-  `ABX_ASSERT_IMPLIES(RetireLanesFromZero, retire_valid_i != '0, retire_valid_i[0])
   `ABX_ASSERT_KNOWN(GroupReadyKnown, grp_ready_i)
-  `ABX_ASSERT_KNOWN(RetireValidKnown, retire_valid_i)
-  `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
-  `ABX_ASSERT_NEVER(StageOverwritten, accept && stage_valid_q && !push)
   `ABX_ASSERT_NEVER(HalfWithoutContent, send_half && !open_q && !any_current)
   `ABX_ASSERT_IMPLIES(HalfOnlyOnce, advance && send_half, !half_sent_q)
   `ABX_ASSERT_IMPLIES(ShortRowsFromZero, grp_valid_o && grp_o.kind == GRP_SHORT,
