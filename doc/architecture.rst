@@ -276,7 +276,8 @@ offsets, the carries out of the low six address bits and a carry-save step
 for the final pointer, so that the first and final pointer lines are two
 independent two-operand adds when the start is taken. The copy relies on the
 command processor keeping a context unchanged from the start of its job to
-its completion.
+its completion. The start register, these adds and the pointer requests sit
+in ``abx_csr_walker_request``.
 
 The opener (``abx_csr_walker_open``) reads a job's final and first pointers
 as soon as their lines arrive and sends the job's edge range to the index
@@ -304,7 +305,11 @@ A run of degree-0 nodes takes one slot. The job end also takes a slot, so
 that it retires through the reorder buffer like everything else. A slot
 returns to the pool when its last reorder entry retires (``slot_free``), and
 node state after that point travels with the in-order stream, so a hub of any
-length needs only one free slot to continue. On abort the walker stops
+length needs only one free slot to continue. At its first split a hub keeps
+its end pointer and the start and bound of its next segment, so the segments
+after the first are formed without reading the pointer window. Each job
+splits its hubs by the threshold in force when its start was accepted, which
+the walker keeps per job tag. On abort the walker stops
 reading pointers and issues one closing job end that also ends an open node.
 The closing job end of a failed or aborted job waits until every pointer line
 the job requested has returned, and a window slot is freed only after its line
@@ -670,6 +675,16 @@ only one line of it has arrived. Short rows are placed k to a group in row
 slots of S lanes. Their bytes are rotated in two steps: by the offset within
 the line as the retire beat enters unpack, and by the row's place in the
 group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
+
+The retire beat is registered as it is accepted, together with the row
+length, input format and op of each lane's job, and the intake logic works
+from that register. The register and the queue behind it hold three beats,
+so the retire ready is formed from flops and still takes a beat in every
+cycle in which the queue's head leaves. Every output of unpack comes from a
+flop. The register, the per-lane conversion (``abx_unpack_lane``), the row
+placement and the queue form ``abx_unpack_intake``. Behind the queue, the
+group logic keeps the bytes of the open group (``abx_unpack_merge``) and the
+row slots of short rows (``abx_unpack_rows``).
 
 For sum, weighted sum and mean on rows of 32 lanes (k = 2) and on long rows
 every group holds rows of one node, edge j of the node in row j mod k, and
