@@ -527,6 +527,64 @@ and job boundaries, never on timing. A burst starts in the cycle in which
 its AWVALID is first raised. An AW already presented stays presented until
 it is accepted, as AXI requires.
 
+Rows off the line grid
+~~~~~~~~~~~~~~~~~~~~~~
+
+Neither out_base nor out_stride has to be a multiple of 64, so a row can
+start and end anywhere in a line. Row n starts at byte
+``o = (out_base + n * out_stride) mod 64`` of its first line and covers
+``ceil((o + out_row_bytes) / 64)`` lines. Each of its bytes is written once,
+in the beat of its own line at the lane given by address bits 5:0. A line
+that holds the end of one row and the start of the next, or several rows, is
+written in one beat with strobes on the bytes of all of them, so the job
+writes each line at most once and no row byte twice. Bytes between rows
+(where out_stride is above out_row_bytes), below the first row and above the
+last row are never strobed. A line in which the job has no row byte is not
+written, which cuts the burst there. Because bursts are cut by address
+alone, a burst boundary (16 beats or a 4 KB page) can fall inside a row.
+
+The table shows a BF16 job with R = 64 (128-byte rows), out_stride 130 and
+row 0 starting 2 bytes into a 4 KB page. Lines are numbered from the start
+of the page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 14 54
+
+   * - Row
+     - Bytes
+     - Lines
+     - Strobes in its first and last line
+   * - 0
+     - 2 to 129
+     - 0 to 2
+     - bytes 2 to 63 of line 0, bytes 0 and 1 of line 2
+   * - 1
+     - 132 to 259
+     - 2 to 4
+     - bytes 4 to 63 of line 2, bytes 0 to 3 of line 4
+   * - 7
+     - 912 to 1,039
+     - 14 to 16
+     - bytes 16 to 63 of line 14, bytes 0 to 15 of line 16
+   * - 30
+     - 3,902 to 4,029
+     - 60 to 62
+     - bytes 62 and 63 of line 60, bytes 0 to 61 of line 62
+   * - 31
+     - 4,032 to 4,159
+     - 63 to 64
+     - all of lines 63 and 64
+
+The beat of line 2 has strobes on bytes 0, 1 and 4 to 63, and bytes 2 and 3
+are left unwritten. Lines 0 to 15 form the first burst, which ends inside
+row 7, and the burst of lines 48 to 63 ends inside row 31 at the page
+boundary. A write error or an abort acts on such rows through their bursts.
+A row counts in rows_written only if every line it touches was in a burst
+answered OKAY, an error on a line shared by two rows fails both, and the
+last row of an aborted job's prefix can be partly written (see Write errors
+and Aborting a ring).
+
 The completion record of a job is one beat with all strobes set (AWLEN 0),
 issued after the last write response of the job's rows.
 
