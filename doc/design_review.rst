@@ -284,7 +284,9 @@ Findings
      - None yet in the documents. The reduction checks the queue's room
        before it accepts a group, which has not been shown against this
        burst.
-     - none
+     - top_node_result_burst ``test_node_result_burst`` (degree-1 max and
+       min nodes on 8- and 16-element rows, write port held for 800 to
+       1,200 cycles at a time)
    * - R3-8
      - The segmented scan must take row r - 2^l only when no node starts in
        (r - 2^l, r], r included, and a row split across retire beats must
@@ -298,7 +300,9 @@ Findings
        per entry does not describe.
      - low
      - None yet. No use case has unaligned output rows.
-     - none
+     - top_unaligned_rows ``test_unaligned_rows``, top_unaligned_write_error
+       ``test_unaligned_write_error`` and top_unaligned_abort
+       ``test_unaligned_abort``
    * - R3-10
      - The normalization relied on node-result fields that only the
        reduction change defined, and the two queues in series (32 and 8)
