@@ -1925,6 +1925,10 @@ outcome listed.
        still running
      - the next stream allocates buffer lines only after the current job's
        last line of that stream has been requested
+   * - a job with node_count 0, or whose nodes all have degree 0, is
+       dispatched while the other jobs in flight wait for index lines
+     - it reads only its descriptor (and its row pointers), writes its zero
+       rows, and its record follows theirs in dispatch order with status OK
    * - a write error response arrives while later bursts of the job are in
        flight
      - those bursts complete, and no new burst of the job starts
