@@ -73,7 +73,8 @@ UNALIGNED = [
 async def test_unaligned_rows(dut):
     """FP32 and BF16 output rows at strides below and above a line that are not multiples of
     it, from bases inside a line; lines, strobes and bursts against the model."""
-    env = await bring_up(dut, rings=(0, 1), budget=400_000)
+    # each budget is two to three times the run, so a hang fails within the run time-out
+    env = await bring_up(dut, rings=(0, 1), budget=12_000)
     jobs = []
     straddling = 0
     for number, (row_len, in_fmt, out_fmt, op, stride, offset, nodes, first) in enumerate(UNALIGNED):
@@ -135,7 +136,7 @@ def fault_line_inside(spec, node):
 async def test_unaligned_write_error(dut):
     """SLVERR on a line shared by two unaligned rows and on a line inside one long row; the
     record names the first node of the failing burst and no later burst of the job starts."""
-    env = await bring_up(dut, rings=(0, 1, 2, 3), budget=500_000)
+    env = await bring_up(dut, rings=(0, 1, 2, 3), budget=15_000)
     cases = [
         # row_len, in_fmt, out_fmt, stride, offset, fault kind, node
         (64, IN_BF16, OUT_BF16, 130, 2, "between", 120, 0),
@@ -161,8 +162,11 @@ async def test_unaligned_write_error(dut):
         d, rec = job.desc, job.record
         want_node = resolve_write_faults(job.result, {line})
         rows = okay_rows(env, job)
-        got = (rec.status, rec.err, rec.node, rec.edge, rec.rows_written)
-        want = (STATUS_ERROR, ERR_OUT_WRITE, want_node, 0, rows)
+        model = job.result.record
+        got = (rec.job_id, rec.ring, rec.ring_index, rec.status, rec.err, rec.node, rec.edge,
+               rec.rows_written)
+        want = (model.job_id, model.ring, model.ring_index, STATUS_ERROR, ERR_OUT_WRITE, want_node,
+                0, rows)
         if got != want:
             raise TestFailure(f"job {d.job_id}, SLVERR {kind} rows at {line:#x}: record {got}, "
                               f"expected {want}")
@@ -203,7 +207,7 @@ async def test_unaligned_abort(dut):
     """Abort jobs of unaligned BF16 and FP32 rows in mid-run: ABORTED with rows_written equal
     to the rows in OKAY bursts, a prefix in memory whose last row may be partly written, and
     no burst later than 64 cycles after the abort."""
-    env = await bring_up(dut, rings=(0, 1, 2), budget=500_000)
+    env = await bring_up(dut, rings=(0, 1, 2), budget=8_000)
     cases = [(0, 64, IN_BF16, OUT_BF16, OP_SUM, 130, 2), (2, 24, IN_FP32, OUT_FP32, OP_MAX, 100, 52)]
     other = env.post(1, unaligned_job(env, 20, IN_BF16, OUT_FP32, OP_SUM, 84, 36, 300))
     await env.doorbell(1)
@@ -224,7 +228,9 @@ async def test_unaligned_abort(dut):
         rec, d = victim.record, victim.desc
         if rec.status != STATUS_ABORTED:
             raise TestFailure(f"stimulus or abort: job of {d.node_count} nodes ended {rec}")
-        if (rec.err, rec.node, rec.edge) != (ERR_ABORT, 0, 0):
+        model = victim.result.record
+        if ((rec.job_id, rec.ring, rec.ring_index, rec.err, rec.node, rec.edge)
+                != (model.job_id, model.ring, model.ring_index, ERR_ABORT, 0, 0)):
             raise TestFailure(f"aborted record {rec}")
         rows = okay_rows(env, victim)
         if rec.rows_written != rows:
@@ -274,7 +280,7 @@ async def test_node_result_burst(dut):
     """Degree-1 max and min nodes on 8- and 16-element rows that hit in the cache, with
     AWREADY and WREADY held low for long stretches, so that results back up through
     normalization into the reduction's node-result queue; every row once and bit-exact."""
-    env = await bring_up(dut, rings=(0, 1), budget=400_000, latency=Latency(fixed=40))
+    env = await bring_up(dut, rings=(0, 1), budget=40_000, latency=Latency(fixed=40))
     tables = {}
     for row_len, in_fmt, _, _, _ in BURST_CASES:
         if (row_len, in_fmt) not in tables:
@@ -372,7 +378,7 @@ INDEX_DELAY = (100, 900)
 async def test_stream_records_busy(dut):
     """Jobs queued back to back over the four rings, three with open index streams whose
     lines are held, then an empty job (node_count 0) or a job of degree-0 nodes only."""
-    env = await bring_up(dut, rings=(0, 1, 2, 3), budget=300_000, cpl_log2=7, lite_pause=0.0)
+    env = await bring_up(dut, rings=(0, 1, 2, 3), budget=40_000, cpl_log2=7, lite_pause=0.0)
 
     # descriptors arrive well ahead of dispatch, so the rings are taken in rotation and jobs
     # are dispatched in the order they were posted
