@@ -104,10 +104,19 @@ async def test_unaligned_rows(dut):
         cut += sum(1 for n in job.result.row_order
                    if any(a in starts for a in range(job.result.row_address(n) // LINE * LINE + LINE,
                                                      job.result.row_address(n) + size, LINE)))
-    dut._log.info("%d jobs, %d row ends off a line, %d rows with a burst starting inside them",
+    dut._log.info("%d jobs, %d row starts and ends inside a line, %d rows with a burst starting inside them",
                   len(jobs), straddling, cut)
     if not cut:
         raise TestFailure("stimulus: no burst boundary fell inside a row")
+
+    # the strobe check must catch a strobe below the first row, which starts 2 bytes in
+    entry = min(job_entries(env, jobs[0]), key=lambda e: e["addr"])
+    addr, data, strobe = entry["lines"][0]
+    entry["lines"][0] = (addr, data, strobe | 1)
+    caught = strobe_faults(env, jobs[0])
+    entry["lines"][0] = (addr, data, strobe)
+    if not caught or strobe_faults(env, jobs[0]):
+        raise TestFailure("the strobe check misses a strobe outside the rows")
 
 
 def fault_line_between(spec, node):
