@@ -77,7 +77,8 @@ async def test_unaligned_rows(dut):
     env = await bring_up(dut, rings=(0, 1), budget=12_000)
     jobs = []
     straddling = 0
-    for number, (row_len, in_fmt, out_fmt, op, stride, offset, nodes, first) in enumerate(UNALIGNED):
+    for number, case in enumerate(UNALIGNED):
+        row_len, in_fmt, out_fmt, op, stride, offset, nodes, first = case
         high = 2 if row_len > 256 else 4
         spec = unaligned_job(env, row_len, in_fmt, out_fmt, op, stride, offset, nodes, first,
                              high=high, rows=16 if row_len > 256 else 64)
@@ -101,11 +102,12 @@ async def test_unaligned_rows(dut):
     for job in jobs:
         size = job.desc.row_len * job.desc.out_elem
         starts = {b.addr for b in bursts_of(job.result)}
-        cut += sum(1 for n in job.result.row_order
-                   if any(a in starts for a in range(job.result.row_address(n) // LINE * LINE + LINE,
-                                                     job.result.row_address(n) + size, LINE)))
-    dut._log.info("%d jobs, %d row starts and ends inside a line, %d rows with a burst starting inside them",
-                  len(jobs), straddling, cut)
+        for node in job.result.row_order:
+            first_line = job.result.row_address(node) // LINE * LINE
+            inner = range(first_line + LINE, job.result.row_address(node) + size, LINE)
+            cut += any(a in starts for a in inner)
+    dut._log.info("%d jobs, %d row starts and ends inside a line, %d rows with a burst "
+                  "starting inside them", len(jobs), straddling, cut)
     if not cut:
         raise TestFailure("stimulus: no burst boundary fell inside a row")
 
@@ -199,7 +201,8 @@ async def test_unaligned_write_error(dut):
             lines = set(range(addr // LINE * LINE, addr + len(want_row), LINE))
             got_row = env.memory.read(addr, len(want_row))
             if lines <= okay and got_row != want_row:
-                raise TestFailure(f"job {d.job_id}: row {node} in OKAY bursts differs from the model")
+                raise TestFailure(f"job {d.job_id}: row {node} in OKAY bursts differs from "
+                                  "the model")
             if not lines & okay and got_row != bytes([FILL]) * len(got_row):
                 raise TestFailure(f"job {d.job_id}: row {node} outside OKAY bursts was written")
         planned = len(bursts_of(job.result))
@@ -217,7 +220,8 @@ async def test_unaligned_abort(dut):
     to the rows in OKAY bursts, a prefix in memory whose last row may be partly written, and
     no burst later than 64 cycles after the abort."""
     env = await bring_up(dut, rings=(0, 1, 2), budget=8_000)
-    cases = [(0, 64, IN_BF16, OUT_BF16, OP_SUM, 130, 2), (2, 24, IN_FP32, OUT_FP32, OP_MAX, 100, 52)]
+    cases = [(0, 64, IN_BF16, OUT_BF16, OP_SUM, 130, 2),
+             (2, 24, IN_FP32, OUT_FP32, OP_MAX, 100, 52)]
     other = env.post(1, unaligned_job(env, 20, IN_BF16, OUT_FP32, OP_SUM, 84, 36, 300))
     await env.doorbell(1)
     for ring, row_len, in_fmt, out_fmt, op, stride, offset in cases:
@@ -325,7 +329,7 @@ async def test_node_result_burst(dut):
                         in_fmt=in_fmt, out_fmt=out_fmt, op=op, bypass=0, **fields)
         jobs.append(env.post(number % 2, on_table(spec, table)))
 
-    holds = WriteHolds(env, held=(800, 1_200), open_=(40, 160), seed=env.seed + 21)
+    holds = WriteHolds(env, held=(800, 1_200), released=(40, 160), seed=env.seed + 21)
     probes = []
 
     async def probe():
@@ -389,11 +393,9 @@ async def test_stream_records_busy(dut):
     lines are held, then an empty job (node_count 0) or a job of degree-0 nodes only."""
     env = await bring_up(dut, rings=(0, 1, 2, 3), budget=40_000, cpl_log2=7, lite_pause=0.0)
 
-    # descriptors arrive well ahead of dispatch, so the rings are taken in rotation and jobs
-    # are dispatched in the order they were posted
+    # descriptors arrive well ahead of dispatch, so the rings are mostly taken in rotation
     env.desc_mem.latency = Latency(low=1, high=8, seed=env.seed + 5)
-    delays = {}
-    held = hold_lines([env.desc_mem], delays)[0]
+    held = hold_lines([env.desc_mem], {})[0]
     arrivals = ReadArrivals(env, env.desc_mem)
     jobs, kinds, last_lines = [], [], {}
     number = 0

@@ -119,10 +119,10 @@ class WriteHolds:
     """Holds AWREADY and WREADY of the output port low for long stretches, with short open
     stretches between them, until stopped. Each stretch is logged as (first, last cycle)."""
 
-    def __init__(self, env, held=(1_500, 3_000), open_=(100, 400), seed=7):
+    def __init__(self, env, held=(1_500, 3_000), released=(100, 400), seed=7):
         self.env = env
         self.held = held
-        self.open = open_
+        self.released = released
         self.rng = random.Random(seed)
         self.stretches = []
         self.stopped = False
@@ -136,7 +136,8 @@ class WriteHolds:
                 channel.pause = True
             else:
                 channel.pause = False
-                channel.set_pause_generator(pauses(self.env.pause, self.rng.randrange(1 << 30) + salt))
+                seed = self.rng.randrange(1 << 30) + salt
+                channel.set_pause_generator(pauses(self.env.pause, seed))
 
     async def _run(self):
         while not self.stopped:
@@ -145,7 +146,7 @@ class WriteHolds:
             await ClockCycles(self.env.dut.clk, self.rng.randint(*self.held))
             self._set(False)
             self.stretches.append((first, self.env.cycles.now))
-            await ClockCycles(self.env.dut.clk, self.rng.randint(*self.open))
+            await ClockCycles(self.env.dut.clk, self.rng.randint(*self.released))
 
     async def stop(self):
         self.stopped = True
