@@ -563,7 +563,10 @@ module abx_norm_pack
                       cur_table)
   `ABX_ASSERT_IMPLIES(TableInStep, table_valid_q[TableLead],
                       meta_valid_q[TableLead] && meta_q[TableLead].kind == ENTRY_CHUNK)
-  `ABX_ASSERT_NEVER(FactorsOutnumberEntries, factor_count > in_flight_q)
+  // a long mean node keeps its factor from its first chunk to its last, so
+  // while it waits for credit between chunks it holds one factor with no
+  // entry in flight
+  `ABX_ASSERT_NEVER(FactorsOutnumberEntries, 32'(factor_count) > 32'(in_flight_q) + 1)
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
   `ABX_ASSERT_IMPLIES(
       LaneBaseFits, cur_valid_q && cur_row,
