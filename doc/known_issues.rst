@@ -135,12 +135,18 @@ Weaknesses
      - While a change of the port-1 setting waits for its drain point, a
        cache bank whose stage 3 holds a read that would change port takes no
        further lookup, hits included, and its fill writes wait, until the
-       switch. Results are unaffected (design review R3-6).
-   * - port-1 bound and hold delay
-     - The bound of 14 port-1 transfers after a disabling write assumes that
-       the hold reaches gather issue and the cache within one cycle, which no
-       document states (design review R3-5). ``top_port1_held`` saw at most
-       12.
+       switch. Results are unaffected (design review R3-6). The architecture
+       (Port-1 change) bounds the wait by the giving port's drain, and when
+       port 1 is enabled by issue stopping behind the held read.
+       ``top_review_port1_fills`` runs the case, but which bank stops is not
+       visible at the ports.
+   * - port-1 bound not reached
+     - The architecture (Port-1 change) counts 14 reads committed to port 1
+       after a disabling write, 8 of them presented by the banks, and the
+       RTL forms the hold in the cycle the write takes effect (design review
+       R3-5). ``top_review_port1_bound`` saw at most 10 transfers and
+       ``top_review_port1_bound_nocache`` exactly the 6 allowed, so the case
+       of all eight banks presenting at once was not reached.
    * - aborted job's index reads
      - After an abort takes effect, an aborted job can still issue up to 6
        index or weight reads per stream (10 per job) for lines its streams
@@ -162,17 +168,18 @@ Weaknesses
        three edges still leave lanes empty (2.2 to 2.7 edges per beat at mean
        degree 3). At Poisson degree 16 beats carry 4.0 edges.
    * - edge beats with unequal line phases
-     - A weighted sum whose index and weight arrays sit at different offsets
-       within a line is not described by the beat rules (design review
-       R3-11), and no test covers it.
-   * - node-result queue admission
-     - The rule that keeps a burst of degree-1 short-row max nodes from
-       overfilling the reduction's node-result queue is not documented
-       (design review R3-7), and no test drives that burst.
-   * - unaligned BF16 output rows
-     - An output stride that is not a multiple of 64 bytes makes an entry
-       span two lines, which the normalization's description does not cover
-       (design review R3-9). No test covers it.
+     - The beat rule for index and weight arrays at different line offsets
+       is given in the architecture (design review R3-11), but beats are not
+       visible at the ports. ``top_review_line_phase_rate`` compares only
+       edges per cycle (3.83 to 3.86 against 3.86 with equal phases), and the
+       first-beat rule is not checked.
+   * - node-result queue burst
+     - ``top_node_result_burst`` drives 1,500 degree-1 max and min nodes on
+       8- and 16-element rows with the write port held for 800 to 1,200
+       cycles at a time and passes bit-exact on both simulators (design
+       review R3-7). That the queue reached its admission limit is inferred
+       from the edge stream stopping in 9 of 14 probed holds, because no port
+       shows the queue's level.
    * - known failures mask other failures
      - A failure of a test listed in ``dv/known_failures.txt`` is counted as
        its known failure whatever its message.
@@ -257,10 +264,11 @@ Weaknesses
        there.
    * - index streamer record order
      - A job end or node that reaches the index streamer before its stream
-       record now waits for it. The case with all four records busy is
-       reached only by the unit test ``empty_job_end_before_record``; no
-       top-level test reaches it, and the unit test with random backpressure
-       does not either.
+       record waits for it. ``top_stream_records_busy`` dispatches jobs with
+       no nodes and jobs of degree-0 nodes while three other jobs in flight
+       wait for held index lines, and passes on both simulators. Whether a
+       job end arrived before its record is not visible at the ports, so
+       only the unit test ``empty_job_end_before_record`` checks that order.
    * - write-error unit test of writeback
      - ``write_error_short_bursts`` starts four benches inside one test, and
        the earlier benches keep driving the AXI inputs, so an error on a
