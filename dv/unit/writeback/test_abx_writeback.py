@@ -445,12 +445,13 @@ async def write_error(dut):
     await run_write_error(dut, 14, 200, 130, (30, 60), 0.2)
 
 
+# one-beat bursts leave the AW channel every cycle, so one is due in the
+# very cycle of the error response. each seed is a test of its own, because
+# a bench keeps running until its test ends.
 @cocotb.test()
-async def write_error_short_bursts(dut):
-    # one-beat bursts leave the AW channel every cycle, so one is due in the
-    # very cycle of the error response
-    for seed in range(17, 21):
-        await run_write_error(dut, seed, 128, 20, (8, 12), 0.0)
+@cocotb.parametrize(seed=[17, 18, 19, 20])
+async def write_error_short_bursts(dut, seed):
+    await run_write_error(dut, seed, 128, 20, (8, 12), 0.0)
 
 
 # rows sent several to a piece count and fail by the same rules as rows sent
