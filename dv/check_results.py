@@ -6,9 +6,14 @@ failed build counts as one failure of the run. A run folder holding a file
 expected_error names the assertions that the run must fire: it passes only if
 each of them is logged and no other, and the simulator may then exit 1.
 A CI step passes only if its command exited 0.
+
+A test named in known_failures.txt is reported apart only while it fails with
+its listed message, a part of the failure text of its results file (of the
+step's log for a CI step). Any other failure of it counts as a failure.
 """
 
 import argparse
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -21,14 +26,34 @@ EXIT_MEANING = {"124": "timed out", "build": "build failed"}
 KNOWN_FILE = Path(__file__).resolve().parent / "known_failures.txt"
 
 
-def read_known():
+class KnownFileError(Exception):
+    pass
+
+
+# the reason opens with the expected message in double quotes, in which \" and \\
+# stand for a quote and a backslash
+KNOWN_LINE = re.compile(r'(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)+)"\s+(\S.*)')
+
+
+def read_known(path=KNOWN_FILE):
+    """{(run, test): (message, reason)} of the known failures file"""
     known = {}
-    if KNOWN_FILE.exists():
-        for line in KNOWN_FILE.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                run, test, reason = line.split(None, 2)
-                known[(run, test)] = reason
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = KNOWN_LINE.fullmatch(line.strip())
+        if not match:
+            raise KnownFileError(f'{path.name}:{number}: expected run test "message" reason: {line[:120]}')
+        run, test, message, reason = match.groups()
+        known[(run, test)] = (re.sub(r"\\(.)", r"\1", message), reason)
     return known
+
+
+def failure_text(element):
+    """type, message and traceback of a failure or error element of a results file"""
+    return "\n".join(part for part in (element.get("type"), element.get("message"), element.text) if part)
 
 
 def read_run(folder, known=None):
@@ -79,12 +104,19 @@ def read_run(folder, known=None):
             problems.append("no test ran")
         for case in cases:
             name = case.get("name")
-            if case.find("failure") is not None or case.find("error") is not None:
-                if (run_name, name) in known:
-                    expected.append(f"{name}: {known[(run_name, name)]}")
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            if problem is not None:
+                listed = known.get((run_name, name))
+                if listed and listed[0] in failure_text(problem):
+                    expected.append(f"{name}: {listed[1]}")
                     continue
                 failed += 1
-                problems.append(f"test {name} failed")
+                if listed:
+                    problems.append(f"test {name} failed, but not with its known message {listed[0]!r}")
+                else:
+                    problems.append(f"test {name} failed")
             elif case.find("skipped") is not None:
                 skipped += 1
             else:
@@ -108,6 +140,15 @@ def read_step(folder):
         text = path.read_text().strip() if path.exists() else ""
         values.append(int(text) if text.lstrip("-").isdigit() else None)
     return values
+
+
+def step_known(folder, known):
+    """the reason of a failed CI step listed as known, if its log holds the listed message"""
+    listed = known.get(("ci", Path(folder).name))
+    log = Path(folder) / "log"
+    if listed and log.exists() and listed[0] in log.read_text(errors="replace"):
+        return listed[1]
+    return None
 
 
 def report_step(folder):
@@ -156,7 +197,7 @@ def report_ci(steps, runs, start, known):
         elif code == 0:
             verdict = "PASS"
         else:
-            verdict = "KNOWN" if ("ci", name) in known else "FAIL"
+            verdict = "KNOWN" if step_known(folder, known) else "FAIL"
         print(f"{name:18} {verdict:7} {seconds if seconds is not None else '?':>8} {done:>8}")
         if name == "test":
             # the test step is counted by its tests
@@ -170,8 +211,8 @@ def report_ci(steps, runs, start, known):
                 total_failed += 1
         elif code == 0:
             total_passed += 1
-        elif ("ci", name) in known:
-            notes.append(f"step {name}: {known[('ci', name)]}")
+        elif step_known(folder, known):
+            notes.append(f"step {name}: {step_known(folder, known)}")
         else:
             total_failed += 1
     print("longest jobs:")
@@ -195,7 +236,14 @@ def main():
             report_step(folder)
         return 0
 
-    known = read_known()
+    try:
+        known = read_known()
+    except KnownFileError as error:
+        # a single run is still reported, and the summary that follows fails
+        print(f"FAIL {error}")
+        if not args.run:
+            return 1
+        known = {}
     if args.ci:
         total_passed, total_failed, total_skipped, notes = report_ci(args.folders, args.runs, args.start, known)
         if notes:
