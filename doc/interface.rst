@@ -1008,11 +1008,12 @@ completion record has arrived.
 SPLIT
 ~~~~~
 
-Bits 31:6 hold the split threshold T in edges, bits 5:0 read 0 and are
-ignored, and a value of 0 acts as 64. A node of degree above T is walked as
-``ceil(d / T)`` segments of T edges, the last one shorter. Results do not
-depend on T. A write applies to the jobs that the CSR walker starts after
-it.
+Bits 31:6 hold the split threshold T in edges in place, unscaled. T is the
+register value with bits 5:0 cleared, a multiple of 64, and the reset value
+0x800 is T = 2048. Bits 5:0 read 0 and are ignored on a write. A value of 0
+acts as 64. A node of degree above T is walked as ``ceil(d / T)`` segments
+of T edges, the last one shorter. Results do not depend on T. A write
+applies to the jobs that the CSR walker starts after it.
 
 ABORT
 ~~~~~
