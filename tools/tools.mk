@@ -11,6 +11,10 @@ sim_cocotb = poppy sim $(addprefix -F ,$(abspath $(3))) --top $(1) $(2) \
   --timescale 1ns/1ps --seed $(4) --threads 1 \
   -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi $(SIM_VPI_NAME))"
 
+# $(call sim_random_start,module): every instance of the module starts from
+# random two-state flop and memory contents, drawn from the run's seed
+sim_random_start = --two-state=random:$(SEED) --two-state-module $(1)
+
 # synthesis
 SYN_TOOL_VERSION := gatesyn --version
 SYN_STUBS := rtl/macros/blackbox_stubs.sv
