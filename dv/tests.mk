@@ -56,6 +56,10 @@ $(eval $(call cocotb_test,top_main_out32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f
 $(eval $(call cocotb_test,top_main_out256,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=256,$(SIM_MAIN)))
 $(eval $(call cocotb_test,top_main_one_port,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_PORTS=1,$(SIM_MAIN)))
 $(eval $(call cocotb_test,top_main_cache32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=32,$(SIM_MAIN)))
+# the simulator starts every flop unknown, so the random start has a run of its own
+# there; the Verilator run of top_main starts from random values already
+$(eval $(call cocotb_test,top_random_start,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,$(call sim_random_start,abx_top),$(SIM_MAIN)))
+$(eval build/test/top_random_start/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_random_start)
 
 # the reference model's own tests
 TEST_RUNS += build/test/model/pytest
