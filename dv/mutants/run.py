@@ -6,6 +6,11 @@ watchdog or an assertion), when it is proved equivalent, or when it is waived.
 A survivor without a waiver, a wall-clock time-out and a run that could not be
 judged fail the check. A copy that does not build, or a line that is gone,
 takes the row out of the table, which --update-table records.
+
+Each test must first pass on the unmutated tree. With --baseline that run is
+taken from the test runs already made, otherwise it is made on a copy. A
+mutant run stops at its first failed test or HDL error, and rows whose runs
+take longest start first.
 """
 
 import argparse
@@ -17,6 +22,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -104,21 +110,61 @@ def apply(copy, row):
     return number, None
 
 
-def run_test(copy, test, venv, timeout, sim, first_failure=True):
+def session_members(session):
+    """process ids of one session, read from /proc"""
+    members = []
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            # the fields after the command name, which may hold spaces, start with state and parent
+            fields = (entry / "stat").read_text().rpartition(")")[2].split()
+        except OSError:
+            continue
+        if len(fields) > 3 and int(fields[3]) == session:
+            members.append(int(entry.name))
+    return members
+
+
+def stop_session(process):
+    """end a process started in a session of its own, and everything it started
+
+    timeout(1) puts the simulator in a process group of its own, so signalling
+    make's group alone left the simulator running to the end of its module.
+    Every process of the session is signalled instead.
+    """
+    for sig, grace in ((signal.SIGTERM, 20), (signal.SIGKILL, 10)):
+        for pid in session_members(process.pid):
+            try:
+                os.kill(pid, sig)
+            except ProcessLookupError:
+                pass
+        deadline = time.monotonic() + grace
+        while time.monotonic() < deadline:
+            if process.poll() is not None and not session_members(process.pid):
+                return
+            time.sleep(0.2)
+    process.wait()
+
+
+def run_test(copy, test, venv, timeout, sim, seed, first_failure=True):
     """make the test on one simulator in the copy; (outcome, detail, seconds)
 
-    With first_failure the run is stopped at the first failed test or HDL
-    error, which is already a kill, so a fault that hangs several tests costs
-    one watchdog.
+    With first_failure cocotb ends the run at its first failed test, and a run
+    that logs an HDL error is stopped there. Either is already a kill, so a
+    fault that hangs several tests costs one watchdog.
     """
     command = ["make", "-C", str(copy), "--no-print-directory", f"test-{test}", f"SIM={sim}",
-               f"VENV={venv}", f"TEST_TIMEOUT={timeout}", "VERILATOR_BUILD_JOBS=2", "SEED=1"]
+               f"VENV={venv}", f"TEST_TIMEOUT={timeout}", "VERILATOR_BUILD_JOBS=2", f"SEED={seed}"]
     folder = copy / "build" / "test" / test / sim
+    environment = {**os.environ, "MAKEFLAGS": ""}
+    if first_failure:
+        environment["COCOTB_MAX_FAILURES"] = "1"
     start = time.monotonic()
     stopped = None
     with (copy / f"make-{test}.log").open("w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                                   env={**os.environ, "MAKEFLAGS": ""})
+                                   env=environment)
         while process.poll() is None:
             time.sleep(1)
             if time.monotonic() - start > timeout + 900:
@@ -128,33 +174,34 @@ def run_test(copy, test, venv, timeout, sim, first_failure=True):
                 if failed:
                     stopped = ("killed", failed)
             if stopped:
-                os.killpg(process.pid, signal.SIGTERM)
-                try:
-                    process.wait(timeout=30)
-                except subprocess.TimeoutExpired:
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
                 break
+        # nothing of the run outlives it, whether it ended or was stopped
+        stop_session(process)
     seconds = time.monotonic() - start
     if stopped:
         return (*stopped, seconds)
     if not folder.is_dir():
         return "error", f"no {sim} run of {test}, see {copy}/make-{test}.log", seconds
+    return (*judge_run(folder, sim, timeout), seconds)
+
+
+def judge_run(folder, sim, timeout):
+    """(outcome, detail) of a finished run folder; a clean pass is 'survived'"""
     code_file = folder / "exit_code"
     code = code_file.read_text().strip() if code_file.exists() else "missing"
     log_text = (folder / "log").read_text(errors="replace") if (folder / "log").exists() else ""
     results = folder / "results.xml"
     if code == "build":
-        return "no build", f"see {copy}/build/verilator/*/build.log", seconds
+        return "no build", f"see {folder.parents[3]}/build/verilator/*/build.log"
     # a simulator that compiles in the run fails before cocotb starts
     if code != "0" and not results.exists() and "cocotb.regression" not in log_text:
         first = next((line.strip() for line in log_text.splitlines() if "error" in line.lower()), "")
-        return "no build", first[:160] or f"see {folder}/log", seconds
+        return "no build", first[:160] or f"see {folder}/log"
     if code == "124":
         failed = first_failed_test(folder / "log")
         if failed:
-            return "killed", failed, seconds
-        return "timeout", f"wall-clock limit of {timeout} s", seconds
+            return "killed", failed
+        return "timeout", f"wall-clock limit of {timeout} s"
 
     failures = []
     passed = 0
@@ -176,14 +223,14 @@ def run_test(copy, test, venv, timeout, sim, first_failure=True):
         detail = failures[0]
         if hdl_error:
             detail += f" ({hdl_error[:120]})"
-        return "killed", detail, seconds
+        return "killed", detail
     if hdl_error:
-        return "killed", hdl_error[:160], seconds
+        return "killed", hdl_error[:160]
     if code != "0":
-        return "error", f"simulator exit {code} without a failed test or HDL error, see {folder}/log", seconds
+        return "error", f"simulator exit {code} without a failed test or HDL error, see {folder}/log"
     if passed:
-        return "survived", f"{passed} tests passed", seconds
-    return "error", f"no test ran, see {folder}/log", seconds
+        return "survived", f"{passed} tests passed"
+    return "error", f"no test ran, see {folder}/log"
 
 
 def first_failed_test(log_path):
@@ -229,8 +276,11 @@ def test_lists(copy, test):
     return None
 
 
-def prove(base, copy, row, seconds):
-    """eqy on the module of the mutated file, unmutated copy against mutated copy"""
+def prove(base, copy, row, seconds, cancel=None):
+    """eqy on the module of the mutated file, unmutated copy against mutated copy
+
+    A set cancel event stops the proof, whose outcome is then 'stopped'.
+    """
     lists = test_lists(copy, row["test"])
     if not lists:
         return "error", f"no file lists for {row['test']}"
@@ -259,27 +309,88 @@ def prove(base, copy, row, seconds):
 
     job = copy / "equiv"
     job.mkdir(exist_ok=True)
+    # every signal is proved whole, in one partition. Cut into one partition a
+    # bit, the reduction tree gave over 4,000 of them, each costing a process.
     config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
               f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
+              "[collect *]\njoin *\n\n"
               "[strategy simple]\nuse sat\ndepth 10\n")
     # a row's own sections, such as nets left unmatched, go after the generated ones
     own = HERE / "equiv" / f"{row['id']}.eqy"
     if own.exists():
         config += "\n" + own.read_text()
     (job / "mutant.eqy").write_text(config)
+    start = time.monotonic()
     with (job / "eqy.log").open("w") as log:
         process = subprocess.Popen(["eqy", "-f", "-j", "2", "mutant.eqy"], cwd=job, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True,
                                    env={**os.environ, "TMPDIR": "/tmp"})
-        try:
-            code = process.wait(timeout=seconds)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", f"eqy did not finish in {seconds} s"
+        while process.poll() is None:
+            time.sleep(1)
+            if cancel is not None and cancel.is_set():
+                stop_session(process)
+                return "stopped", "the test killed the mutant"
+            if time.monotonic() - start > seconds:
+                stop_session(process)
+                return "timeout", f"eqy did not finish in {seconds} s"
+        code = process.returncode
+        stop_session(process)
     if code == 0 and "Successfully proved designs equivalent" in (job / "eqy.log").read_text():
         return "equivalent", "proved by eqy"
     return "not proved", f"eqy exit {code}, see {job}/eqy.log"
+
+
+PROOF_SECONDS = 1800
+# a guess at a proof's length, which orders rows with a proof ahead of the others
+PROOF_ESTIMATE = 300
+
+
+def run_ordered(tasks, jobs):
+    """run tasks on jobs threads and return their results by name
+
+    tasks maps a name to (cost, need, function). A task starts once the task
+    named by need has finished, and of the tasks that can start the one of
+    highest cost goes first. cost and function are given the results so far,
+    of baselines by test name.
+    """
+    waiting = dict(tasks)
+    results = {}
+    by_test = {}
+    errors = []
+    ready = threading.Condition()
+
+    def worker():
+        while True:
+            with ready:
+                while True:
+                    startable = [name for name, (_, need, _) in waiting.items()
+                                 if need is None or need in results]
+                    if startable or not waiting:
+                        break
+                    ready.wait()
+                if not waiting:
+                    return
+                name = max(startable, key=lambda name: waiting[name][0](by_test))
+                _, _, function = waiting.pop(name)
+            try:
+                result = function(by_test)
+            except BaseException as error:
+                errors.append(error)
+                result = None
+            with ready:
+                results[name] = result
+                if name[0] == "baseline":
+                    by_test[name[1]] = result
+                ready.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+    return results
 
 
 def main():
@@ -293,6 +404,9 @@ def main():
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--prove", action="store_true", help="also try eqy on every survivor")
     parser.add_argument("--jobs", type=int, default=1, help="rows run at once")
+    parser.add_argument("--seed", default="1", help="seed of the runs, as make's SEED takes it")
+    parser.add_argument("--baseline", type=Path, metavar="DIR",
+                        help="take each test's unmutated run from DIR/TEST/SIM instead of running it")
     parser.add_argument("--update-table", nargs="?", type=Path, const=True, metavar="PATH",
                         help="write each outcome into the status column, of the table or of a copy at PATH")
     args = parser.parse_args()
@@ -312,26 +426,31 @@ def main():
     if not chosen:
         sys.exit("no row to run")
 
-    # every test must pass on the unmutated copy first
+    # every test must pass on the unmutated tree first
     base = build / "base"
     make_copy(root, base)
-    baseline = {}
     tests = sorted({row["test"] for row in chosen if not row["status"].startswith("removed")})
 
-    def run_baseline(test):
-        return test, run_test(base, test, venv, 3600, args.sim, first_failure=False)
+    def baseline(test):
+        if args.baseline:
+            folder = args.baseline.resolve() / test / args.sim
+            if not (folder / "exit_code").exists():
+                return "error", f"no finished run in {folder}", 0.0
+            seconds = (folder / "seconds").read_text().strip() if (folder / "seconds").exists() else ""
+            return (*judge_run(folder, args.sim, 0), float(seconds) if seconds.isdigit() else 0.0)
+        return run_test(base, test, venv, 3600, args.sim, args.seed, first_failure=False)
 
-    # the tests write to their own run folders, so they share the copy side by side
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, (outcome, detail, seconds) in pool.map(run_baseline, tests):
-            baseline[test] = (outcome, seconds)
-            print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
-                  + ("" if outcome == "survived" else f" ({detail})"), flush=True)
+    def run_baseline(test, _):
+        outcome, detail, seconds = baseline(test)
+        print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome} in {seconds:.0f} s"
+              + ("" if outcome == "survived" else f" ({detail})"), flush=True)
+        return outcome, seconds
 
-    def mutate(row):
+    def mutate(row, done):
+        started = time.monotonic()
         if row["status"].startswith("removed"):
             return (row, "removed", row["status"], 0.0)
-        outcome, seconds = baseline[row["test"]]
+        outcome, seconds = done[row["test"]]
         if outcome != "survived":
             return (row, "error", f"{row['test']} does not pass unmutated", 0.0)
         limit = max(300, int(10 * seconds))
@@ -343,21 +462,46 @@ def main():
             return (row, "line gone" if problem.startswith("line gone") else "error", problem, 0.0)
         if number != int(row["line"]):
             print(f"{row['id']}: line {row['line']} is now line {number} of {row['file']}", flush=True)
-        outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim)
+
+        # a row recorded as equivalent is proved while its test runs
+        proof = None
+        if row["status"].startswith("equivalent") or args.prove:
+            cancel = threading.Event()
+            proof = (cancel, proofs.submit(prove, base, copy, row, PROOF_SECONDS, cancel))
+        outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim, args.seed)
         detail = re.sub(r"\S*/rtl/", "rtl/", detail)
         if outcome != "no build":
             shutil.rmtree(copy / "build" / "verilator", ignore_errors=True)
-        if outcome == "survived" and (args.prove or row["status"].startswith("equivalent")):
-            outcome, detail = prove(base, copy, row, 1800)
-            if outcome == "not proved":
-                outcome = "survived"
+        if proof:
+            if outcome != "survived":
+                proof[0].set()
+            proved, proof_detail = proof[1].result()
+            if outcome == "survived":
+                outcome, detail = ("survived", detail) if proved == "not proved" else (proved, proof_detail)
+        total = time.monotonic() - started
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
-              f"{outcome} in {seconds:.0f} s, {detail}", flush=True)
-        return (row, outcome, detail, seconds)
+              f"{outcome} in {total:.0f} s (test {seconds:.0f} s), {detail}", flush=True)
+        return (row, outcome, detail, total)
 
-    # rows run side by side, each in its own copy
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(mutate, chosen))
+    # the longest first: rows that run their whole test, and those with a proof
+    def cost(row, done):
+        seconds = done[row["test"]][1] if row["test"] in done else 0.0
+        if not row["status"].startswith("killed"):
+            seconds *= 4
+        if row["status"].startswith("equivalent"):
+            seconds += PROOF_ESTIMATE
+        return seconds
+
+    tasks = {("baseline", test): (lambda _, test=test: sum(row["test"] == test for row in chosen), None,
+                                  lambda done, test=test: run_baseline(test, done))
+             for test in tests}
+    for row in chosen:
+        tasks[("row", row["id"])] = (lambda done, row=row: cost(row, done),
+                                     ("baseline", row["test"]) if row["test"] in tests else None,
+                                     lambda done, row=row: mutate(row, done))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as proofs:
+        finished = run_ordered(tasks, args.jobs)
+    results = [finished[("row", row["id"])] for row in chosen]
 
     # verdicts
     summary = []
