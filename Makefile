@@ -61,8 +61,14 @@ ci-top: $(TOP_VERILATOR_RUNS)
 ci-rest: $(addprefix ci-,$(CI_EARLY)) $(filter-out $(TOP_VERILATOR_RUNS),$(TEST_ORDER))
 ci-late: $(addprefix ci-,$(CI_LATE))
 
-$(addprefix ci-,$(CI_EARLY)): ci-%:
+$(addprefix ci-,$(filter-out mutants,$(CI_EARLY))): ci-%:
 	$(call ci_step,$*,$(MAKE) --no-print-directory $*)
+
+# the unmutated runs of the table's tests are those of the test step
+MUTANT_SIM := $(or $(SIM),$(SIM_MAIN))
+MUTANT_TESTS := $(sort $(filter $(TEST_NAMES),$(subst $(comma),$(space),$(file <dv/mutants/mutants.csv))))
+ci-mutants: $(foreach test,$(MUTANT_TESTS),build/test/$(test)/$(MUTANT_SIM))
+	$(call ci_step,mutants,$(MUTANTS_RUN) --baseline build/test)
 
 ci-test:
 	$(call ci_step,test,$(PYTHON) dv/check_results.py $(TEST_RUNS))
@@ -123,7 +129,9 @@ clean:
 	rm -rf build/test build/verilator build/elab build/syn build/pnr build/netlist build/pycache build/coverage build/ci
 
 # one-line faults from dv/mutants/mutants.csv, each run on its own copy of the
-# tree in build/mutants/
+# tree in build/mutants/ after its test has passed on the unmutated tree
+MUTANTS_RUN = $(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(MUTANT_SIM) --jobs 4 --seed $(SEED)
+
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(or $(SIM),$(SIM_MAIN)) --jobs 4
+	$(MUTANTS_RUN)
