@@ -309,11 +309,8 @@ def prove(base, copy, row, seconds, cancel=None):
 
     job = copy / "equiv"
     job.mkdir(exist_ok=True)
-    # every signal is proved whole, in one partition. Cut into one partition a
-    # bit, the reduction tree gave over 4,000 of them, each costing a process.
     config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
               f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
-              "[collect *]\njoin *\n\n"
               "[strategy simple]\nuse sat\ndepth 10\n")
     # a row's own sections, such as nets left unmatched, go after the generated ones
     own = HERE / "equiv" / f"{row['id']}.eqy"
@@ -341,8 +338,6 @@ def prove(base, copy, row, seconds, cancel=None):
 
 
 PROOF_SECONDS = 1800
-# a guess at a proof's length, which orders rows with a proof ahead of the others
-PROOF_ESTIMATE = 300
 
 
 def run_ordered(tasks, jobs):
@@ -446,60 +441,77 @@ def main():
               + ("" if outcome == "survived" else f" ({detail})"), flush=True)
         return outcome, seconds
 
-    def mutate(row, done):
-        started = time.monotonic()
-        if row["status"].startswith("removed"):
-            return (row, "removed", row["status"], 0.0)
-        outcome, seconds = done[row["test"]]
-        if outcome != "survived":
-            return (row, "error", f"{row['test']} does not pass unmutated", 0.0)
-        limit = max(300, int(10 * seconds))
+    def prepare(row):
+        """the row's mutated copy; (copy, None) or (None, (outcome, problem))"""
         copy = build / row["id"]
         make_copy(root, copy)
         number, problem = apply(copy, row)
         if problem:
             print(f"{row['id']}: {problem}", flush=True)
-            return (row, "line gone" if problem.startswith("line gone") else "error", problem, 0.0)
+            return None, ("line gone" if problem.startswith("line gone") else "error", problem)
         if number != int(row["line"]):
             print(f"{row['id']}: line {row['line']} is now line {number} of {row['file']}", flush=True)
+        return copy, None
 
-        # a row recorded as equivalent is proved while its test runs
-        proof = None
-        if row["status"].startswith("equivalent") or args.prove:
-            cancel = threading.Event()
-            proof = (cancel, proofs.submit(prove, base, copy, row, PROOF_SECONDS, cancel))
+    def mutate(row, done):
+        started = time.monotonic()
+        if row["status"].startswith("removed"):
+            return (row, "removed", row["status"], 0.0)
+        copy, problem = prepared.pop(row["id"], None) or prepare(row)
+        if problem:
+            return (row, *problem, 0.0)
+        proof = proving.get(row["id"])
+        outcome, seconds = done[row["test"]]
+        if outcome != "survived":
+            if proof:
+                proof[0].set()
+            return (row, "error", f"{row['test']} does not pass unmutated", 0.0)
+        limit = max(300, int(10 * seconds))
+
         outcome, detail, seconds = run_test(copy, row["test"], venv, limit, args.sim, args.seed)
         detail = re.sub(r"\S*/rtl/", "rtl/", detail)
         if outcome != "no build":
             shutil.rmtree(copy / "build" / "verilator", ignore_errors=True)
-        if proof:
-            if outcome != "survived":
-                proof[0].set()
-            proved, proof_detail = proof[1].result()
-            if outcome == "survived":
-                outcome, detail = ("survived", detail) if proved == "not proved" else (proved, proof_detail)
+        if proof and outcome != "survived":
+            proof[0].set()
+        if outcome == "survived" and (proof or args.prove):
+            proved, proof_detail = proof[1].result() if proof else prove(base, copy, row, PROOF_SECONDS)
+            outcome, detail = ("survived", detail) if proved == "not proved" else (proved, proof_detail)
+        elif proof:
+            proof[1].result()
         total = time.monotonic() - started
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
               f"{outcome} in {total:.0f} s (test {seconds:.0f} s), {detail}", flush=True)
         return (row, outcome, detail, total)
 
-    # the longest first: rows that run their whole test, and those with a proof
-    def cost(row, done):
-        seconds = done[row["test"]][1] if row["test"] in done else 0.0
-        if not row["status"].startswith("killed"):
-            seconds *= 4
-        if row["status"].startswith("equivalent"):
-            seconds += PROOF_ESTIMATE
-        return seconds
+    # the longest first: rows that run their whole test, then the rest by the
+    # length of their test
+    def weight(row):
+        return 1 if row["status"].startswith("killed") else 4
 
-    tasks = {("baseline", test): (lambda _, test=test: sum(row["test"] == test for row in chosen), None,
-                                  lambda done, test=test: run_baseline(test, done))
+    def cost(row, done):
+        return weight(row) * (done[row["test"]][1] if row["test"] in done else 0.0)
+
+    tasks = {("baseline", test): (lambda _, test=test: sum(weight(row) for row in chosen if row["test"] == test),
+                                  None, lambda done, test=test: run_baseline(test, done))
              for test in tests}
     for row in chosen:
         tasks[("row", row["id"])] = (lambda done, row=row: cost(row, done),
                                      ("baseline", row["test"]) if row["test"] in tests else None,
                                      lambda done, row=row: mutate(row, done))
+
+    # rows recorded as equivalent are proved from the start, beside the
+    # baselines and tests, because their proofs take longest
+    prepared = {}
+    proving = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as proofs:
+        for row in chosen:
+            if row["status"].startswith("equivalent"):
+                prepared[row["id"]] = prepare(row)
+                copy = prepared[row["id"]][0]
+                if copy:
+                    cancel = threading.Event()
+                    proving[row["id"]] = (cancel, proofs.submit(prove, base, copy, row, PROOF_SECONDS, cancel))
         finished = run_ordered(tasks, args.jobs)
     results = [finished[("row", row["id"])] for row in chosen]
 
