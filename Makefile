@@ -33,7 +33,8 @@ all: ci
 # their own beside the one for everything else, sharing its job slots, because
 # a single make starts a run whose build is still going only once it has
 # started every other job.
-CI_STEPS := mutants lint elab formal test coverage coverage-target
+# the longest steps start first, formal with every proof at once
+CI_STEPS := formal mutants lint elab test coverage coverage-target
 CI_LATE := test coverage coverage-target
 CI_EARLY := $(filter-out $(CI_LATE),$(CI_STEPS))
 CI_DIR := build/ci
@@ -61,8 +62,11 @@ ci-top: $(TOP_VERILATOR_RUNS)
 ci-rest: $(addprefix ci-,$(CI_EARLY)) $(filter-out $(TOP_VERILATOR_RUNS),$(TEST_ORDER))
 ci-late: $(addprefix ci-,$(CI_LATE))
 
-$(addprefix ci-,$(filter-out mutants,$(CI_EARLY))): ci-%:
+$(addprefix ci-,$(filter-out formal mutants,$(CI_EARLY))): ci-%:
 	$(call ci_step,$*,$(MAKE) --no-print-directory $*)
+
+ci-formal:
+	$(call ci_step,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(words $(FORMAL_RUNS)))
 
 # the unmutated runs of the table's tests are those of the test step
 MUTANT_SIM := $(or $(SIM),$(SIM_MAIN))
