@@ -38,7 +38,8 @@ CI_STEPS := formal mutants lint elab test coverage coverage-target
 CI_LATE := test coverage coverage-target
 CI_EARLY := $(filter-out $(CI_LATE),$(CI_STEPS))
 CI_DIR := build/ci
-# the top's Verilator build holds up seven runs, so it compiles wider than the others
+# the top's Verilator build holds up every top-level Verilator run, so it compiles
+# wider than the others
 CI_TOP_BUILD_JOBS ?= 4
 CI_START := $(shell date +%s)
 

@@ -49,8 +49,11 @@ verilator_build = printf '`verilator_config\npublic_flat_rw -module "%s" -var "*
   -LDFLAGS '-Wl,-rpath,$(cocotb_lib_dir) -L$(cocotb_lib_dir) -lcocotbvpi_verilator' \
   $(cocotb_share)/lib/verilator/verilator.cpp
 
-# $(call cocotb_run,name,simulator): the command, run inside the run folder
-cocotb_run_verilator = $(abspath $($(1).build))/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# $(call cocotb_run,name,simulator): the command, run inside the run folder.
+# Verilator stops at the first failed assertion, so a run that must fire
+# several goes on past them, and any other assertion is still logged.
+cocotb_run_verilator = $(abspath $($(1).build))/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  $(if $($(1).expect),+verilator+error+limit+100)
 cocotb_run_$(SIM_MAIN) = $(call sim_cocotb,$($(1).top),$($(1).params),$($(1).lists),$(SEED))
 
 define cocotb_test

@@ -25,7 +25,7 @@ $(eval $(call cocotb_test,unit_unpack,abx_unpack,dv/unit/reorder/unpack.f,test_a
 $(eval $(call cocotb_test,unit_rd_mgr_desc,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GDestW=8 -GBeatsPerReq=2))
 $(eval $(call cocotb_test,unit_rd_mgr_feat32,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
 $(eval $(call cocotb_test,unit_rd_mgr_feat192,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
-$(eval $(call cocotb_test,unit_rd_mgr_stray_return,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr_stray,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1,$(SIM_MAIN),ReturnWasOutstanding AnswerToReserved))
+$(eval $(call cocotb_test,unit_rd_mgr_stray_return,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr_stray,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1,,ReturnWasOutstanding AnswerToReserved))
 $(eval $(call cocotb_test,unit_feature_cache,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,))
 $(eval $(call cocotb_test,unit_feature_cache_32k,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GCacheKb=32))
 $(eval $(call cocotb_test,unit_feature_cache_one_port,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GFeatPorts=1))

@@ -5,7 +5,7 @@ $(foreach sim,$(top_control.sims),$(eval build/test/top_control/$(sim): export C
 $(eval $(call cocotb_test,top_control_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_control,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,$(SIM_MAIN)))
 $(eval build/test/top_control_slots16/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_(hub_100k_split_same_bits|abort_hub_100k_segments))
 # port-1 enable changed while the giving port holds ARREADY low
-$(eval $(call cocotb_test,top_port1_held,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_control,dv/tests dv/tb dv/model,,$(SIM_MAIN)))
-$(eval build/test/top_port1_held/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_port1_change_with_reads_held)
+$(eval $(call cocotb_test,top_port1_held,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_control,dv/tests dv/tb dv/model,))
+$(foreach sim,$(top_port1_held.sims),$(eval build/test/top_port1_held/$(sim): export COCOTB_TEST_FILTER := test_port1_change_with_reads_held))
 # dispatch among rings whose next descriptor has arrived
-$(eval $(call cocotb_test,top_dispatch,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_dispatch,dv/tests dv/tb dv/model,,$(SIM_MAIN)))
+$(eval $(call cocotb_test,top_dispatch,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_dispatch,dv/tests dv/tb dv/model,))

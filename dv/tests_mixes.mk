@@ -1,5 +1,6 @@
-# random short-row mixes on the simulator, on the default build and at 16 slots
-$(eval $(call cocotb_test,top_short_rows,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_short_rows,dv/tests dv/tb dv/model,,$(SIM_MAIN)))
+# random short-row mixes, on the default build on both simulators and at 16 slots on
+# the simulator
+$(eval $(call cocotb_test,top_short_rows,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_short_rows,dv/tests dv/tb dv/model,))
 $(eval $(call cocotb_test,top_short_rows_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_short_rows,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,$(SIM_MAIN)))
 # rows per cycle of degree-1 nodes on short rows, reported without a target
 $(eval $(call cocotb_test,top_short_row_rate,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_short_row_rate,dv/tests dv/tb dv/model,,$(SIM_MAIN)))

@@ -1,5 +1,6 @@
-# the design from unknown flop values, on the four-state simulator only
-$(eval $(call cocotb_test,top_reset_x,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_reset_x,dv/tests dv/tb dv/model,,$(SIM_MAIN)))
+# the design from unknown flop values. Verilator has no unknown value and starts every
+# flop at a random one, so its run checks only that the outputs are idle out of reset
+$(eval $(call cocotb_test,top_reset_x,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_reset_x,dv/tests dv/tb dv/model,))
 
 # make netlist: the synthesized top of one build in the simulator, from unknown
 # flop values, with the platform's cell models. It runs outside CI and

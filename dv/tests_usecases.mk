@@ -1,11 +1,13 @@
 # requirement use cases at the top level, one run per use case on the simulator
-# (each holds a 20,000-cycle window); a run picks its tests by name
-usecase_run = $(eval $(call cocotb_test,$(1),abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_usecases,dv/tests dv/tb dv/model,,$(SIM_MAIN)))$(eval build/test/$(1)/$(SIM_MAIN): export COCOTB_TEST_FILTER := $(2))
+# (each holds a 20,000-cycle window) unless the third argument names the
+# simulators; a run picks its tests by name
+usecase_run = $(eval $(call cocotb_test,$(1),abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_usecases,dv/tests dv/tb dv/model,,$(or $(3),$(SIM_MAIN))))$(foreach sim,$($(1).sims),$(eval build/test/$(1)/$(sim): export COCOTB_TEST_FILTER := $(2)))
 
 $(call usecase_run,top_usecase_1_bypass,test_use_case_1_bf16_bypass)
 $(call usecase_run,top_usecase_1_cached,test_use_case_1_bf16_cached)
 $(call usecase_run,top_usecase_2,test_use_case_2_max_pooling)
 $(call usecase_run,top_usecase_3,test_use_case_3_rmat_one_port)
 $(call usecase_run,top_usecase_6,test_use_case_6_counters)
-# use case 2's traffic at lower degrees, edge rates reported without a target
-$(call usecase_run,top_max_pooling_low_degrees,test_max_pooling_low_degrees)
+# use case 2's traffic at lower degrees, edge rates reported without a target, on both
+# simulators
+$(call usecase_run,top_max_pooling_low_degrees,test_max_pooling_low_degrees,$(SIMS))
