@@ -319,7 +319,7 @@ def prove(base, copy, row, seconds, cancel=None):
     (job / "mutant.eqy").write_text(config)
     start = time.monotonic()
     with (job / "eqy.log").open("w") as log:
-        process = subprocess.Popen(["eqy", "-f", "-j", "2", "mutant.eqy"], cwd=job, stdout=log,
+        process = subprocess.Popen(["eqy", "-f", "-j", str(PROOF_JOBS), "mutant.eqy"], cwd=job, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True,
                                    env={**os.environ, "TMPDIR": "/tmp"})
         while process.poll() is None:
@@ -338,6 +338,10 @@ def prove(base, copy, row, seconds, cancel=None):
 
 
 PROOF_SECONDS = 1800
+# partitions proved at once. The MSHR's data array is cut into eight partitions
+# of two to five minutes each on a loaded machine, which two at a time made the
+# longest row.
+PROOF_JOBS = 4
 
 
 def run_ordered(tasks, jobs):
