@@ -25,7 +25,7 @@ $(eval $(call cocotb_test,unit_unpack,abx_unpack,dv/unit/reorder/unpack.f,test_a
 $(eval $(call cocotb_test,unit_rd_mgr_desc,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GDestW=8 -GBeatsPerReq=2))
 $(eval $(call cocotb_test,unit_rd_mgr_feat32,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
 $(eval $(call cocotb_test,unit_rd_mgr_feat192,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
-$(eval $(call cocotb_test,unit_rd_mgr_stray_return,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr_stray,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1,$(SIM_MAIN),ReturnWasOutstanding AnswerToReserved))
+$(eval $(call cocotb_test,unit_rd_mgr_stray_return,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr_stray,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1,,ReturnWasOutstanding AnswerToReserved))
 $(eval $(call cocotb_test,unit_feature_cache,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,))
 $(eval $(call cocotb_test,unit_feature_cache_32k,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GCacheKb=32))
 $(eval $(call cocotb_test,unit_feature_cache_one_port,tb_abx_feature_cache,dv/unit/feature_cache/feature_cache.f,test_abx_feature_cache,dv/unit/feature_cache,-GFeatPorts=1))
@@ -56,6 +56,10 @@ $(eval $(call cocotb_test,top_main_out32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f
 $(eval $(call cocotb_test,top_main_out256,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=256,$(SIM_MAIN)))
 $(eval $(call cocotb_test,top_main_one_port,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_PORTS=1,$(SIM_MAIN)))
 $(eval $(call cocotb_test,top_main_cache32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=32,$(SIM_MAIN)))
+# the simulator starts every flop unknown, so the random start has a run of its own
+# there; the Verilator run of top_main starts from random values already
+$(eval $(call cocotb_test,top_random_start,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,$(call sim_random_start,abx_top),$(SIM_MAIN)))
+$(eval build/test/top_random_start/$(SIM_MAIN): export COCOTB_TEST_FILTER := test_random_start)
 
 # the reference model's own tests
 TEST_RUNS += build/test/model/pytest
