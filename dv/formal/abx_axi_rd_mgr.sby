@@ -2,15 +2,18 @@
 feature
 descriptor
 
+# the harness states invariants that hold from every reachable state, so
+# induction closes after one step
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-feature: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=1 -G NumIds=3
-descriptor: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=3
+feature: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=1 -G NumIds=8 -G IdW=3
+descriptor: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=8 -G IdW=3
 prep -top abx_axi_rd_mgr_formal
 
 [files]

@@ -3,8 +3,8 @@ module abx_axi_rd_mgr_formal
 #(
     parameter int unsigned AddrBits    = 1,
     parameter int unsigned DestW       = 1,
-    parameter int unsigned IdW         = 2,
-    parameter int unsigned NumIds      = 3,
+    parameter int unsigned IdW         = 3,
+    parameter int unsigned NumIds      = 8,
     parameter int unsigned BeatsPerReq = 1
 ) (
     input logic clk_i,
@@ -212,6 +212,186 @@ module abx_axi_rd_mgr_formal
       end
       if (track_rsp && rsp_beat == BeatW'(BeatsPerReq - 1)) begin
         track_answered_q <= 1'b1;
+      end
+    end
+  end
+
+  // invariants that make the proof inductive: every id lies in exactly one
+  // place (never used, free list, address queue, outstanding, or in the
+  // return stage after its last beat), and the table holds the tracked
+  // request's destination while it is in flight
+  localparam int unsigned TableW = 1 + DestW;
+  localparam int unsigned ArW = IdW + AddrW;
+
+  logic [IdW-1:0] free_id[NumIds];
+  logic [$clog2(NumIds+1)-1:0] free_count;
+  logic [$clog2(NumIds)-1:0] free_rd_ptr;
+  logic [$clog2(NumIds)-1:0] free_wr_ptr;
+  logic [ArW-1:0] ar_entry[2];
+  logic [1:0] ar_count;
+  logic ar_rd_ptr;
+  logic ar_wr_ptr;
+  logic [TableW-1:0] table_entry[NumIds];
+  logic [$clog2(NumIds+1)-1:0] fresh;
+  logic [$clog2(NumIds+1)-1:0] in_use;
+  logic first_q;
+
+  assign free_count = u_dut.u_free_ids.count_q;
+  assign free_rd_ptr = u_dut.u_free_ids.g_flops.rd_ptr_q;
+  assign free_wr_ptr = u_dut.u_free_ids.g_flops.wr_ptr_q;
+  assign ar_count = u_dut.u_ar_queue.count_q;
+  assign ar_rd_ptr = u_dut.u_ar_queue.g_flops.rd_ptr_q;
+  assign ar_wr_ptr = u_dut.u_ar_queue.g_flops.wr_ptr_q;
+  assign fresh = u_dut.fresh_q;
+  assign in_use = u_dut.in_use_q;
+
+  for (genvar i = 0; i < NumIds; i++) begin : g_free_id
+    assign free_id[i] = u_dut.u_free_ids.g_flops.mem_q[i];
+    assign table_entry[i] = u_dut.u_id_table.g_flops.mem_q[i];
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_ar_entry
+    assign ar_entry[i] = u_dut.u_ar_queue.g_flops.mem_q[i];
+  end
+
+  always_ff @(posedge clk_i) begin
+    first_q <= !rst_ni;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      logic [$clog2(NumIds+1)-1:0] fresh_left;
+      logic track_in_queue;
+      logic [IdW-1:0] track_queue_id;
+
+      assert (32'(fresh) <= NumIds);
+      assert (32'(free_count) <= NumIds);
+      assert (32'(free_rd_ptr) < NumIds && 32'(free_wr_ptr) < NumIds);
+      assert (32'(free_wr_ptr) == (32'(free_rd_ptr) + 32'(free_count)) % NumIds);
+      assert (ar_count <= 2'd2);
+      assert (ar_wr_ptr == (ar_rd_ptr ^ ar_count[0]));
+      assert (u_dut.rready_q || first_q);
+      fresh_left = ($clog2(NumIds + 1))'(NumIds) - fresh;
+      assert (in_use == fresh - free_count);
+
+      track_in_queue = 1'b0;
+      track_queue_id = '0;
+      for (int k = 0; k < NumIds; k++) begin
+        int places;
+        logic [TableW-1:0] pair;
+        places = int'(k >= int'(fresh)) + int'(out_q[k])
+            + int'(u_dut.beat_q && u_dut.rlast_q && u_dut.rid_q == IdW'(k));
+        for (int i = 0; i < NumIds; i++) begin
+          if (i < int'(free_count) && free_id[(int'(free_rd_ptr)+i)%NumIds] == IdW'(k)) begin
+            places++;
+          end
+        end
+        for (int i = 0; i < 2; i++) begin
+          if (i < int'(ar_count) && ar_entry[ar_rd_ptr^1'(i)][ArW-1-:IdW] == IdW'(k)) begin
+            places++;
+          end
+        end
+        assert (places == 1);
+
+        // only the tracked request's id holds its destination
+        pair = {track_client, track_dest};
+        if (places == 1 && k < int'(fresh) && table_entry[k] == pair
+            && (out_q[k] || u_dut.beat_q && u_dut.rlast_q && u_dut.rid_q == IdW'(k))) begin
+          assert (track_issued_q && !track_answered_q && track_id_q == IdW'(k));
+        end
+      end
+
+      for (int i = 0; i < 2; i++) begin
+        logic [ArW-1:0] word;
+        word = ar_entry[ar_rd_ptr^1'(i)];
+        assert (32'(word[ArW-1-:IdW]) < NumIds);
+        if (i < int'(ar_count) && word[AddrBits-1:0] == track_addr) begin
+          assert (!track_in_queue);
+          track_in_queue = 1'b1;
+          track_queue_id = word[ArW-1-:IdW];
+        end
+        if (i < int'(ar_count) && word[AddrW-1:AddrBits] != '0) begin
+          assert (1'b0);
+        end
+      end
+      for (int i = 0; i < NumIds; i++) begin
+        assert (32'(free_id[i]) < NumIds);
+      end
+
+      for (int i = 0; i < 2; i++) begin
+        logic [ArW-1:0] word;
+        word = ar_entry[ar_rd_ptr^1'(i)];
+        if (i < int'(ar_count) && table_entry[word[ArW-1-:IdW]] == {track_client, track_dest}) begin
+          assert (word[AddrBits-1:0] == track_addr);
+        end
+      end
+
+      // the tracked request between take and answer
+      assert (track_in_queue == (track_taken_q && !track_issued_q));
+      if (track_in_queue) begin
+        assert (table_entry[track_queue_id] == {track_client, track_dest});
+      end
+      if (track_issued_q && !track_answered_q) begin
+        assert (table_entry[track_id_q] == {track_client, track_dest});
+        assert (32'(track_id_q) < NumIds);
+        assert (out_q[track_id_q] != track_back_q);
+        if (track_back_q) begin
+          assert (u_dut.beat_q && u_dut.rlast_q && u_dut.rid_q == track_id_q);
+        end
+      end
+      if (track_issued_q) begin
+        assert (track_taken_q);
+      end
+      if (track_answered_q) begin
+        assert (track_back_q);
+      end
+      if (track_back_q) begin
+        assert (track_issued_q);
+      end
+      if (!track_taken_q) begin
+        assert (!track_issued_q);
+      end
+
+      // the return stage
+      for (int k = 0; k < NumIds; k++) begin
+        if (beats_q[k] != '0) begin
+          assert (out_q[k]);
+        end
+      end
+      if (u_dut.beat_q) begin
+        assert (32'(u_dut.rid_q) < NumIds);
+        assert (u_dut.table_rd_data == table_entry[u_dut.rid_q]);
+        if (!u_dut.rlast_q) begin
+          assert (out_q[u_dut.rid_q]);
+        end
+      end
+    end
+  end
+
+  if (BeatsPerReq > 1) begin : g_beat_invariants
+    always_comb begin
+      if (rst_ni) begin
+        for (int k = 0; k < NumIds; k++) begin
+          logic [BeatW-1:0] count;
+          count = u_dut.g_multi_beat.beat_count_q[k];
+          if (u_dut.beat_q && u_dut.rid_q == IdW'(k)) begin
+            assert (u_dut.rlast_q == (count == BeatW'(BeatsPerReq - 1)));
+            assert (beats_q[k] == (u_dut.rlast_q ? '0 : count + 1'b1));
+          end else begin
+            assert (beats_q[k] == count);
+          end
+        end
+      end
+    end
+  end else begin : g_beat_invariants
+    always_comb begin
+      if (rst_ni) begin
+        for (int k = 0; k < NumIds; k++) begin
+          assert (beats_q[k] == '0);
+        end
+        if (u_dut.beat_q) begin
+          assert (u_dut.rlast_q);
+        end
       end
     end
   end
