@@ -1,15 +1,27 @@
-# bounded, because pdr did not converge on this harness
+[tasks]
+prove
+facts
+cover
+
 [options]
-mode bmc
-depth 8
+prove: mode bmc
+prove: depth 8
+facts: mode bmc
+facts: depth 7
+cover: mode cover
+cover: depth 16
 
 [engines]
-abc bmc3
+prove: abc bmc3
+facts: abc bmc3
+cover: smtbmc yices
 
-# the line data is left unobserved, so the model is cut down to single bits
-# before the proof to drop it
+# the harness observes only the low bits of each line and of the slot facts,
+# so the model is cut down to single bits before the proof to drop the rest
 [script]
-read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_ram_1r1w.sv abx_neighbor_reorder.sv abx_neighbor_reorder_formal.sv --top abx_neighbor_reorder_formal
+prove: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_ram_1r1w.sv abx_neighbor_reorder.sv abx_neighbor_reorder_formal.sv --top abx_neighbor_reorder_formal
+facts: read_slang -D SYNTHESIS -D FORMAL_FACTS -I prim abx_pkg.sv abx_ram_pkg.sv abx_ram_1r1w.sv abx_neighbor_reorder.sv abx_neighbor_reorder_formal.sv --top abx_neighbor_reorder_formal
+cover: read_slang -D SYNTHESIS -D FORMAL_COVER -I prim abx_pkg.sv abx_ram_pkg.sv abx_ram_1r1w.sv abx_neighbor_reorder.sv abx_neighbor_reorder_formal.sv --top abx_neighbor_reorder_formal
 prep -top abx_neighbor_reorder_formal
 flatten
 memory_map

@@ -2,3 +2,4 @@
 ../../../rtl/abx_pkg.sv
 -F ../../../rtl/abx_prim.f
 ../../../rtl/abx_neighbor_reorder.sv
+../../formal/abx_neighbor_reorder_sva.sv
