@@ -1,15 +1,27 @@
-# bounded, because pdr did not converge on this harness
+[tasks]
+prove
+data
+cover
+
 [options]
-mode bmc
-depth 14
+prove: mode bmc
+prove: depth 12
+data: mode bmc
+data: depth 11
+cover: mode cover
+cover: depth 36
 
 [engines]
-abc bmc3
+prove: abc bmc3
+data: abc bmc3
+cover: smtbmc boolector
 
-# the line data is left unobserved, so the model is cut down to single bits
-# before the proof to drop it
+# the harness observes only the low bits of each line, so the model is cut
+# down to single bits before the proof to drop the rest
 [script]
-read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
+prove: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
+data: read_slang -D SYNTHESIS -D FORMAL_DATA -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
+cover: read_slang -D SYNTHESIS -D FORMAL_COVER -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1p.sv abx_sram_model.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_256x256.sv fakeram7_2048x39.sv abx_feature_cache_queue.sv abx_feature_cache_mshr.sv abx_feature_cache_bank.sv abx_feature_cache_bank_formal.sv --top abx_feature_cache_bank_formal
 prep -top abx_feature_cache_bank_formal
 flatten
 memory_map

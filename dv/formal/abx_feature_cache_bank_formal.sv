@@ -1,12 +1,14 @@
 module abx_feature_cache_bank_formal
   import abx_pkg::*;
-(
+#(
+    parameter int unsigned LineBits = 5
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [CacheLanes-1:0]      push_i,
-    input logic [CacheLanes-1:0][1:0] push_line_i,
-    input logic [CacheLanes-1:0]      push_entry_i,
+    input logic [CacheLanes-1:0]               push_i,
+    input logic [CacheLanes-1:0][LineBits-1:0] push_line_i,
+    input logic [CacheLanes-1:0]               push_entry_i,
 
     input logic rd_ready_i,
     input logic use_port1_i,
@@ -19,32 +21,46 @@ module abx_feature_cache_bank_formal
     input logic hit_ready_i,
     input logic deliver_ready_i,
 
+    input logic hold_i,
+    input logic clear_i,
+
     // free choice, held for the whole run
-    input logic track_entry
+    input logic                track_entry,
+    input logic [LineBits-1:0] track_line
 );
 
   localparam int unsigned Mshrs = 8;
+  localparam int unsigned Ways = 8;
   localparam int unsigned OffsetW = 6;
   localparam int unsigned SetLsb = 9;
 
-  // four lines of bank 0, two in each of its two sets
-  function automatic addr_t addr_of(input logic [1:0] line);
+  typedef logic [LineBits-1:0] line_t_h;
+
+  // lines of bank 0, set from the low bit, so each of the two sets holds
+  // twice as many lines as it has ways
+  function automatic addr_t addr_of(input line_t_h line);
     return addr_t'(line) << SetLsb;
+  endfunction
+
+  function automatic line_t_h line_of(input addr_t addr);
+    return addr[SetLsb+:LineBits];
   endfunction
 
   // reset in the first cycle only
   logic init_q = 1'b1;
   logic track_entry_q;
+  line_t_h track_line_q;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
     track_entry_q <= track_entry;
+    track_line_q <= track_line;
   end
 
   always_comb begin
     assume (rst_ni == !init_q);
     if (!init_q) begin
-      assume (track_entry == track_entry_q);
+      assume (track_entry == track_entry_q && track_line == track_line_q);
     end
   end
 
@@ -64,14 +80,39 @@ module abx_feature_cache_bank_formal
     assume (32'(queue_count) + 32'(push_count) <= 4);
   end
 
-  // fill returns only for fill reads in flight
+  // invalidate: hold stays up until the clear, which comes only once the
+  // bank is idle and nothing is pushed. memory changes at a clear, so every
+  // line reads back with the epoch of its fill, besides a bit that marks the
+  // tracked line.
+  logic idle;
+  logic hold_q;
+  logic clear_q;
+  logic epoch_q;
+
+  always_comb begin
+    if (hold_q && !clear_q) begin
+      assume (hold_i);
+    end
+    if (clear_i) begin
+      assume (hold_i && idle && push_i == '0);
+    end
+  end
+
+  // fill returns only for fill reads in flight, with the line's data
   logic rd_valid;
   logic rd_port;
   feat_req_t rd_req;
   logic [Mshrs-1:0] fill_out_q;
+  line_t_h [Mshrs-1:0] fill_line_q;
+  line_t [1:0] ret_data;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
+`ifdef FORMAL_DATA
+      ret_data[p] = line_t'({epoch_q, fill_line_q[ret_mshr_i[p]] == track_line});
+`else
+      ret_data[p] = '0;
+`endif
       if (ret_valid_i[p]) begin
         assume (fill_out_q[ret_mshr_i[p]]);
       end
@@ -85,7 +126,6 @@ module abx_feature_cache_bank_formal
   rob_write_t hit;
   logic deliver_valid;
   rob_write_t deliver;
-  logic idle;
 
   abx_feature_cache_bank #(
       .CacheKb(8),
@@ -104,7 +144,7 @@ module abx_feature_cache_bank_formal
       .drain_i        (drain_i),
       .ret_valid_i    (ret_valid_i),
       .ret_mshr_i     (ret_mshr_i),
-      .ret_data_i     ('0),
+      .ret_data_i     (ret_data),
       .ret_err_i      (ret_err_i),
       .hit_valid_o    (hit_valid),
       .hit_o          (hit),
@@ -112,8 +152,8 @@ module abx_feature_cache_bank_formal
       .deliver_valid_o(deliver_valid),
       .deliver_o      (deliver),
       .deliver_ready_i(deliver_ready_i),
-      .hold_i         (1'b0),
-      .clear_i        (1'b0),
+      .hold_i         (hold_i),
+      .clear_i        (clear_i),
       .idle_o         (idle),
       .ev_hit_o       (),
       .ev_miss_o      (),
@@ -121,23 +161,40 @@ module abx_feature_cache_bank_formal
       .ev_nonalloc_o  ()
   );
 
+  logic rd_fire;
   logic fill_fire;
+  logic bypass_fire;
+  logic hit_fire;
   logic deliver_fire;
+  logic [Mshrs-1:0] ret_err_q;
 
-  assign fill_fire = rd_valid && rd_ready_i && rd_req.dest[FeatDestW-1];
+  assign rd_fire = rd_valid && rd_ready_i;
+  assign fill_fire = rd_fire && rd_req.dest[FeatDestW-1];
+  assign bypass_fire = rd_fire && !rd_req.dest[FeatDestW-1];
+  assign hit_fire = hit_valid && hit_ready_i;
   assign deliver_fire = deliver_valid && deliver_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fill_out_q <= '0;
+      hold_q <= 1'b0;
+      clear_q <= 1'b0;
+      epoch_q <= 1'b0;
     end else begin
+      hold_q  <= hold_i;
+      clear_q <= clear_i;
+      if (clear_i) begin
+        epoch_q <= !epoch_q;
+      end
       for (int p = 0; p < 2; p++) begin
         if (ret_valid_i[p]) begin
           fill_out_q[ret_mshr_i[p]] <= 1'b0;
+          ret_err_q[ret_mshr_i[p]]  <= ret_err_i[p];
         end
       end
       if (fill_fire) begin
-        fill_out_q[rd_req.dest[2:0]] <= 1'b1;
+        fill_out_q[rd_req.dest[2:0]]  <= 1'b1;
+        fill_line_q[rd_req.dest[2:0]] <= line_of(rd_req.addr);
       end
     end
   end
@@ -148,14 +205,16 @@ module abx_feature_cache_bank_formal
   logic answered_q;
   logic joined_q;
   logic [2:0] track_mshr_q;
+  logic track_hit;
   logic track_deliver;
+  logic track_bypass;
 
   always_comb begin
     track_push = 1'b0;
     for (int k = 0; k < CacheLanes; k++) begin
       if (push_i[k] && push_entry_i[k] == track_entry) begin
         track_push = 1'b1;
-        assume (!pushed_q);
+        assume (!pushed_q && push_line_i[k] == track_line);
         for (int j = 0; j < k; j++) begin
           assume (!(push_i[j] && push_entry_i[j] == track_entry));
         end
@@ -163,7 +222,9 @@ module abx_feature_cache_bank_formal
     end
   end
 
+  assign track_hit = hit_fire && hit.entry[0] == track_entry;
   assign track_deliver = deliver_fire && deliver.entry[0] == track_entry;
+  assign track_bypass = bypass_fire && rd_req.dest[0] == track_entry;
 
   // decision on the tracked request in stage 2
   logic s2_track;
@@ -180,12 +241,35 @@ module abx_feature_cache_bank_formal
       if (track_push) begin
         pushed_q <= 1'b1;
       end
-      if (track_deliver) begin
+      if (track_hit || track_deliver || track_bypass) begin
         answered_q <= 1'b1;
       end
       if ((u_dut.alloc || u_dut.merge) && s2_track) begin
         joined_q <= 1'b1;
         track_mshr_q <= u_dut.update_mshr;
+      end
+    end
+  end
+
+  // wrap counts for the cover run
+  logic [3:0] alloc_total_q;
+  logic evicted_q;
+  logic cleared_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_total_q <= '0;
+      evicted_q <= 1'b0;
+      cleared_q <= 1'b0;
+    end else begin
+      if (u_dut.alloc && alloc_total_q != '1) begin
+        alloc_total_q <= alloc_total_q + 1'b1;
+      end
+      if (u_dut.fill_write && u_dut.valid_q[u_dut.fill_set] == '1) begin
+        evicted_q <= 1'b1;
+      end
+      if (clear_i) begin
+        cleared_q <= 1'b1;
       end
     end
   end
@@ -212,16 +296,64 @@ module abx_feature_cache_bank_formal
         assert (!u_dut.u_mshr.err_q[u_dut.u_mshr.fill_mshr]);
       end
 
-      // the tracked request is delivered as a target once, after it joined
-      if (track_deliver) begin
-        assert (joined_q && !answered_q);
+      // the tracked request is answered once, by a hit, a fill target or a
+      // read of its own, and never before it was pushed
+      assert (32'(track_hit) + 32'(track_deliver) + 32'(track_bypass) <= 1);
+      if (track_hit || track_deliver || track_bypass) begin
+        assert (pushed_q && !answered_q);
       end
+      if (track_deliver) begin
+        assert (joined_q);
+      end
+      if (track_bypass) begin
+        assert (line_of(rd_req.addr) == track_line);
+      end
+
+      // a hit never carries an error, and a target carries its own fill's
+      if (track_hit) begin
+        assert (!hit.err);
+      end
+      if (track_deliver) begin
+        assert (deliver.err == ret_err_q[track_mshr_q]);
+      end
+
+`ifdef FORMAL_DATA
+      // the line itself, as filled since the last clear, in a run of its own
+      // that is too slow to go as deep
+      if (track_hit) begin
+        assert (hit.data[1:0] == {epoch_q, 1'b1});
+      end
+      if (track_deliver && !deliver.err) begin
+        assert (deliver.data[1:0] == {epoch_q, 1'b1});
+      end
+`endif
 
       // a target is delivered before its MSHR is released
       if (joined_q && !answered_q) begin
         assert (u_dut.u_mshr.state_q[track_mshr_q] != 3'd0);
       end
+
+      // idle means nothing is pending, so a clear loses no request
+      if (idle) begin
+        assert (fill_out_q == '0);
+        assert (!pushed_q || answered_q);
+      end
     end
   end
+
+`ifdef FORMAL_COVER
+  // the MSHR table wraps, a set evicts, a clear is followed by a hit, and an
+  // errored fill reaches a target. memory and the reorder buffer never wait
+  // here, which only shortens the search for these traces.
+  always_comb begin
+    assume (rd_ready_i && hit_ready_i && deliver_ready_i && !drain_i);
+    if (rst_ni) begin
+      cover (alloc_total_q > 4'(Mshrs));
+      cover (evicted_q);
+      cover (cleared_q && hit_fire);
+      cover (track_deliver && deliver.err);
+    end
+  end
+`endif
 
 endmodule

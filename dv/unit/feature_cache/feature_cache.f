@@ -6,4 +6,5 @@
 ../../../rtl/abx_feature_cache_switch.sv
 ../../../rtl/abx_feature_cache_bank.sv
 ../../../rtl/abx_feature_cache.sv
+../../formal/abx_feature_cache_bank_sva.sv
 tb_abx_feature_cache.sv
