@@ -5,3 +5,5 @@ abx_cover_walker.sv
 abx_cover_reorder.sv
 abx_cover_cache.sv
 abx_cover_writeback.sv
+../formal/abx_neighbor_reorder_sva.sv
+../formal/abx_feature_cache_bank_sva.sv
