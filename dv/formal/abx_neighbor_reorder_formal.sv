@@ -522,8 +522,10 @@ module abx_neighbor_reorder_formal
 `endif
 
 `ifdef FORMAL_COVER
-  // one full wrap of the entries, the output buffer and the slot table
+  // one full wrap of the entries, the output buffer and the slot table. the
+  // consumer never waits here, which only shortens the search for the traces.
   always_comb begin
+    assume (retire_ready_i);
     if (rst_ni) begin
       cover (popped_total_q > 6'(RobEntries));
       cover (freed_total_q > 5'(Slots));
