@@ -311,107 +311,219 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` at small
 sizes and fails unless every run reports PASS. A failed, undecided or
-unfinished run, or one whose status is missing, fails the target. Two full
-runs, two SymbiYosys runs at a time on a shared machine, took 3 minutes
-51 seconds and 5 minutes 11 seconds. A pdr run that finds a counterexample
-ends with status ERROR instead of FAIL, because SymbiYosys fails to convert
-its trace, and ``mode bmc`` with ``smtbmc`` on the same harness gives the
-trace.
+unfinished run, or one whose status is missing, fails the target. The runs
+go side by side in a sub-make of ``FORMAL_JOBS`` (4) job slots, which
+SymbiYosys also takes for each solver it starts, so no more than four solvers
+run at once. The target prints each run's status and wall time. One run of
+the target on a shared machine of 8 cores, at a load average of about 40,
+took 13 minutes 34 seconds, and 5 minutes 3 seconds of processor time in all.
+The wall times in the table below are from that run.
+
+``make formal-cover`` runs the cover tasks, which search for the cycle at
+which each harness first wraps its queues and tables. It is not part of
+``make formal`` or of ``make ci``.
 
 Each harness instantiates one unit and drives its inputs freely, under only
-the rules that the unit's neighbours keep. One request, reorder entry or
-target is picked by a free input held for the whole run (or by a free choice
-at allocation), and shadow state follows that one alone, so a property shown
-for it holds for every one. The assertions are immediate assertions in the
-harness. Every property also exists as a concurrent assertion in the unit's
-RTL, which runs in every simulation.
+the rules that the unit's neighbours keep. One request, reorder entry, line
+or target is picked by a free input held for the whole run (or by a free
+choice at allocation), and shadow state follows that one alone, so a
+property shown for it holds for every one. The assertions are immediate
+assertions in the harness. Every property of the table below also runs as a
+concurrent assertion in simulation, in the unit's RTL or in a checker that
+``dv/formal/abx_neighbor_reorder_sva.sv`` and
+``dv/formal/abx_feature_cache_bank_sva.sv`` bind into the unit. The checkers
+are listed in ``dv/tb/abx_tb.f`` and in the unit file lists of the reorder
+buffer and the feature cache, so they run in every unit and top-level test of
+those units. They keep their own shadow of the unit's inputs, for every entry
+and line rather than one picked one.
+
+Runs
+----
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 14 9 10 9 20
+   :widths: 20 16 26 14 12 12
 
-   * - Property
+   * - Run
      - Module
      - Size
      - Engine
      - Depth
-     - Result
-     - RTL assertion
-   * - an ID is issued only while free and in range, and no ID is in use
-       when idle
+     - Wall time
+   * - ``rd_mgr_feature``
      - ``abx_axi_rd_mgr``
-     - 3 IDs, 2 clients, 1 and 2 beats
-     - abc pdr
-     - unbounded
-     - proved
-     - ``IdIssuedTwice``, ``IdInRange``, ``IdleNoneIssued``
-   * - an ID is issued only with its destination reserved, and every return
-       answers that destination once per beat
+     - 8 IDs, 2 clients, 1 beat, 1-bit addresses and destinations
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - 220 s
+   * - ``rd_mgr_descriptor``
      - ``abx_axi_rd_mgr``
-     - 3 IDs, 2 clients, 1 and 2 beats
-     - abc pdr
-     - unbounded
-     - proved
-     - ``TakeFreeId``, ``IssueReserved``, ``AnswerToReserved``
-   * - entries retire in allocation order, none twice and none beyond what
-       was allocated
+     - 8 IDs, 2 clients, 2 beats, 1-bit addresses and destinations
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - 365 s
+   * - ``neighbor_reorder``
      - ``abx_neighbor_reorder``
      - 16 entries, 8 slots, 2 ports
      - abc bmc3
      - 8 cycles
-     - no failure
-     - ``RetireOutOfOrder``, ``RetireBeyondAllocation``,
-       ``RetireLanesFromZero``
-   * - no entry retires before it is written (a marker at once)
+     - 804 s
+   * - ``neighbor_reorder_facts``
      - ``abx_neighbor_reorder``
-     - 16 entries, 8 slots, 2 ports
+     - 16 entries, 8 slots, 2 ports, 1 bit of line and of slot facts
      - abc bmc3
-     - 8 cycles
-     - no failure
-     - ``RetireUnwrittenEntry``
-   * - the oldest entry, once written (a marker once allocated), waits at
-       most one cycle to be taken while the consumer is ready
-     - ``abx_neighbor_reorder``
-     - 16 entries, 8 slots, 2 ports
-     - abc bmc3
-     - 8 cycles
-     - no failure
-     - ``HeadRetireLate``
-   * - at most one live MSHR per line
+     - 7 cycles
+     - 593 s
+   * - ``feature_cache_bank``
      - ``abx_feature_cache_bank``
-     - 8 KB build, 4 lines
+     - 8 KB build (2 sets of 8 ways), 32 lines, 8 MSHRs
      - abc bmc3
-     - 14 cycles
-     - no failure
-     - ``OneMshrPerLine``
-   * - a merge joins a live MSHR of its own line, never a released one
+     - 12 cycles
+     - 357 s
+   * - ``feature_cache_bank_data``
      - ``abx_feature_cache_bank``
-     - 8 KB build, 4 lines
+     - as above, 2 bits of line data
      - abc bmc3
-     - 14 cycles
-     - no failure
-     - ``MergeLive``, ``MergeOwnLine``
-   * - every merged target is delivered exactly once, before its MSHR is
-       released
-     - ``abx_feature_cache_bank``
-     - 8 KB build, 4 lines
-     - abc bmc3
-     - 14 cycles
-     - no failure
-     - ``DeliverJoinedTarget``, ``ReleaseAfterDelivery``
-   * - an errored fill writes neither the tag nor the data array
-     - ``abx_feature_cache_bank``
-     - 8 KB build, 4 lines
-     - abc bmc3
-     - 14 cycles
-     - no failure
-     - ``ErroredFillWrite``
+     - 11 cycles
+     - 240 s
+
+The read manager's runs are unbounded. The harness states invariants that
+hold in every reachable state: every ID lies in exactly one place (never
+used, the free list, the address queue, outstanding, or the return stage
+after its last beat), the in-use count equals the IDs handed out less the
+free list, the queues' pointers agree with their counts, and the ID table
+holds the picked request's destination from its take to its answer and no
+other in-flight ID holds it. These make the proof close after one step of
+induction. At 16 IDs the induction step did not finish within five minutes
+and is not run.
 
 The depth of a bounded run counts clock cycles from the reset cycle, so a
-property holds on every trace of that length and is unchecked beyond it.
-The reorder buffer and the bank are bounded because pdr did not converge on
-them within ten minutes, and k-induction would need invariants on the array
-contents that the harnesses do not state.
+property holds on every trace of that length and is unchecked beyond it. The
+reorder buffer and the bank are bounded because abc pdr did not converge
+within ten minutes on their earlier, smaller harnesses, and k-induction would
+need invariants on the array contents that the harnesses do not state. Their
+line data and slot facts are checked in runs of their own, because the data
+paths made each cycle of the search two to three times slower. The cover tasks of ``make formal-cover`` search for the first cycle at
+which each queue and table of a harness wraps. Where the table below gives
+"after N", the search had covered every trace up to cycle N without reaching
+the wrap and was stopped, so the wrap comes later than N. None of the bounded
+runs reaches a full wrap of every queue and table of its harness, which the
+known issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Wrap
+     - Harness
+     - First cycle
+     - Within the proof
+   * - an entry allocated a second time and popped (16 entries, 2-beat
+       output buffer)
+     - reorder buffer
+     - after 9
+     - no
+   * - a slot's facts written a second time and its last entry popped
+       (8 slots)
+     - reorder buffer
+     - after 9
+     - no
+   * - an MSHR allocated a second time (8 MSHRs, 4-entry queue)
+     - feature cache bank
+     - 13
+     - no
+   * - a hit after a clear
+     - feature cache bank
+     - 14
+     - no
+   * - an errored fill delivered to its target
+     - feature cache bank
+     - 9
+     - yes
+   * - a fill into a set whose 8 ways are all valid (an eviction)
+     - feature cache bank
+     - after 24
+     - no
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 22 30
+
+   * - Property
+     - Run
+     - Simulation assertion
+   * - an ID is issued only while free and in range, and no ID is in use
+       when idle
+     - ``rd_mgr_*``
+     - ``IdIssuedTwice``, ``IdInRange``, ``IdleNoneIssued`` (RTL)
+   * - an ID is issued only with its destination reserved, and every return
+       answers that destination once per beat
+     - ``rd_mgr_*``
+     - ``TakeFreeId``, ``IssueReserved``, ``AnswerToReserved`` (RTL)
+   * - entries retire in allocation order, none twice and none beyond what
+       was allocated, and none pops before ``retired_count`` has counted it
+     - ``neighbor_reorder``
+     - ``RetireOutOfOrder``, ``RetireBeyondAllocation``,
+       ``RetireLanesFromZero`` (RTL), ``RetireFacts``
+   * - no entry retires before it is written (a marker at once)
+     - ``neighbor_reorder``
+     - ``RetireUnwrittenEntry`` (RTL)
+   * - the oldest entry, once written (a marker once allocated), waits at
+       most one cycle to be taken while the consumer is ready
+     - ``neighbor_reorder``
+     - ``HeadRetireLate`` (RTL)
+   * - once an entry and every older unreleased entry are written (or
+       markers), the entry is released within 3 + d/2 cycles in which the
+       consumer is ready, d being its distance from the oldest unreleased
+       entry at that time
+     - ``neighbor_reorder``
+     - ``RetireBound``
+   * - every popped lane carries its own entry's kind, byte count, slot and
+       last flag, the line and error written for it (data entries), and the
+       facts written for its slot
+     - ``neighbor_reorder_facts``
+     - ``RetireFacts``
+   * - a slot is freed exactly with the pop of its last entry, and the free
+       names that slot
+     - ``neighbor_reorder_facts``
+     - ``SlotFreeOnLast``
+   * - at most one live MSHR per line
+     - ``feature_cache_bank``
+     - ``OneMshrPerLine`` (RTL)
+   * - a merge joins a live MSHR of its own line, never a released one
+     - ``feature_cache_bank``
+     - ``MergeLive``, ``MergeOwnLine`` (RTL)
+   * - an errored fill writes neither the tag nor the data array
+     - ``feature_cache_bank``
+     - ``ErroredFillWrite`` (RTL)
+   * - every request is answered exactly once, by a hit, a target of the
+       MSHR it joined, or a non-allocating read of its own line
+     - ``feature_cache_bank``
+     - ``AnswerOnce``, ``PushPending``, ``DeliverJoinedTarget`` (RTL)
+   * - a target is delivered before its MSHR is released
+     - ``feature_cache_bank``
+     - ``ReleaseAfterDelivery`` (RTL)
+   * - a hit never carries an error, and a target carries the error of its
+       own fill
+     - ``feature_cache_bank``
+     - ``HitFilledLine``, ``TargetOwnFill``
+   * - once the bank is idle no fill read is outstanding and no request
+       waits, so a clear loses nothing
+     - ``feature_cache_bank``
+     - ``IdleNothingPending``
+   * - a hit carries its line as last filled since the last clear, and a
+       target the line of its own fill
+     - ``feature_cache_bank_data``
+     - ``HitFilledLine``, ``TargetOwnFill``
+
+The read manager's invariants are aids to the induction on the unit's
+internal state and run only in the proof.
+
+Harness rules
+-------------
 
 The harnesses keep these rules of the neighbouring units:
 
@@ -431,12 +543,24 @@ The harnesses keep these rules of the neighbouring units:
        count kept from ``retired_count``, as gather issue keeps it. Rows are
        at most 64 bytes. Only allocated, unwritten data entries are written,
        each once, and port p writes entries of parity p. A cache write holds
-       until taken. No slot facts are written.
+       until taken. An entry belongs to the slot of the entry allocated
+       before it, or to the next slot if that entry was its slot's last.
+       Slot facts are written for one slot a cycle in ring order, no later
+       than the cycle that allocates the slot's first entry, and a slot is
+       written again only after its last entry has popped.
    * - feature cache bank
-     - Requests stay within the queue room. Fill returns come only for fill
-       reads issued and not yet returned, at most one per MSHR in a cycle.
-       There is no invalidate. The picked target is the only request with
-       its entry number.
+     - Requests stay within the queue room. The harness uses 32 lines of
+       bank 0, 16 in each set. Fill returns come only for fill reads issued
+       and not yet returned, at most one per MSHR in a cycle, and carry the
+       line's data, which changes at every clear. The hold stays asserted
+       until the clear, which comes only while the bank is idle and nothing
+       is pushed. The picked request is the only one with its entry number,
+       and its line is the picked line. The cover task also holds every
+       ready input asserted and the port-1 drain off, which only shortens
+       the search for its traces.
+
+Planted faults
+--------------
 
 Each run was also made once on a copy of the RTL with a planted one-line
 fault, and failed:
@@ -448,24 +572,26 @@ fault, and failed:
    * - Run
      - Fault
      - Failed property
-   * - read manager, 1 beat
+   * - ``rd_mgr_feature``
      - ``accept`` no longer waits for a free ID
-     - an ID is issued only while free (pdr, a trace of 7 cycles)
-   * - read manager, 2 beats
+     - the induction step fails on the ID placement invariant, and a bmc
+       run of the same harness fails it at cycle 11
+   * - ``rd_mgr_descriptor``
      - an ID is released on every beat instead of the last
-     - no ID in use when idle (pdr, and bmc at cycle 6)
-   * - reorder buffer
+     - the induction step fails on the ID placement invariant, and a bmc
+       run of the same harness fails no ID in use when idle at cycle 6
+   * - ``neighbor_reorder``
      - a retire lane no longer needs its entry valid
      - never beyond what was allocated (cycle 3)
-   * - reorder buffer
+   * - ``neighbor_reorder_facts``
      - the read stage takes each lane's data from the next bank
-     - allocation order and none twice (cycle 4)
-   * - feature cache bank
+     - every popped lane carries its own line (cycle 5)
+   * - ``feature_cache_bank``
      - an errored fill asks for the array write like an OKAY one
-     - an errored fill writes neither array (cycle 7)
-   * - feature cache bank
+     - an errored fill writes neither array (cycle 8)
+   * - ``feature_cache_bank``
      - a lookup that saw an MSHR merges without checking it is still live
-     - a merge joins a live MSHR (cycle 8)
+     - a merge joins a live MSHR (cycle 9)
 
 ``make ci`` runs the steps mutants, lint, elab, formal, test, coverage and
 coverage-target under one make. Each step records its exit code, log and
