@@ -130,15 +130,16 @@ module abx_feature_cache_bank_sva
         mshr_line_q[rd_req_o.dest[2:0]] <= rd_req_o.addr[AddrW-1:OffsetW];
         fill_out_q[rd_req_o.dest[2:0]]  <= 1'b1;
       end
+      // the line tables are dynamic, so they take blocking writes
       if (clear_i) begin
         filled_q.delete();
       end
       for (int p = 0; p < 2; p++) begin
         if (ret_valid_i[p]) begin
-          last_data_q[mshr_line_q[ret_mshr_i[p]]] <= ret_data_i[p];
-          last_err_q[mshr_line_q[ret_mshr_i[p]]]  <= ret_err_i[p];
+          last_data_q[mshr_line_q[ret_mshr_i[p]]] = ret_data_i[p];
+          last_err_q[mshr_line_q[ret_mshr_i[p]]]  = ret_err_i[p];
           if (!ret_err_i[p]) begin
-            filled_q[mshr_line_q[ret_mshr_i[p]]] <= ret_data_i[p];
+            filled_q[mshr_line_q[ret_mshr_i[p]]] = ret_data_i[p];
           end
         end
       end

@@ -91,7 +91,7 @@ module abx_neighbor_reorder_sva
       idx_t e;
       e = rel_q + idx_t'(k);
       late_fault[k] = k < int'(retired_count_o)
-          && 64'(ready_cycles_q - stamp_q[e]) > 64'(RetireBase) + 64'(distance_q[e] / 2);
+          && ready_cycles_q - stamp_q[e] > 64'(RetireBase) + 64'(distance_q[e] / 2);
     end
   end
 
@@ -113,7 +113,7 @@ module abx_neighbor_reorder_sva
       count = eligible_count_q - (IdxW + 1)'(retired_count_o);
       e = eligible_end_q;
       for (int k = 0; k < RobEntries; k++) begin
-        if (busy_q[e] && ready_q[e] && 32'(eligible_count_q) + 32'(k) < RobEntries) begin
+        if (busy_q[e] && ready_q[e] && 32'(eligible_count_q) + k < RobEntries) begin
           stamp_q[e] <= ready_cycles_q;
           distance_q[e] <= e - rel_q;
           e = e + 1'b1;
@@ -138,12 +138,12 @@ module abx_neighbor_reorder_sva
       end
       for (int k = 0; k < RetireWidth; k++) begin
         if (k < int'(retired_count_o)) begin
-          idx_t e;
-          e = rel_q + idx_t'(k);
-          busy_q[e]  <= 1'b0;
-          ready_q[e] <= 1'b0;
-          released_q.push_back('{meta: entry_meta_q[e], data: entry_data_q[e],
-                               err: entry_err_q[e]});
+          idx_t entry;
+          entry = rel_q + idx_t'(k);
+          busy_q[entry]  <= 1'b0;
+          ready_q[entry] <= 1'b0;
+          released_q.push_back('{meta: entry_meta_q[entry], data: entry_data_q[entry],
+                               err: entry_err_q[entry]});
         end
       end
       rel_q <= rel_q + idx_t'(retired_count_o);
