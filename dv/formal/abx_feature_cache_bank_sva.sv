@@ -130,10 +130,12 @@ module abx_feature_cache_bank_sva
         mshr_line_q[rd_req_o.dest[2:0]] <= rd_req_o.addr[AddrW-1:OffsetW];
         fill_out_q[rd_req_o.dest[2:0]]  <= 1'b1;
       end
+
       // the line tables are dynamic, so they take blocking writes
       if (clear_i) begin
         filled_q.delete();
       end
+      // verilator lint_off BLKSEQ
       for (int p = 0; p < 2; p++) begin
         if (ret_valid_i[p]) begin
           last_data_q[mshr_line_q[ret_mshr_i[p]]] = ret_data_i[p];
@@ -143,6 +145,7 @@ module abx_feature_cache_bank_sva
           end
         end
       end
+      // verilator lint_on BLKSEQ
     end
   end
 

@@ -4,7 +4,6 @@ module abx_neighbor_reorder_sva
   import abx_pkg::*;
 #(
     parameter int unsigned RobEntries = 1024,
-    parameter int unsigned DestSlots  = DefDestSlots,
     parameter int unsigned FeatPorts  = DefFeatPorts,
     parameter int unsigned RetireBase = 3
 ) (
@@ -192,7 +191,6 @@ endmodule
 
 bind abx_neighbor_reorder abx_neighbor_reorder_sva #(
     .RobEntries(RobEntries),
-    .DestSlots (DestSlots),
     .FeatPorts (FeatPorts)
 ) u_reorder_sva (
     .clk_i            (clk_i),
