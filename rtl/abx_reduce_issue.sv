@@ -254,20 +254,16 @@ module abx_reduce_issue
   // op being issued
   grp_kind_e op_src_kind;
   logic [31:0] op_src_group;
-  logic [3:0] op_src_chunk;
   logic [MaxRowsPerGroup-1:0] op_src_rows;
   logic [MaxRowsPerGroup-1:0][31:0] op_src_weight;
   logic [Lanes-1:0][LaneW-1:0] op_lanes;
-  logic [PoolAddrW-1:0] op_base;
   logic op_first;
   logic op_data;
 
   assign op_src_kind = (action == ACT_FLUSH) ? pend_q.kind : grp_i.kind;
   assign op_src_group = (action == ACT_FLUSH) ? pend_q.group : grp_i.group;
-  assign op_src_chunk = (action == ACT_FLUSH) ? pend_q.chunk : grp_i.chunk;
   assign op_src_rows = (action == ACT_FLUSH) ? pend_q.row_valid : grp_i.row_valid;
   assign op_src_weight = (action == ACT_FLUSH) ? pend_q.weight : grp_i.weight;
-  assign op_base = (action == ACT_FLUSH) ? node_base_q : eff_base;
   assign op_fill = action == ACT_ISSUE && in_fill;
   assign op_data = op_fill ? fill_rows != '0 : op_src_kind != GRP_MARKER && eff_used != '0;
   assign op_last = action == ACT_ISSUE && !in_fill && grp_i.node_last;
