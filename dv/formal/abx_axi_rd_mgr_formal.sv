@@ -260,7 +260,6 @@ module abx_axi_rd_mgr_formal
 
   always_comb begin
     if (rst_ni) begin
-      logic [$clog2(NumIds+1)-1:0] fresh_left;
       logic track_in_queue;
       logic [IdW-1:0] track_queue_id;
 
@@ -271,7 +270,6 @@ module abx_axi_rd_mgr_formal
       assert (ar_count <= 2'd2);
       assert (ar_wr_ptr == (ar_rd_ptr ^ ar_count[0]));
       assert (u_dut.rready_q || first_q);
-      fresh_left = ($clog2(NumIds + 1))'(NumIds) - fresh;
       assert (in_use == fresh - free_count);
 
       track_in_queue = 1'b0;
@@ -310,8 +308,8 @@ module abx_axi_rd_mgr_formal
           track_in_queue = 1'b1;
           track_queue_id = word[ArW-1-:IdW];
         end
-        if (i < int'(ar_count) && word[AddrW-1:AddrBits] != '0) begin
-          assert (1'b0);
+        if (i < int'(ar_count)) begin
+          assert (word[AddrW-1:AddrBits] == '0);
         end
       end
       for (int i = 0; i < NumIds; i++) begin
