@@ -17,8 +17,12 @@ abx_cmd_check.sv
 abx_cmd.sv
 abx_csr_walker_open.sv
 abx_csr_walker.sv
+abx_index_streamer_pkg.sv
 abx_index_streamer_stream.sv
 abx_index_streamer_distance.sv
+abx_index_streamer_beat.sv
+abx_index_streamer_lines.sv
+abx_index_streamer_lookup.sv
 abx_index_streamer.sv
 abx_gather_issue_addr.sv
 abx_gather_issue.sv
