@@ -24,7 +24,11 @@ abx_index_streamer_beat.sv
 abx_index_streamer_lines.sv
 abx_index_streamer_lookup.sv
 abx_index_streamer.sv
+abx_gather_issue_pkg.sv
 abx_gather_issue_addr.sv
+abx_gather_issue_lanes.sv
+abx_gather_issue_walk.sv
+abx_gather_issue_port.sv
 abx_gather_issue.sv
 abx_axi_rd_mgr.sv
 abx_feature_cache_queue.sv

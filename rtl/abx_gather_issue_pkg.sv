@@ -1,0 +1,29 @@
+package abx_gather_issue_pkg;
+
+  import abx_pkg::*;
+
+  localparam int unsigned Lanes4 = EdgesPerBeat;
+  localparam int unsigned EntriesW = 7;
+
+  typedef struct packed {
+    item_kind_e kind;
+    job_tag_t tag;
+    slot_t slot;
+    logic [31:0] pos;
+    slot_t next_slot;
+    logic [31:0] next_pos;
+    logic [2:0] split;
+    edge_idx_t edge_num;
+    logic [2:0] count;
+    logic last;
+    err_e err;
+    logic [Lanes4-1:0][31:0] weight;
+  } head_t;
+
+  typedef struct packed {
+    head_t head;
+    logic [Lanes4-1:0][AddrW-1:0] row_addr;
+    logic [Lanes4-1:0] in_range;
+  } addressed_t;
+
+endpackage
