@@ -18,10 +18,18 @@ abx_cmd.sv
 abx_csr_walker_open.sv
 abx_csr_walker_request.sv
 abx_csr_walker.sv
+abx_index_streamer_pkg.sv
 abx_index_streamer_stream.sv
 abx_index_streamer_distance.sv
+abx_index_streamer_beat.sv
+abx_index_streamer_lines.sv
+abx_index_streamer_lookup.sv
 abx_index_streamer.sv
+abx_gather_issue_pkg.sv
 abx_gather_issue_addr.sv
+abx_gather_issue_lanes.sv
+abx_gather_issue_walk.sv
+abx_gather_issue_port.sv
 abx_gather_issue.sv
 abx_axi_rd_mgr.sv
 abx_feature_cache_queue.sv
