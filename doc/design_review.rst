@@ -59,8 +59,8 @@ Findings
        A request stalled on a full target list is replayed.
      - the protocol models (``make model``); unit_feature_cache
        ``test_c1_back_to_back_misses`` and ``test_c5_c6_full_target_list``;
-       top_main ``test_repeated_neighbor``; the SymbiYosys MSHR proof not yet
-       written
+       top_main ``test_repeated_neighbor``; the cache bank's proofs of
+       ``make formal`` (bounded at 12 and 11 cycles)
    * - DR-5
      - A write burst answered SLVERR arrives after later bursts of the job
        were issued, and the failing burst covers several nodes, so the

@@ -184,15 +184,28 @@ Weaknesses
      - A failure of a test listed in ``dv/known_failures.txt`` is counted as
        its known failure whatever its message.
    * - formal proofs of the reorder buffer and the cache bank
-     - Bounded at 8 and 14 cycles from reset, because the property-directed
-       engine did not converge. A fault that needs a longer trace is not
-       found by them. Only the oldest entry's progress is proved, not the
-       bound from an entry's write to its retirement.
+     - Bounded, because abc pdr did not converge on the earlier harnesses
+       and k-induction would need invariants on the array contents. The
+       reorder buffer is proved to 8 cycles for order, single retirement and
+       the write-to-release bound, and to 7 for line data and slot facts.
+       The bank is proved to 12 cycles for merging, errored fills, release,
+       answers and invalidate, and to 11 for line data (``make formal``).
+       No run reaches a full wrap of its harness's queues and tables. The
+       cover search of ``make formal-cover`` found no reorder entry reused
+       and popped and no slot reused within 9 cycles, an MSHR first reused
+       at cycle 13, a hit after a clear at 14 and no eviction within 24.
+       A fault that needs a longer trace is not found by the proofs. The
+       checkers bound into both units check the same properties in every
+       simulation of them.
    * - formal harness coverage
-     - The reorder harness checks no line data and writes no slot facts. The
-       bank harness has no invalidate and sees 4 lines in 2 sets, so nothing
-       is evicted. The read manager is proved at 3 IDs with 1-bit addresses
-       and destinations.
+     - The read manager is proved unbounded at 8 IDs with 1-bit addresses
+       and destinations. At 16 IDs the induction step did not finish within
+       five minutes. Its induction invariants run only in the proof. The
+       reorder harness checks one bit of each line and of the slot facts,
+       and the bank harness two bits of line data for the picked request.
+   * - cover search run time
+     - ``make formal-cover`` does not finish in practice. Its searches were
+       stopped after 20 to 40 minutes each.
    * - coverage of the reduction
      - 83% of the reduction tree's branches and 91% of the reduction's are
        hit, because Verilator counts no hits in their identity-value

@@ -179,7 +179,7 @@ make, prints each step's result and time, and fails if any step fails:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the read manager (unbounded) and of the reorder buffer and MSHR merging (bounded), described in doc/verification.rst |
+| `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and bounded proofs of the reorder buffer and the cache bank, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived |
 | `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
