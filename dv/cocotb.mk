@@ -34,20 +34,39 @@ cocotb_env = COCOTB_TOPLEVEL=$($(1).top) \
   PYTHONPATH=$(subst $(space),:,$(abspath $($(1).path))) \
   PYTHONPYCACHEPREFIX=$(CURDIR)/build/pycache
 
+# options of every Verilator build
+verilator_options = --cc --exe --vpi --assert $(VERILATOR_COVERAGE) --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --prefix Vtop -o Vtop
+
+# Verilator's runtime library takes most of a unit's compile and is the same in
+# every build, so the first build compiles it once, under a lock, into
+# build/verilator/runtime, and every build copies it where the compile settings
+# it depends on match. A build whose settings differ compiles its own.
+VERILATOR_RUNTIME := build/verilator/runtime
+VERILATOR_RUNTIME_OBJS := verilated.o verilated_dpi.o verilated_vpi.o verilated_cov.o \
+  verilated_covergroup.o verilated_threads.o
+verilator_settings = grep -E '^VM_(C11|COVERAGE|SC|TIMING|TRACE[A-Z_]*|VPI) =' $(1)/Vtop_classes.mk 2>/dev/null
+verilator_runtime = flock $(VERILATOR_RUNTIME).lock sh -c "mkdir -p $(VERILATOR_RUNTIME) && \
+  printf 'module abx_verilator_runtime;\nendmodule\n' > $(VERILATOR_RUNTIME)/runtime.sv && \
+  verilator $(verilator_options) --top-module abx_verilator_runtime $(abspath $(VERILATOR_RUNTIME))/runtime.sv \
+  -Mdir $(VERILATOR_RUNTIME) && MAKEFLAGS= make -C $(VERILATOR_RUNTIME) -f Vtop.mk -j $(VERILATOR_BUILD_JOBS) \
+  $(VERILATOR_RUNTIME_OBJS)" > $(1)/runtime.log 2>&1 && \
+  [ "$$($(call verilator_settings,$(VERILATOR_RUNTIME)))" = "$$($(call verilator_settings,$(1)))" ] && \
+  cp $(addprefix $(VERILATOR_RUNTIME)/,$(VERILATOR_RUNTIME_OBJS)) $(1)/ || true
+
 # cocotb reaches only the toplevel's own signals and parameters and the few
 # internal ones in dv/cocotb_public.vlt, so only those are public. making the
 # whole design public kept every net and made the top's C++ take most of an
 # hour to compile.
 # $(call verilator_build,directory,top,parameters,file lists)
-verilator_build = printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $(2) > $(1)/public.vlt && \
-  verilator --cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) \
-  --vpi $(1)/public.vlt $(abspath dv/cocotb_public.vlt) --output-split 20000 --output-split-cfuncs $(VERILATOR_SPLIT_CFUNCS) \
-  --assert $(VERILATOR_COVERAGE) --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --top-module $(2) $(3) $(addprefix -F ,$(abspath $(4))) \
-  -Mdir $(1) --prefix Vtop -o Vtop \
+verilator_build = { printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $(2) > $(1)/public.vlt && \
+  verilator $(verilator_options) $(1)/public.vlt $(abspath dv/cocotb_public.vlt) \
+  --output-split 20000 --output-split-cfuncs $(VERILATOR_SPLIT_CFUNCS) \
+  --top-module $(2) $(3) $(addprefix -F ,$(abspath $(4))) -Mdir $(1) \
   -LDFLAGS '-Wl,-rpath,$(cocotb_lib_dir) -L$(cocotb_lib_dir) -lcocotbvpi_verilator' \
-  $(cocotb_share)/lib/verilator/verilator.cpp
+  $(cocotb_share)/lib/verilator/verilator.cpp && \
+  { $(call verilator_runtime,$(1)); } && \
+  MAKEFLAGS= make -C $(1) -f Vtop.mk -j $(VERILATOR_BUILD_JOBS) Vtop; }
 
 # $(call cocotb_run,name,simulator): the command, run inside the run folder.
 # Verilator stops at the first failed assertion, so a run that must fire
