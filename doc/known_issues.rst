@@ -180,9 +180,6 @@ Weaknesses
        review R3-7). That the queue reached its admission limit is inferred
        from the edge stream stopping in 9 of 14 probed holds, because no port
        shows the queue's level.
-   * - known failures mask other failures
-     - A failure of a test listed in ``dv/known_failures.txt`` is counted as
-       its known failure whatever its message.
    * - formal proofs of the reorder buffer and the cache bank
      - Bounded, because abc pdr did not converge on the earlier harnesses
        and k-induction would need invariants on the array contents. The
@@ -212,13 +209,14 @@ Weaknesses
        functions. Abort in mid-hub and
        hub split are hit only a few times. Code that only the parameter-end
        builds elaborate runs on the simulator alone and is not counted.
-   * - expected-assertion run on one simulator
-     - ``unit_rd_mgr_stray_return``, which must fire the read manager's
-       ReturnWasOutstanding assertion, runs on the simulator only.
-   * - new top-level runs on one simulator
-     - The short-row mixes, the held port-1 change, dispatch priority,
-       low-degree pooling, the abort-with-reads-held runs and the RTL reset
-       check from unknown values are registered on the simulator only.
+   * - parameter-end runs on one simulator
+     - Runs of a build other than the default (the parameter ends of
+       ``top_main``, ``top_ops`` and ``top_perf``, the random mixes at every
+       parameter end, ``top_random_mix_four``, ``top_control_slots16``,
+       ``top_short_rows_slots16`` and ``top_review_port1_bound_nocache``) run
+       on the simulator only, because each parameter set would need its own
+       Verilator build of the top, about a quarter of an hour of CI each.
+       Code that only those builds elaborate is not in the coverage figures.
    * - package functions not in coverage
      - The Verilator builds make only the testbench top and three named
        signals public to the VPI, which cut the top's build from about an
@@ -282,12 +280,13 @@ Weaknesses
        wait for held index lines, and passes on both simulators. Whether a
        job end arrived before its record is not visible at the ports, so
        only the unit test ``empty_job_end_before_record`` checks that order.
-   * - write-error unit test of writeback
-     - ``write_error_short_bursts`` starts four benches inside one test, and
-       the earlier benches keep driving the AXI inputs, so an error on a
-       job's last burst can read back as OK there. The newer write-error
-       cases each have a test of their own.
-   * - random start state on the simulator
-     - ``test_random_start`` gets random flop contents only on Verilator,
-       because no run selects the simulator's random two-state start. The
-       simulator's runs start from unknown values.
+   * - random start on the simulator
+     - ``top_random_start`` relies on the simulator's random two-state start,
+       which the simulator calls a trial in this release.
+   * - reset check on Verilator
+     - ``top_reset_x`` on Verilator starts from random flop values, not
+       unknown ones, so it checks only the idle levels out of reset.
+   * - mutation step length
+     - The proof of row m015 (the MSHR data array, eight partitions of two to
+       five minutes each on a loaded machine) bounds the step. It took
+       14 min 34 s with other work on the machine (``make mutants``).

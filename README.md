@@ -181,14 +181,14 @@ make, prints each step's result and time, and fails if any step fails:
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and bounded proofs of the reorder buffer and the cache bank, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived |
-| `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart |
+| `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
 | `make coverage-target` | fails unless lines and branches of `rtl/` reach 90% and every cover point is hit |
 
 A run in `dv/tests*.mk` may name the assertions that it must fire.
-`unit_rd_mgr_stray_return` passes only if the read manager's
-ReturnWasOutstanding and AnswerToReserved fire and no other HDL error is
-logged.
+`unit_rd_mgr_stray_return` passes on both simulators only if the read
+manager's ReturnWasOutstanding and AnswerToReserved fire and no other HDL
+error is logged.
 
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
 in `tools/tools.mk`) limits it to one simulator. `make mutants`, also part of
