@@ -289,13 +289,14 @@ figure alone. The use-case module ``test_abx_usecases`` is registered in
 ``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
-lines starting with ``MEASURE``. The use-case runs, the parameter ends and
-the runs ``top_control_slots16``, ``top_short_rows``,
-``top_short_rows_slots16``, ``top_port1_held``, ``top_dispatch``,
-``top_abort_reads``, ``top_review_partial_row`` and
-``top_review_next_stream`` go on the simulator only. Tests that fail
-for a reason listed in Known Issues are named in ``dv/known_failures.txt``
-and reported apart.
+lines starting with ``MEASURE``. The use-case runs, the other rate runs
+(``top_node_rate``, ``top_short_row_rate`` and ``top_short_row_rates``),
+every run of a build other than the default, ``top_random_start`` (the
+simulator's random start) and the runs ``top_review_partial_row`` and
+``top_review_next_stream`` go on the simulator only. Every other run goes
+on both simulators. Tests that fail for a reason listed in Known Issues are
+named in ``dv/known_failures.txt`` with the message that they must fail
+with, and are reported apart only while they fail with it.
 
 ``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
 of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
@@ -359,11 +360,12 @@ and held to no target.
      - 0.70
      - 0.70
 
-``test_abx_reset_x`` (run ``top_reset_x``, on the simulator only) starts the
-design with every flop unknown and ``rst_n`` low from time 0, with the
+``test_abx_reset_x`` (run ``top_reset_x``) starts the design on the
+simulator with every flop unknown and ``rst_n`` low from time 0, with the
 handshake inputs low and every other input unknown. It fails if a valid,
 ready or interrupt output is high or unknown during reset, or unknown in any
-of the 64 idle cycles after the release. From the third cycle after the
+of the 64 idle cycles after the release. On Verilator the flops start from random
+values instead, so that run checks only the idle levels out of reset. From the third cycle after the
 release it also expects every RREADY and BREADY high and every valid output
 and ``irq`` low. The outputs that still hold X are printed (the AR and W
 payloads of idle channels). It then reads ID and VERSION.
