@@ -280,7 +280,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
-``test_abx_random_mix`` and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``
+and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
