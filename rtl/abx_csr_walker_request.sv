@@ -354,8 +354,12 @@ module abx_csr_walker_request
   assign start_check_final = start_check_first + AddrW'({job_ctx_i[start_tag_q].node_count, 2'b00});
 `endif
 
-  `ABX_ASSERT_IMPLIES(
-      start_lines_held, start_valid_q,
-      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2] && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2] && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6]) && reads_none == (job_ctx_i[start_tag_q].invalid || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0) && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM))
+  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q,
+                      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2]
+                      && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2]
+                      && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6])
+                      && reads_none == (job_ctx_i[start_tag_q].invalid
+                      || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0)
+                      && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM))
 
 endmodule
