@@ -22,11 +22,15 @@ module abx_unpack_intake
   localparam int unsigned Width = RetireWidth;
 
   // the retire beat and its jobs' fields wait one cycle in a register, so
-  // that no retire or context input reaches the placement logic
+  // that no retire or context input reaches the placement logic. the row slot
+  // and the grouping of each lane's job are decoded before the register,
+  // where the inputs leave time to spare.
   typedef struct packed {
     logic [RowLenW-1:0] row_len;
     in_fmt_e in_fmt;
-    op_e op;
+    logic [5:0] row_slot;
+    logic fill;
+    logic pack;
   } lane_ctx_t;
 
   logic stage_valid_q;
@@ -52,10 +56,14 @@ module abx_unpack_intake
     if (accept) begin
       stage_q <= retire_i;
       for (int i = 0; i < Width; i++) begin
+        job_ctx_t ctx;
+        ctx = job_ctx_i[retire_i[i].info.tag];
         stage_ctx_q[i] <= '{
-            row_len: job_ctx_i[retire_i[i].info.tag].row_len,
-            in_fmt: job_ctx_i[retire_i[i].info.tag].in_fmt,
-            op: job_ctx_i[retire_i[i].info.tag].op
+            row_len: ctx.row_len,
+            in_fmt: ctx.in_fmt,
+            row_slot: row_slot_of(ctx.row_len),
+            fill: fills_groups(row_slot_of(ctx.row_len), ctx.op),
+            pack: packs_groups(row_slot_of(ctx.row_len), ctx.op)
         };
       end
     end
@@ -71,8 +79,8 @@ module abx_unpack_intake
     assign incoming[i].edge_num = stage_q[i].meta.edge_num;
     assign incoming[i].weight = stage_q[i].meta.weight;
     assign incoming[i].info = stage_q[i].info;
-    assign incoming[i].fill = fills_groups(incoming[i].row_slot, stage_ctx_q[i].op);
-    assign incoming[i].pack = packs_groups(incoming[i].row_slot, stage_ctx_q[i].op);
+    assign incoming[i].fill = stage_ctx_q[i].fill;
+    assign incoming[i].pack = stage_ctx_q[i].pack;
     assign incoming[i].node_start = stage_q[i].meta.edge_first && stage_q[i].meta.pos == '0;
     assign incoming[i].breaks = 1'b0;
 
@@ -82,6 +90,7 @@ module abx_unpack_intake
         .valid_i          (lane_valid[i]),
         .retire_i         (stage_q[i]),
         .row_len_i        (stage_ctx_q[i].row_len),
+        .row_slot_i       (stage_ctx_q[i].row_slot),
         .in_fmt_i         (stage_ctx_q[i].in_fmt),
         .marker_o         (incoming[i].marker),
         .completes_o      (incoming[i].completes),
@@ -220,12 +229,21 @@ module abx_unpack_intake
     fill_after = upto_map[Width-1][fill_q];
   end
 
-  // a short row's piece moved to its row of the group
-  function automatic piece_t at_row(input piece_t piece, input logic [2:0] row,
-                                    input rob_meta_t meta);
+  // where a short row's piece sits in its group
+  typedef struct packed {
+    logic [8:0] start;
+    logic [8:0] head_end;
+    logic [2:0] word_shift;
+    logic [2:0] row_index;
+    logic completes;
+    logic breaks;
+  } row_place_t;
+
+  function automatic row_place_t place_at(input piece_t piece, input logic [2:0] row,
+                                          input rob_meta_t meta);
     logic [2:0] slot_shift;
     logic [8:0] row_off;
-    piece_t moved;
+    row_place_t place;
     unique case (piece.row_slot)
       6'd8: slot_shift = 3'd3;
       6'd16: slot_shift = 3'd4;
@@ -237,27 +255,41 @@ module abx_unpack_intake
       default: ;
     endcase
     row_off = 9'(meta.row_off);
-    moved = piece;
-    moved.start = row_off + (9'(row) << slot_shift);
-    moved.head_end = row_off + 9'(meta.byte_len) + (9'(row) << slot_shift);
-    moved.word_shift = row << (slot_shift - 3'd3);
-    moved.row_index = row;
-    return moved;
+    place.start = row_off + (9'(row) << slot_shift);
+    place.head_end = row_off + 9'(meta.byte_len) + (9'(row) << slot_shift);
+    place.word_shift = row << (slot_shift - 3'd3);
+    place.row_index = row;
+    place.completes = 1'b0;
+    place.breaks = 1'b0;
+    return place;
   endfunction
 
+  // every lane places its piece for each free row that the scan can hand it, so
+  // that the scan's result only selects and no add follows it
   always_comb begin
     placed = incoming;
     for (int i = 0; i < Width; i++) begin
-      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].fill) begin
-        placed[i] = at_row(incoming[i], filled[i], stage_q[i].meta);
-        placed[i].group = '0;
-        placed[i].completes = incoming[i].edge_last &&
-            filled[i] == last_row_of(incoming[i].row_slot);
+      row_place_t [Rows-1:0] places;
+      for (int x = 0; x < Rows; x++) begin
+        if (incoming[i].pack) begin
+          places[x] = place_at(incoming[i], pack_row[i][x], stage_q[i].meta);
+          places[x].completes = pack_completes[i][x];
+          places[x].breaks = pack_breaks[i][x];
+        end else begin
+          places[x] = place_at(incoming[i], 3'(x), stage_q[i].meta);
+          places[x].completes = incoming[i].edge_last && 3'(x) == last_row_of(incoming[i].row_slot);
+        end
       end
-      if (stage_lanes_q[i] && !incoming[i].marker && incoming[i].pack) begin
-        placed[i] = at_row(incoming[i], pack_row[i][filled[i]], stage_q[i].meta);
-        placed[i].completes = pack_completes[i][filled[i]];
-        placed[i].breaks = pack_breaks[i][filled[i]];
+      if (stage_lanes_q[i] && !incoming[i].marker && (incoming[i].fill || incoming[i].pack)) begin
+        placed[i].start = places[filled[i]].start;
+        placed[i].head_end = places[filled[i]].head_end;
+        placed[i].word_shift = places[filled[i]].word_shift;
+        placed[i].row_index = places[filled[i]].row_index;
+        placed[i].completes = places[filled[i]].completes;
+        placed[i].breaks = places[filled[i]].breaks;
+        if (incoming[i].fill) begin
+          placed[i].group = '0;
+        end
       end
     end
   end

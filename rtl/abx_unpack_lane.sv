@@ -9,6 +9,7 @@ module abx_unpack_lane
     input logic                  valid_i,
     input retire_t               retire_i,
     input logic    [RowLenW-1:0] row_len_i,
+    input logic    [        5:0] row_slot_i,
     input in_fmt_e               in_fmt_i,
 
     output logic           marker_o,
@@ -54,7 +55,7 @@ module abx_unpack_lane
 
   assign meta = retire_i.meta;
   assign row_len = row_len_i;
-  assign row_slot = row_slot_of(row_len);
+  assign row_slot = row_slot_i;
   assign short_row_o = row_slot != '0;
   assign fmt_o = in_fmt_i;
   assign marker_o = meta.kind == ENT_MARKER;
