@@ -588,8 +588,10 @@ the line as the retire beat enters unpack, and by the row's place in the
 group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
 
 The retire beat is registered as it is accepted, together with the row
-length, input format and op of each lane's job, and the intake logic works
-from that register. The register and the queue behind it hold three beats,
+length, input format, row slot and grouping (filled, packed or neither) of
+each lane's job, and the intake logic works from that register. Each lane
+forms its piece's place for every free row that the scan can hand it, so the
+scan's result only selects. The register and the queue behind it hold three beats,
 so the retire ready is formed from flops and still takes a beat in every
 cycle in which the queue's head leaves. Every output of unpack comes from a
 flop. The register, the per-lane conversion (``abx_unpack_lane``), the row
