@@ -6,8 +6,47 @@ Each line names a feature not yet built, a target not yet met or measured, a
 weakness found by review or probing, or a test that fails, with its reason.
 None of them fails CI unless stated.
 
-Features not yet built
-======================
+Rate limits
+===========
+
+The write port takes one 64-byte line per cycle, so at most four 16-byte
+output rows (8 BF16 elements) or two 32-byte rows leave per cycle
+(Abbeyleix-GNN Architecture, section Budgets). The two items below are held
+to that bound and are not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Limit and figure
+   * - one-row blocks in shared sum groups
+     - Sums, weighted sums and means of 8- and 16-lane rows share lane groups
+       in aligned blocks of at least two rows, so a node or last group of
+       one row takes two positions and 32-lane rows never share. Blocks of
+       two already place four degree-1 nodes of 8-lane rows in a group at
+       one group per cycle, the write port's four rows. Results are
+       unaffected.
+   * - several short rows per output piece
+     - Normalization takes up to four node results per cycle (one half word,
+       32 lanes), not eight, and only for jobs whose rows are exactly 8 or 16
+       elements with 16 or 32-byte output rows, an output stride equal to
+       the row size and a base that is a multiple of it. Mean nodes of degree
+       1 to 8 with one partial take a table reciprocal and share entries as
+       sums do. Mean nodes of higher degree leave one row per cycle, because
+       the reciprocal unit forms one reciprocal per cycle, and so do other
+       row shapes and degree-0 runs. An entry whose first row starts mid-line
+       costs one extra piece. ``make test-unit_norm`` gives 4.00 mean rows
+       per cycle on 8-element BF16 rows and 2.00 on FP32 (1.00 before).
+   * - short-row rate at the top
+     - Degree-1 nodes on 8-element FP32 rows reach 0.96 rows per cycle for
+       sum and for mean when the rows hit in the cache
+       (``make test-top_short_row_rates``), the same figure before the mean
+       table, because the walker's row-pointer window and the index streamer
+       set the rate there.
+
+Checks not run
+==============
 
 .. list-table::
    :header-rows: 1
@@ -15,21 +54,6 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - one-row blocks in shared sum groups
-     - Sums, weighted sums and means of 8- and 16-lane rows share lane groups
-       in aligned blocks, but a block holds at least two rows, so a node or
-       last group of one row takes two positions and 32-lane rows never
-       share. The last group of a node with more than eight groups leads no
-       shared group. Results are unaffected. One-row blocks would need a
-       64-lane delay line of up to 12 stages beside the tree.
-   * - several short rows per output piece, in full
-     - Normalization takes up to four node results per cycle (one half word,
-       32 lanes), not eight, and only for jobs whose rows are exactly 8 or 16
-       elements with 16 or 32-byte output rows, an output stride equal to the
-       row size and a base that is a multiple of it. Mean leaves one row per
-       cycle, because the reciprocal unit forms one reciprocal per cycle, and
-       so do other row shapes and degree-0 runs. An entry whose first row
-       starts mid-line costs one extra piece.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
@@ -117,10 +141,16 @@ Weaknesses
        count. All are checked by assertions in simulation and are not
        proved. The counter carry is tested by setting
        the counter flops from the testbench.
-   * - normalization area and file size
+   * - normalization area
      - The multipliers' plain AND-array rows added 7% to normalization's
-       area. ``abx_norm_pack.sv`` still holds about 700 lines, past the
-       600-line guide.
+       area. The per-unit factor multipliers of the small-degree reciprocal
+       table add 7,668 cells and 1,147 flops, 1.6% of the unit's area
+       (``make pnr-syn-norm_pack``).
+   * - short-row rate run time
+     - ``top_short_row_rates`` now also measures degree-1 mean. On a machine
+       at a load average of about 40 the run passed its 3,000 s limit. Its
+       degree-1 figures depend on their order in the run, because the first
+       measure warms the cache (0.74 rows per cycle cold against 0.96 warm).
    * - abort inside a chunk
      - Normalization takes an abort only between chunks. A job aborted while
        a chunk's partials are being read finishes that chunk's reads, so one

@@ -71,7 +71,7 @@ node and one completion record per job. It runs on one clock, aimed at
 - Normalization is sized to the write port and takes up to four short-row
   results of one half word per cycle, which leave as whole rows in shared
   output pieces when rows are 8 or 16 elements and packed back to back
-  (not for mean).
+  (mean too, for nodes of degree 1 to 8).
 - Write combining into 64-byte lines and bursts cut by address, one
   completion record per job, and 64-bit event counters.
 - Handshake checks on every AXI channel of the top, for the block's channels
