@@ -292,12 +292,12 @@ Findings
        cycle. The documents give no rule that keeps a burst of degree-1
        short-row max nodes from filling it while groups are in the scan.
      - low
-     - None yet in the documents. The reduction checks the queue's room
-       before it accepts a group, which has not been shown against this
-       burst.
-     - top_node_result_burst ``test_node_result_burst`` (degree-1 max and
-       min nodes on 8- and 16-element rows, write port held for 800 to
-       1,200 cycles at a time)
+     - A group is accepted only when all its results fit in the queue's
+       free entries, counted from issue (architecture, Reduction tree).
+     - unit_reduce_norm ``node_queue_burst_output_held`` (the queue reaches
+       0 free entries with the output held); top_node_result_burst
+       ``test_node_result_burst`` (degree-1 max and min nodes on 8- and
+       16-element rows, write port held for 800 to 1,200 cycles at a time)
    * - R3-8
      - The segmented scan must take row r - 2^l only when no node starts in
        (r - 2^l, r], r included, and a row split across retire beats must

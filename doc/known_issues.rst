@@ -109,7 +109,9 @@ Weaknesses
        14,000 flops in unpack and the reduction, the delay of block sums for
        shared sum groups adds 10,240 flops in the reduction, and the cache
        tags (69,632 bits) and the MSHR line data (32,768 bits) are flop
-       arrays.
+       arrays. The reduction's group skid buffer and registered result
+       pushes add about 9,000 flops (90,168 to 99,199 in
+       ``make pnr-syn-reduce``).
    * - synthesis timing models
      - The synthesis tool's layout estimate and its ideal-clock timing of one
        netlist differed by up to 250 ps until a 5% derate was added, and
@@ -119,11 +121,13 @@ Weaknesses
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
    * - unit port paths
-     - Synthesized alone against the 600 ps port budget, two port paths
-       miss: unpack's retire input into its queue (-66 ps) and the
-       reduction's group input into the node-result queue (-166 ps). The
-       reduction's group ready is combinational from its inputs. In the full
-       design these ports are driven from registers.
+     - Synthesized alone against the earlier 600 ps port budget, unpack's
+       retire input into its queue missed by 66 ps. The reduction now meets
+       it (+52.1 ps, ``make pnr-syn-reduce``), and its group ready is a
+       register. The units have not been synthesized alone against the
+       composed budgets of the implementation document (Layout
+       constraints), except the cache bank, whose paths from ``rd_ready_i``
+       to its event outputs run straight through it.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (normalization's multipliers, gather's row address, writeback's
