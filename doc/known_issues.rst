@@ -111,7 +111,10 @@ Weaknesses
        tags (69,632 bits) and the MSHR line data (32,768 bits) are flop
        arrays. The reduction's group skid buffer and registered result
        pushes add about 9,000 flops (90,168 to 99,199 in
-       ``make pnr-syn-reduce``).
+       ``make pnr-syn-reduce``). Unpack's input register (6,257 bits) and
+       its placement at all eight free rows took unpack alone from 20,234
+       to 26,443 flops and from 23,388 to 26,010 um2
+       (``make pnr-syn-unpack``).
    * - synthesis timing models
      - The synthesis tool's layout estimate and its ideal-clock timing of one
        netlist differed by up to 250 ps until a 5% derate was added, and
@@ -121,10 +124,10 @@ Weaknesses
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
    * - unit port paths
-     - Synthesized alone against the earlier 600 ps port budget, unpack's
-       retire input into its queue missed by 66 ps. The reduction now meets
-       it (+52.1 ps, ``make pnr-syn-reduce``), and its group ready is a
-       register. The units have not been synthesized alone against the
+     - Synthesized alone against the earlier 600 ps port budget, unpack
+       and the reduction now meet it (+41.6 ps, ``make pnr-syn-unpack``, and
+       +52.1 ps, ``make pnr-syn-reduce``), and their readies toward the
+       units before them are registers. The units have not been synthesized alone against the
        composed budgets of the implementation document (Layout
        constraints), except the cache bank, whose paths from ``rd_ready_i``
        to its event outputs run straight through it.
