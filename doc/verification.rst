@@ -319,9 +319,8 @@ rows of 2 to 64 bytes at strides equal to the row and larger,
 ``test_jobs_meet_inside_output_lines`` starts each job's rows right after the
 previous job's inside one line, and ``test_write_error_on_shared_line``
 answers SLVERR on a line holding rows of several nodes. These runs go on both
-simulators. The rate run ``top_short_row_rates`` goes on the simulator only
-and was measured before shared groups of sums and several rows per output
-piece were built. It measures as
+simulators. The rate run ``top_short_row_rates`` goes on the simulator only.
+It measures as
 ``test_max_pooling_low_degrees`` does, over 4,000-cycle windows (6,000 for
 degree-1 rows) on a table that the cache holds, and also over the jobs whose
 records arrived inside the window, because the EDGES counter counts ahead of
@@ -354,12 +353,16 @@ and held to no target.
      - 3.36
    * - max, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.61
-     - 0.66
+     - 0.75
+     - 0.75
    * - sum, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.70
-     - 0.70
+     - 0.96
+     - 0.96
+   * - mean, 8-element FP32 rows, degree 1
+     - rows per cycle
+     - 0.96
+     - 0.96
 
 ``test_abx_reset_x`` (run ``top_reset_x``) starts the design on the
 simulator with every flop unknown and ``rst_n`` low from time 0, with the

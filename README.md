@@ -95,7 +95,7 @@ make target.
 | 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.76 | none | `make test-top_max_pooling_low_degrees` |
 | 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.81 | none | `make test-top_max_pooling_low_degrees` |
 | sum and mean on 16-element BF16 rows at Poisson degree 8, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.39 | none | `make test-top_short_row_rates` |
-| degree-1 nodes on 8-element FP32 rows, sum and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96 and 0.75 | none | `make test-top_short_row_rates` |
+| degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.75 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
