@@ -141,10 +141,20 @@ reorder buffer, a feature-cache bank, the reduction tree and normalization.
 | reduction tree | 465,995 | 57,031 um2 | **-48.3** / 21.5 ps | 805.3 / 8.2 ps | 0 | 0 | proved | `make pnr-reduce_tree` |
 | normalization | 564,216 | 77,572 um2 | 32.1 / 34.1 ps | 790.3 / 0.9 ps | 0 | 0 | proved | `make pnr-norm_pack` |
 
-Each figure is from `make pnr-UNIT` on the RTL of this main. The
-reduction tree misses setup at the slow corner by 48.3 ps on an input path
-padded with hold buffers; an earlier RTL of the tree, without its two output
-ports of pair and quad sums, passed every criterion. See the known issues.
+The rows above come from `make pnr-UNIT` on the RTL of the previous main,
+under the earlier constraints, which timed every port from the ideal clock
+with 600 ps budgets. The constraints now time the ports from a virtual clock
+at the unit's own clock insertion delay, with port budgets that add up to
+one period (900 ps for the driving unit, 200 ps of wire, 1,400 ps for the
+receiving unit). Under them the feature-cache bank, the one unit run so far,
+misses setup by 294.5 ps at WC on paths that run straight from an input to
+an output, and hold by 23.9 ps at BC, with 10,292 hold buffers (11.9% of its
+cells), every net routed, no DRC violation and the netlist proved equal
+(`make pnr-feature_cache_bank`). The other units have not been laid out
+under the new constraints, and the command processor, walker, index
+streamer, gather issue, read managers, the rest of the cache, unpack, the
+rest of the reduction and writeback have not been laid out at all. See the
+known issues.
 
 ## Netlist checks
 
