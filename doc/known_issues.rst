@@ -85,14 +85,18 @@ Targets missed
        failed before, now meet. Results move by about 50 ps between runs of
        the synthesis tool.
    * - layout passes at both corners (``make pnr``)
-     - reduction tree: worst setup slack -48.3 ps at WC on an input path
-       through 13 hold buffers; hold, DRC, routing and equivalence met
-     - no negative slack, every net routed, no DRC violation
-     - One run on the final RTL. An earlier RTL of the tree, without the two
-       output ports of the pair and quad sums, passed every criterion with
-       the same settings (+38.0 ps setup at WC). The miss comes from input
-       hold padding (see layout constraints and models). The feature-cache
-       bank, the neighbor reorder (second attempt) and normalization pass.
+     - under the composed port budgets, the feature-cache bank misses setup
+       by 294.5 ps at WC and hold by 23.9 ps at BC. Under the earlier
+       constraints the reduction tree missed WC setup by 48.3 ps, and the
+       bank, the reorder and normalization passed.
+     - every unit laid out, no negative slack, every net routed, no DRC
+       violation
+     - The bank's setup misses are paths from ``rd_ready_i`` straight to its
+       event outputs, which have no budget under the new constraints, so
+       they must be registered. Only the bank has been laid out under the new
+       constraints (one run). The command processor, walker, index
+       streamer, gather issue, read managers, the rest of the cache, unpack,
+       the rest of the reduction and writeback have no layout run yet.
 
 Weaknesses
 ==========
@@ -268,17 +272,17 @@ Weaknesses
        passed in a later one, so the row is waived rather than counted as
        killed or equivalent.
    * - layout constraints and models
-     - Unit port delays are relative to the ideal clock at the port, while
-       the unit's flops see 300 to 800 ps of clock-tree latency, so input
-       hold and output setup are pessimistic and input setup and output hold
-       optimistic. Input hold padding is most of the hold buffers: 68,185 in
-       the neighbor reorder (23% of its cells), 68,316 in the reduction tree
-       (15%) and 43,888 in normalization (8%), in the runs of the layout
-       table. The fakeram7 and fakeregfile macros have one Liberty model,
-       used at both corners (a 50 ps hold time at the fakeregfile write
-       pins). The flow repairs hold after global routing but not after
-       detailed routing. Units are laid out alone, so paths between units
-       are not checked in layout.
+     - Unit ports are timed from a virtual clock whose latency is a figure
+       set per unit from an earlier run (``PNR_CLOCK_LATENCY``), not the
+       tree that the run itself builds. The bank's tree came out at 189 to
+       382 ps against the 400 ps used in its run, so hold repair still
+       padded its outputs (10,292 hold buffers, 11.9% of its cells). The
+       fakeram7 and fakeregfile macros have one Liberty model, used at both
+       corners (a 50 ps hold time at the fakeregfile write pins). The flow
+       repairs hold after global routing but not after detailed routing.
+       Units are laid out alone, so paths between units are checked only
+       through the port budgets. The neighbor reorder keeps its own hold
+       setting until it is laid out under the new constraints.
    * - layout flow dependence
      - The reorder's hold-buffer setting wraps a procedure of the stock flow
        scripts, so it depends on that procedure's name. The reorder's 12,137
