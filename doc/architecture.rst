@@ -998,7 +998,7 @@ MSHRs, the slot table, the reorder byte counts and output buffer, unpack's
 input queue, the reduction's node-result queue and the counters.
 
 The default build places these arrays in macros. ``make synth-default``
-lists the same 323 macros: 64 fakeregfile_128x64, 154 fakeregfile_32x46, 89
+lists the same 324 macros: 64 fakeregfile_128x64, 155 fakeregfile_32x46, 89
 fakeregfile_64x64 and 16 fakeram7_256x256.
 
 .. list-table::
@@ -1037,9 +1037,9 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - 32 fakeregfile_64x64
    * - entry queue
      - normalization
-     - 32 x 1,192
+     - 32 x 1,197
      - 1 read, 1 write
-     - 26 fakeregfile_32x46
+     - 27 fakeregfile_32x46
    * - line queue
      - writeback
      - 64 x 576

@@ -72,18 +72,17 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - default build on the final main: +5.0 ps on the layout estimate
-       (2,500 ps, 400 MHz), -58.9 ps with ideal clocks, TNS -0.3 ns over 16
-       endpoints. The earlier main gave -27.0 ps and -89.6 ps over 257
-       endpoints.
-     - 2,500 ps
-     - Third run after two attempts. Fifteen endpoints are the reduction's
-       node-result queue entries, reached from unpack's output register
-       through the fill flags and result selection (37 to 39 levels); one is
-       the walker's hub rest (-10.9 ps), which reads the deeper pointer
-       window. The streamer's read flags and the walker's start path, which
-       failed before, now meet. Results move by about 50 ps between runs of
-       the synthesis tool.
+     - default build on the final main, one run: +15.0 ps on the layout
+       estimate (2,500 ps, 400 MHz), -68.0 ps with ideal clocks, TNS -0.5 ns
+       over 22 endpoints. The previous main gave +5.0 ps and -58.9 ps.
+     - 2,500 ps, two successive runs and the cache-less build
+     - Every failing endpoint is in unpack's intake, from its new input
+       register through the row placement into its two-beat queue (44 to 51
+       levels). Alone (``make pnr-syn-unpack``) unpack met this path by
+       41.6 ps. The reduction's node-result queue and the walker's hub rest,
+       the previous misses, were restructured and no longer fail. A second
+       run and the cache-less build were not run. Results move by about
+       50 ps between runs of the synthesis tool.
    * - layout passes at both corners (``make pnr``)
      - under the composed port budgets, the feature-cache bank misses setup
        by 294.5 ps at WC and hold by 23.9 ps at BC. Under the earlier

@@ -110,19 +110,38 @@ and 96.6% of branches, and all 60 cover points and covergroup bins hit
 slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
-synthesis tool's layout estimate with a 5% derate. `make synth-default` on
-this main gave the figures below. The layout estimate meets 400 MHz by 5 ps,
-and with ideal clocks 16 endpoints miss by up to 59 ps (TNS -312 ps): 15 in
-the reduction's node-result queue, reached from unpack's output register, and
-one in the walker's hub split. Results move by about 50 ps between runs. The
+synthesis tool's layout estimate with a 5% derate. One run of
+`make synth-default` on the RTL of this main gave the figures below. The
+layout estimate meets 400 MHz by 15.0 ps. With ideal clocks 22 endpoints
+miss by up to 68.0 ps (TNS -488 ps), all in unpack's intake, from its new
+input register through the row placement into its two-beat queue (44 to 51
+levels). The reduction's node-result queue and the walker's hub rest, which
+failed on the previous main, no longer appear. Results move by about 50 ps
+between runs, and a second run and the cache-less build were not run. The
 miss is listed in the known issues.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +5.0 ps | 2,500 ps (400 MHz) | -58.9 ps | -0.3 ns | 2,195,590 | 422,519 | 316,065 um2 | 410,891 um2 |
+| default | +15.0 ps | 2,500 ps (400 MHz) | -68.0 ps | -0.5 ns | 2,243,798 | 438,971 | 323,422 um2 | 418,248 um2 |
 
-The macros used are 16 fakeram7_256x256, 64 fakeregfile_128x64, 155
-fakeregfile_32x46 and 89 fakeregfile_64x64.
+Standard-cell area, flops and macros per unit, from the same run. The read
+managers' row is the sum of the three copies (descriptor port and two
+feature ports).
+
+| Unit | Std-cell area | Flops | Macros |
+|---|---|---|---|
+| feature cache | 88,473 um2 | 145,663 | 16 fakeram7_256x256 |
+| reduction | 84,963 um2 | 99,327 | 64 fakeregfile_64x64 |
+| normalization | 66,825 um2 | 80,226 | 27 fakeregfile_32x46 |
+| unpack | 26,202 um2 | 26,191 | none |
+| neighbor reorder | 21,132 um2 | 28,336 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| command processor | 8,026 um2 | 14,650 | none |
+| CSR walker | 6,350 um2 | 10,267 | none |
+| writeback | 6,170 um2 | 9,693 | 9 fakeregfile_64x64 |
+| gather issue | 5,549 um2 | 8,491 | none |
+| AXI read managers (3) | 5,496 um2 | 10,082 | none |
+| index streamer | 4,206 um2 | 6,043 | 16 fakeregfile_64x64 |
+| top-level glue | 32 um2 | 2 | none |
 
 ## Place and route
 
