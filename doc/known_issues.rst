@@ -40,7 +40,7 @@ to that bound and are not built.
        per cycle on 8-element BF16 rows and 2.00 on FP32 (1.00 before).
    * - short-row rate at the top
      - Degree-1 nodes on 8-element FP32 rows reach 0.96 rows per cycle for
-       sum and for mean when the rows hit in the cache
+       sum and 0.97 for mean when the rows hit in the cache
        (``make test-top_short_row_rates``), the same figure before the mean
        table, because the walker's row-pointer window and the index streamer
        set the rate there.
@@ -326,6 +326,12 @@ Weaknesses
    * - reset check on Verilator
      - ``top_reset_x`` on Verilator starts from random flop values, not
        unknown ones, so it checks only the idle levels out of reset.
+   * - CI time
+     - A clean ``.ci/run`` took 42 min 30 s on 8 cores, with a synthesis run
+       beside it for its first 15 minutes, against the aim of half an hour.
+       The mutation step took 515 s, but its table's unit runs finished
+       within the first four minutes while the step started after 32, and
+       ``top_short_row_rates`` alone took 1,104 s on the simulator.
    * - mutation step length
      - The proof of row m015 (the MSHR data array, eight partitions of two to
        five minutes each on a loaded machine) bounds the step. It took

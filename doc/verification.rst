@@ -349,20 +349,20 @@ and held to no target.
      - 3.68
    * - mean, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
-     - 3.41
+     - 3.39
      - 3.36
    * - max, 8-element FP32 rows, degree 1
      - rows per cycle
      - 0.75
-     - 0.75
+     - 0.89
    * - sum, 8-element FP32 rows, degree 1
      - rows per cycle
      - 0.96
      - 0.96
    * - mean, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.96
-     - 0.96
+     - 0.97
+     - 0.94
 
 ``test_abx_reset_x`` (run ``top_reset_x``) starts the design on the
 simulator with every flop unknown and ``rst_n`` low from time 0, with the

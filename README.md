@@ -95,13 +95,13 @@ make target.
 | 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.76 | none | `make test-top_max_pooling_low_degrees` |
 | 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.81 | none | `make test-top_max_pooling_low_degrees` |
 | sum and mean on 16-element BF16 rows at Poisson degree 8, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.39 | none | `make test-top_short_row_rates` |
-| degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.75 | none | `make test-top_short_row_rates` |
+| degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.97 and 0.75 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
 
-Coverage of `rtl/` from the Verilator runs of `make test`: 98.8% of lines
-and 96.6% of branches, and all 60 cover points and covergroup bins hit
+Coverage of `rtl/` from the Verilator runs of `make test`: 98.5% of lines
+and 96.5% of branches, and all 65 cover points and covergroup bins hit
 (`make coverage`).
 
 ## Synthesis
@@ -228,7 +228,8 @@ CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` with an empty HOME took 35 minutes on 8
-cores that were also running three layout jobs (25 minutes on an idle
-machine before the latest features).
+with the machine. A clean `.ci/run` of this main with an empty HOME took
+42 min 30 s on 8 cores (1,491 tests passed), with a synthesis run of the
+top beside it for its first 15 minutes. The longest single run,
+`top_short_row_rates` on the simulator, took 1,104 s of it.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
