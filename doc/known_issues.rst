@@ -330,7 +330,7 @@ Weaknesses
      - A clean ``.ci/run`` took 42 min 30 s on 8 cores, with a synthesis run
        beside it for its first 15 minutes, against the aim of half an hour.
        The mutation step took 515 s, but its table's unit runs finished
-       within the first four minutes while the step started after 32, and
+       within the first five minutes while the step started after 31, and
        ``top_short_row_rates`` alone took 1,104 s on the simulator.
    * - mutation step length
      - The proof of row m015 (the MSHR data array, eight partitions of two to
