@@ -282,6 +282,59 @@ other input, so recovery and removal at every asynchronous clear are checked
 through the reset buffer tree that layout builds. No timing exception exists
 in layout.
 
+Units synthesized alone under the port budgets
+----------------------------------------------
+
+``make pnr-syn-UNIT`` synthesizes a unit alone against ``syn/abx_unit.sdc``.
+One run of each unit on the RTL of the final main gave the worst slacks
+below, with ideal clocks. Most units still have paths that run from an input
+straight to an output, which have no budget. Where one path misses by far,
+synthesis relaxes the clock for the whole unit, so the internal paths of a
+failing unit are not measured by these runs. The job-context inputs
+(``job_ctx_i``) change only when a job is dispatched, and a timing exception
+with that reason may suit them, but none has been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Worst slack (ps)
+     - Worst path
+   * - command processor
+     - 0.0
+     - none failing
+   * - CSR walker
+     - -449.2
+     - ``job_abort_i`` to ``slot_info_o``, straight through
+   * - index streamer
+     - -402.7
+     - ``item_i`` to ``item_ready_o``, straight through
+   * - gather issue
+     - -311.6
+     - ``edge_i`` to ``events_o``, straight through
+   * - neighbor reorder
+     - -383.0
+     - ``port_wr_i`` to ``cache_wr_ready_o``, straight through
+   * - unpack
+     - 0.0
+     - none failing
+   * - reduction
+     - -537.9
+     - skid register to ``events_o`` (tree busy), past the output budget
+   * - normalization
+     - -775.0
+     - ``job_ctx_i`` to ``pool_rd_addr_o``, straight through
+   * - writeback
+     - -321.1
+     - ``job_ctx_i`` to ``m_axi_wdata_o``, straight through
+   * - feature-cache bank
+     - -316.9
+     - ``rd_ready_i`` to ``ev_merge_o``, straight through
+
+The read managers and the cache outside its banks were not synthesized
+alone.
+
 Pass criteria
 -------------
 
