@@ -130,10 +130,13 @@ Weaknesses
      - Synthesized alone against the earlier 600 ps port budget, unpack
        and the reduction now meet it (+41.6 ps, ``make pnr-syn-unpack``, and
        +52.1 ps, ``make pnr-syn-reduce``), and their readies toward the
-       units before them are registers. The units have not been synthesized alone against the
-       composed budgets of the implementation document (Layout
-       constraints), except the cache bank, whose paths from ``rd_ready_i``
-       to its event outputs run straight through it.
+       units before them are registers. Against the composed budgets of the
+       implementation document (Layout constraints) only the command
+       processor and unpack meet. The walker, index streamer, gather issue,
+       reorder, normalization, writeback and the cache bank miss by 311 to
+       775 ps on paths that run from an input straight to an output, and
+       the reduction by 538 ps on its tree-busy event output
+       (``make pnr-syn-UNIT``, one run each).
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (normalization's multipliers, gather's row address, writeback's
