@@ -72,17 +72,18 @@ Targets missed
      - Requirement
      - Reason
    * - 400 MHz at the slow corner (``make synth``)
-     - default build on the final main, one run: +15.0 ps on the layout
-       estimate (2,500 ps, 400 MHz), -68.0 ps with ideal clocks, TNS -0.5 ns
-       over 22 endpoints. The previous main gave +5.0 ps and -58.9 ps.
+     - default build on the final main, two runs with the same figures:
+       +15.0 ps on the layout estimate (2,500 ps, 400 MHz), -68.0 ps with
+       ideal clocks, TNS -0.5 ns over 22 endpoints. Cache-less build: +4.0 ps
+       and -21.3 ps over 2 endpoints. The previous main gave +5.0 ps and
+       -58.9 ps.
      - 2,500 ps, two successive runs and the cache-less build
      - Every failing endpoint is in unpack's intake, from its new input
        register through the row placement into its two-beat queue (44 to 51
        levels). Alone (``make pnr-syn-unpack``) unpack met this path by
        41.6 ps. The reduction's node-result queue and the walker's hub rest,
-       the previous misses, were restructured and no longer fail. A second
-       run and the cache-less build were not run. Results move by about
-       50 ps between runs of the synthesis tool.
+       the previous misses, were restructured and no longer fail. Earlier
+       mains moved by about 50 ps between runs of the synthesis tool.
    * - layout passes at both corners (``make pnr``)
      - under the composed port budgets, the feature-cache bank misses setup
        by 294.5 ps at WC and hold by 23.9 ps at BC. Under the earlier

@@ -110,21 +110,23 @@ and 96.5% of branches, and all 65 cover points and covergroup bins hit
 slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
-synthesis tool's layout estimate with a 5% derate. One run of
-`make synth-default` on the RTL of this main gave the figures below. The
+synthesis tool's layout estimate with a 5% derate. Two runs of
+`make synth-default` on the RTL of this main gave the same figures, below,
+and `make synth-nocache` gave the second row. The
 layout estimate meets 400 MHz by 15.0 ps. With ideal clocks 22 endpoints
 miss by up to 68.0 ps (TNS -488 ps), all in unpack's intake, from its new
 input register through the row placement into its two-beat queue (44 to 51
 levels). The reduction's node-result queue and the walker's hub rest, which
-failed on the previous main, no longer appear. Results move by about 50 ps
-between runs, and a second run and the cache-less build were not run. The
-miss is listed in the known issues.
+failed on the previous main, no longer appear. The cache-less build misses
+by 21.3 ps on the same path (2 endpoints). The miss is listed in the known
+issues.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
 | default | +15.0 ps | 2,500 ps (400 MHz) | -68.0 ps | -0.5 ns | 2,243,798 | 438,971 | 323,422 um2 | 418,248 um2 |
+| nocache | +4.0 ps | 2,500 ps (400 MHz) | -21.3 ps | -0.04 ns | 1,624,453 | 292,184 | 233,088 um2 | 283,884 um2 |
 
-Standard-cell area, flops and macros per unit, from the same run. The read
+Standard-cell area, flops and macros per unit of the default build. The read
 managers' row is the sum of the three copies (descriptor port and two
 feature ports).
 
