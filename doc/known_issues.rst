@@ -244,6 +244,11 @@ Weaknesses
        five minutes. Its induction invariants run only in the proof. The
        reorder harness checks one bit of each line and of the slot facts,
        and the bank harness two bits of line data for the picked request.
+   * - reorder checker on a planted fault
+     - A planted fault that takes a line's data from the next reorder bank
+       was caught by the unit test's own data check, while the reorder's
+       bound checker stayed silent. Why the checker missed it was not
+       examined.
    * - cover search run time
      - ``make formal-cover`` does not finish in practice. Its searches were
        stopped after 20 to 40 minutes each.
