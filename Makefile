@@ -69,11 +69,12 @@ $(addprefix ci-,$(filter-out formal mutants,$(CI_EARLY))): ci-%:
 ci-formal:
 	$(call ci_step,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(words $(FORMAL_RUNS)))
 
-# the unmutated runs of the table's tests are those of the test step
+# the step makes its own unmutated runs on a copy. taking them from the test
+# step held it back until make had started every test run, about 30 minutes
+# into the run, because make reached its recipe again only then.
 MUTANT_SIM := $(or $(SIM),$(SIM_MAIN))
-MUTANT_TESTS := $(sort $(filter $(TEST_NAMES),$(subst $(comma),$(space),$(file <dv/mutants/mutants.csv))))
-ci-mutants: $(foreach test,$(MUTANT_TESTS),build/test/$(test)/$(MUTANT_SIM))
-	$(call ci_step,mutants,$(MUTANTS_RUN) --baseline build/test)
+ci-mutants:
+	$(call ci_step,mutants,$(MUTANTS_RUN))
 
 ci-test:
 	$(call ci_step,test,$(PYTHON) dv/check_results.py $(TEST_RUNS))
