@@ -280,8 +280,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_int8``, ``test_abx_perf``, ``test_abx_control``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
-``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``
-and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
+``test_abx_counters_at_completion`` and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -1075,6 +1075,31 @@ Counters and performance
      - EDGES, ROWS, PF_N, feature beats and bypass reads equal to the model,
        m = md + mf and the other identities, counter clear
      - written
+   * - counters read from the cycle in which the last record is answered, bypassed jobs
+     - ``test_completion_counts_bypassed``
+     - sum and weighted sum on short and long rows (8, 16, 33 and 100 elements) and a
+       300-edge hub, one job per counter window, every exact count and identity
+     - written
+   * - the same for cached jobs
+     - ``test_completion_counts_cached``
+     - sum, weighted sum and mean on tables of 12 to 40 rows, so that lookups hit, miss
+       and merge
+     - written
+   * - the same for jobs in flight together
+     - ``test_completion_counts_back_to_back``
+     - six jobs on two rings, cached and bypassed, including a job with node_count 0,
+       counters read at the last record
+     - written
+   * - a counter clear written at a job's record
+     - ``test_completion_counts_clear_at_record``
+     - the clear starts in the cycle in which the record is answered, every counter reads 0
+       after it, and the next job's counts are its own alone
+     - written
+   * - counters of an aborted job
+     - ``test_completion_counts_abort``
+     - abort 1,200 cycles into a cached weighted sum, only the identities that hold for
+       every status, then a job of another ring in a new counter window
+     - written
    * - use case 1: at least 1.8 feature read beats per cycle
      - ``test_throughput_use_case_1`` (FP32 rows of 64 elements, the four
        lines per edge of 128 BF16 elements), ``test_use_case_1_bf16_bypass``
@@ -1107,3 +1132,18 @@ Counters and performance
 Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
 classification and the prefetch accounting other than N) are checked only
 through the identities of the specification (section Counters).
+
+The ``test_completion_counts`` tests are in ``test_abx_counters_at_completion``
+(``make test-top_counters_at_completion``, and
+``make test-top_counters_at_completion_nocache`` for the cache-less build). They
+start their counter reads in the cycle in which the testbench sees the B
+handshake of the last record, because a job is in flight until then and the
+identities hold from that cycle on. The low words are read one after another
+over about 120 cycles, so each snapshot starts one counter further along a
+fixed order, which puts the counters counted nearest the end of a job (ROWS,
+EDGES, PF_N, PF_DELTA, PF_D, PF_B, CACHE_BYPASS and the feature beats) first
+in one snapshot each. The counters are read again once the block is idle and checked the
+same way. PF_A + PF_B is compared with the index and weight line reads seen on
+the descriptor port, which the tests tell apart by placing every array on lines
+of its own. FEAT_BEATS0 and FEAT_BEATS1 are compared with the R beats
+seen on each feature port.
