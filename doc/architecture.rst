@@ -641,12 +641,15 @@ Neighbor reorder
 
 The reorder buffer has ``ROB_ENTRIES`` 64-byte entries in 8 banks by entry
 number bits 2:0, each bank one one-read, one-write array for data and
-another for metadata, with valid bits in flops. Port returns write their
-bank directly, and since port p only writes entries of parity p, each bank
-has at most one port writer. Cache outputs pass an 8 by 8 switch into small
-per-bank queues that lose to port writes and stall the cache pipeline when
-full. Queue b holds entries of reorder bank b only, so each bank takes its
-own queue without a further choice. Retire reads up to 8 consecutive valid
+another for metadata, with valid bits in flops. Port returns are registered
+as they arrive and write their bank in the next cycle, and since port p only
+writes entries of parity p, each bank has at most one port writer. Cache
+outputs pass an 8 by 8 switch into small per-bank queues that lose to port
+writes and stall the cache pipeline when full. Queue b holds entries of
+reorder bank b only, so each bank takes its own queue without a further
+choice. The ready of queue b comes from flops. It is asserted, whether or not
+the queue offers a write, in every cycle after the first one out of reset in
+which no registered port write holds bank b. Retire reads up to 8 consecutive valid
 entries per cycle, one per bank, limited to 128 useful bytes, attaches the
 slot facts from the slot table and hands the beat to unpack. The eight
 entries of a beat belong to at most eight consecutive slots, so the slot
@@ -657,8 +660,11 @@ The 128-byte limit is evaluated a cycle ahead. The byte counts of the 16
 entries from the head are held in flops in lane order, and for each of the
 nine counts that the select can take, the lanes that fit in the next beat
 are formed from them. The count taken then picks one of the nine results.
-A written entry can retire in the cycle after its write, and a marker in
-the second cycle after its allocation.
+An entry can retire in the cycle after its cache write, in the second cycle
+after its port write, and a marker in the second cycle after its allocation.
+A slot is freed (``slot_free``) in the cycle after the retire beat that
+carries its last entry is accepted, because the acceptance follows the ready
+of unpack.
 
 Each entry that carries a read is written exactly once, by stage 4 of a
 cache bank (hit), by a fill delivery (MSHR target) or by its port

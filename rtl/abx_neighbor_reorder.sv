@@ -103,6 +103,28 @@ module abx_neighbor_reorder
     end
   end
 
+  // port returns are registered at the border, so that the cache's ready
+  // comes from flops and no path runs from a port to an output
+  logic [1:0] port_valid_q;
+  rob_write_t [1:0] port_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= '0;
+    end else begin
+      port_valid_q[0] <= port_wr_valid_i[0];
+      port_valid_q[1] <= port_wr_valid_i[1] && (FeatPorts > 1);
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_port_reg
+    always_ff @(posedge clk_i) begin
+      if (port_wr_valid_i[p]) begin
+        port_wr_q[p] <= port_wr_i[p];
+      end
+    end
+  end
+
   // write switch: cache bank b writes reorder bank b only, and a port write
   // wins the bank
   logic [1:0] port_active;
@@ -111,26 +133,27 @@ module abx_neighbor_reorder
   line_t [Banks-1:0] wr_data;
   logic [Banks-1:0] wr_err;
   logic [Banks-1:0][1:0] port_hit;
+  logic [Banks-1:0] cache_ready;
   logic [Banks-1:0] cache_take;
 
-  assign port_active[0] = port_wr_valid_i[0];
-  assign port_active[1] = port_wr_valid_i[1] && (FeatPorts > 1);
+  assign port_active = port_valid_q;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int p = 0; p < 2; p++) begin
-        port_hit[b][p] = port_active[p] && bank_of(port_wr_i[p].entry) == BankW'(b);
+        port_hit[b][p] = port_active[p] && bank_of(port_wr_q[p].entry) == BankW'(b);
       end
-      cache_take[b] = active_q && cache_wr_valid_i[b] && port_hit[b] == '0;
+      cache_ready[b] = active_q && port_hit[b] == '0;
+      cache_take[b] = cache_wr_valid_i[b] && cache_ready[b];
       wr_en[b] = port_hit[b] != '0 || cache_take[b];
       if (port_hit[b][1]) begin
-        wr_row[b]  = row_of(port_wr_i[1].entry);
-        wr_data[b] = port_wr_i[1].data;
-        wr_err[b]  = port_wr_i[1].err;
+        wr_row[b]  = row_of(port_wr_q[1].entry);
+        wr_data[b] = port_wr_q[1].data;
+        wr_err[b]  = port_wr_q[1].err;
       end else if (port_hit[b][0]) begin
-        wr_row[b]  = row_of(port_wr_i[0].entry);
-        wr_data[b] = port_wr_i[0].data;
-        wr_err[b]  = port_wr_i[0].err;
+        wr_row[b]  = row_of(port_wr_q[0].entry);
+        wr_data[b] = port_wr_q[0].data;
+        wr_err[b]  = port_wr_q[0].err;
       end else begin
         wr_row[b]  = row_of(cache_wr_i[b].entry);
         wr_data[b] = cache_wr_i[b].data;
@@ -139,13 +162,14 @@ module abx_neighbor_reorder
     end
   end
 
-  assign cache_wr_ready_o = cache_take;
+  assign cache_wr_ready_o = cache_ready;
 
   // select state
   logic [Banks-1:0] front_valid_q;
   logic [Banks-1:0][BytesW-1:0] bytes_here;
   logic [Banks-1:0][BytesW-1:0] bytes_next;
   logic [Banks-1:0][BytesW-1:0] bytes_after;
+  logic [Banks-1:0] bank_ok;
   logic [Banks-1:0] bank_take;
   row_t [Banks-1:0] cand_row;
   logic go;
@@ -230,7 +254,10 @@ module abx_neighbor_reorder
         .rd_data_o(rd_meta[b])
     );
 
-    assign rd_en[b] = bank_take[b];
+    // the read starts whenever the bank's entry is ready to leave, taken or
+    // not, so that the consumer's ready does not reach the macro enables.
+    // the entry is valid by then, so no write meets the read.
+    assign rd_en[b] = bank_ok[b];
 
     // useful bytes per entry, flops so that the select needs no read
     always_ff @(posedge clk_i) begin
@@ -239,25 +266,33 @@ module abx_neighbor_reorder
       end
     end
 
-    // valid bits
+    // valid bits, formed with and without the take so that the take picks
+    // one at the flops
+    logic [BankDepth-1:0] valid_set;
+    logic [BankDepth-1:0] valid_taken;
+
+    always_comb begin
+      valid_set = valid_q;
+      for (int p = 0; p < 2; p++) begin
+        if (port_hit[b][p]) begin
+          valid_set[row_of(port_wr_q[p].entry)] = 1'b1;
+        end
+      end
+      if (cache_take[b]) begin
+        valid_set[row_of(cache_wr_i[b].entry)] = 1'b1;
+      end
+      if (alloc_hit[b] && alloc_marker) begin
+        valid_set[alloc_row[b]] = 1'b1;
+      end
+      valid_taken = valid_set;
+      valid_taken[cand_row[b]] = 1'b0;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= '0;
       end else begin
-        for (int p = 0; p < 2; p++) begin
-          if (port_hit[b][p]) begin
-            valid_q[row_of(port_wr_i[p].entry)] <= 1'b1;
-          end
-        end
-        if (cache_take[b]) begin
-          valid_q[row_of(cache_wr_i[b].entry)] <= 1'b1;
-        end
-        if (alloc_hit[b] && alloc_marker) begin
-          valid_q[alloc_row[b]] <= 1'b1;
-        end
-        if (bank_take[b]) begin
-          valid_q[cand_row[b]] <= 1'b0;
-        end
+        valid_q <= bank_take[b] ? valid_taken : valid_set;
       end
     end
 
@@ -272,17 +307,14 @@ module abx_neighbor_reorder
       valid_next = valid_q[next_row_q]
           || cache_take[b] && row_of(cache_wr_i[b].entry) == next_row_q;
       for (int p = 0; p < 2; p++) begin
-        valid_here = valid_here || port_hit[b][p] && row_of(port_wr_i[p].entry) == cand_row[b];
-        valid_next = valid_next || port_hit[b][p] && row_of(port_wr_i[p].entry) == next_row_q;
+        valid_here = valid_here || port_hit[b][p] && row_of(port_wr_q[p].entry) == cand_row[b];
+        valid_next = valid_next || port_hit[b][p] && row_of(port_wr_q[p].entry) == next_row_q;
       end
     end
 
-    assign bytes_here[b] = (alloc_hit[b] && alloc_row[b] == cand_row[b]) ? alloc_bytes
-        : bytes_q[cand_row[b]];
-    assign bytes_next[b] = (alloc_hit[b] && alloc_row[b] == next_row_q) ? alloc_bytes
-        : bytes_q[next_row_q];
-    assign bytes_after[b] = (alloc_hit[b] && alloc_row[b] == after_row) ? alloc_bytes
-        : bytes_q[after_row];
+    assign bytes_here[b]  = bytes_q[cand_row[b]];
+    assign bytes_next[b]  = bytes_q[next_row_q];
+    assign bytes_after[b] = bytes_q[after_row];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -351,15 +383,19 @@ module abx_neighbor_reorder
   end
 
   // retire select, rotated by a one-hot copy of the head so that the select
-  // does not share the fan-out of the head's low bits
+  // does not share the fan-out of the head's low bits. each next state is
+  // formed for the ready lanes and for no take, and go picks one at the
+  // flops, because go follows the consumer's ready.
   logic [Banks-1:0] head_onehot_q;
   logic [RetireWidth-1:0] lane_valid;
   logic [RetireWidth-1:0] lane_ok;
+  logic [LaneW3:0] ok_count;
   logic [RetireWidth-1:0] take;
   logic [Banks:0] take_onehot;
-  logic [Banks-1:0] head_onehot_next;
-  logic [RetireWidth-1:0] fit_next;
-  logic [2*Banks-1:0][BytesW-1:0] ahead_next;
+  logic [Banks:0] ok_onehot;
+  logic [Banks-1:0] head_onehot_ok;
+  logic [RetireWidth-1:0] fit_ok;
+  logic [2*Banks-1:0][BytesW-1:0] ahead_ok;
 
   always_comb begin
     logic all_valid;
@@ -371,41 +407,95 @@ module abx_neighbor_reorder
         b = BankW'(h + i);
         lane_valid[i] = lane_valid[i] | head_onehot_q[h] & front_valid_q[b];
       end
-      all_valid = all_valid && lane_valid[i];
+      all_valid  = all_valid && lane_valid[i];
       lane_ok[i] = all_valid && fit_q[i];
     end
-    take = go ? lane_ok : '0;
     for (int b = 0; b < Banks; b++) begin
-      bank_take[b] = 1'b0;
+      bank_ok[b] = 1'b0;
       for (int h = 0; h < Banks; h++) begin
         logic [BankW-1:0] lane;
         lane = BankW'(b - h);
-        bank_take[b] = bank_take[b] | head_onehot_q[h] & take[lane];
+        bank_ok[b] = bank_ok[b] | head_onehot_q[h] & lane_ok[lane];
       end
     end
-    take_count = '0;
+    ok_count = '0;
     for (int i = 0; i < RetireWidth; i++) begin
-      take_count = take_count + (LaneW3 + 1)'(take[i]);
+      ok_count = ok_count + (LaneW3 + 1)'(lane_ok[i]);
     end
   end
 
-  // the lanes taken are always a run from lane 0, so the count is also
-  // found one-hot from the run's end, without the adder
+  assign take = go ? lane_ok : '0;
+  assign bank_take = go ? bank_ok : '0;
+  assign take_count = go ? ok_count : '0;
+
+  // the lanes that are ready are always a run from lane 0, so the count is
+  // also found one-hot from the run's end, without the adder
   always_comb begin
-    take_onehot[0] = !take[0];
+    ok_onehot[0] = !lane_ok[0];
     for (int n = 1; n < Banks; n++) begin
-      take_onehot[n] = take[n-1] && !take[n];
+      ok_onehot[n] = lane_ok[n-1] && !lane_ok[n];
     end
-    take_onehot[Banks] = take[Banks-1];
-    head_onehot_next = '0;
-    fit_next = '0;
-    ahead_next = '0;
+    ok_onehot[Banks] = lane_ok[Banks-1];
+    head_onehot_ok = '0;
+    fit_ok = '0;
+    ahead_ok = '0;
     for (int n = 0; n <= Banks; n++) begin
-      if (take_onehot[n]) begin
-        head_onehot_next = head_onehot_next | Banks'({head_onehot_q, head_onehot_q} >> (Banks - n));
-        fit_next = fit_next | fit_after[n];
-        ahead_next = ahead_next | ahead_shift[n];
+      if (ok_onehot[n]) begin
+        head_onehot_ok = head_onehot_ok | Banks'({head_onehot_q, head_onehot_q} >> (Banks - n));
+        fit_ok = fit_ok | fit_after[n];
+        ahead_ok = ahead_ok | ahead_shift[n];
       end
+    end
+  end
+
+  assign take_onehot = go ? ok_onehot : (Banks + 1)'(1);
+
+  // this cycle's allocations enter the byte window after the count's
+  // select, at their distance from the next head, because the allocation
+  // arrives late. lane j of the allocation is entry head + count_q + j.
+  logic [3*Banks-1:0] alloc_distance;
+  logic [EdgesPerBeat-1:0][BytesW-1:0] alloc_lane_bytes;
+  logic [2*Banks-1:0][BytesW-1:0] ahead_go;
+  logic [2*Banks-1:0][BytesW-1:0] ahead_stop;
+
+  always_comb begin
+    for (int d = 0; d < 3 * Banks; d++) begin
+      alloc_distance[d] = count_q == (IdxW + 1)'(d);
+    end
+    for (int j = 0; j < EdgesPerBeat; j++) begin
+      alloc_lane_bytes[j] = (alloc_meta_i[j].kind == ENT_MARKER) ? '0
+          : BytesW'(alloc_meta_i[j].byte_len);
+    end
+    for (int m = 0; m < 2 * Banks; m++) begin
+      logic land_go;
+      logic land_stop;
+      logic [BytesW-1:0] bytes_go;
+      logic [BytesW-1:0] bytes_stop;
+      land_go = 1'b0;
+      land_stop = 1'b0;
+      bytes_go = '0;
+      bytes_stop = '0;
+      for (int j = 0; j < EdgesPerBeat; j++) begin
+        logic at_go;
+        logic at_stop;
+        at_go = 1'b0;
+        for (int n = 0; n <= Banks; n++) begin
+          if (n + m >= j) begin
+            at_go = at_go | ok_onehot[n] & alloc_distance[n+m-j];
+          end
+        end
+        at_go   = at_go && alloc_valid_i[j];
+        at_stop = 1'b0;
+        if (m >= j) begin
+          at_stop = alloc_distance[m-j] && alloc_valid_i[j];
+        end
+        land_go = land_go | at_go;
+        land_stop = land_stop | at_stop;
+        bytes_go = bytes_go | {BytesW{at_go}} & alloc_lane_bytes[j];
+        bytes_stop = bytes_stop | {BytesW{at_stop}} & alloc_lane_bytes[j];
+      end
+      ahead_go[m]   = land_go ? bytes_go : ahead_ok[m];
+      ahead_stop[m] = land_stop ? bytes_stop : ahead_shift[0][m];
     end
   end
 
@@ -414,14 +504,20 @@ module abx_neighbor_reorder
       fit_q <= '1;
       ahead_bytes_q <= '0;
       head_onehot_q <= Banks'(1);
+    end else if (go) begin
+      head_onehot_q <= head_onehot_ok;
+      fit_q <= fit_ok;
+      ahead_bytes_q <= ahead_go;
     end else begin
-      head_onehot_q <= head_onehot_next;
-      fit_q <= fit_next;
-      ahead_bytes_q <= ahead_next;
+      fit_q <= fit_after[0];
+      ahead_bytes_q <= ahead_stop;
     end
   end
 
   logic [3:0] retired_count_q;
+  logic [IdxW:0] count_left;
+
+  assign count_left = count_q - (IdxW + 1)'(ok_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,9 +526,13 @@ module abx_neighbor_reorder
       count_q <= '0;
       retired_count_q <= '0;
     end else begin
-      head_q <= head_q + idx_t'(take_count);
+      if (go) begin
+        head_q  <= head_q + idx_t'(ok_count);
+        count_q <= count_left + (IdxW + 1)'(alloc_count);
+      end else begin
+        count_q <= count_q + (IdxW + 1)'(alloc_count);
+      end
       tail_q <= tail_q + idx_t'(alloc_count);
-      count_q <= count_q + (IdxW + 1)'(alloc_count) - (IdxW + 1)'(take_count);
       retired_count_q <= take_count;
     end
   end
@@ -532,8 +632,15 @@ module abx_neighbor_reorder
   logic [1:0] buf_count_q;
   logic pop;
 
+  // the buffer has room for the next beat if it holds at most one beat with
+  // the one in flight, or two that a pop now makes room for
+  logic room_early;
+  logic room_on_pop;
+
   assign pop = buf_count_q != '0 && retire_ready_i;
-  assign go  = (3'(buf_count_q) + 3'(inflight_q)) < (3'd2 + 3'(pop));
+  assign room_early = (3'(buf_count_q) + 3'(inflight_q)) < 3'd2;
+  assign room_on_pop = (3'(buf_count_q) + 3'(inflight_q)) == 3'd2;
+  assign go = room_early || room_on_pop && retire_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -562,16 +669,36 @@ module abx_neighbor_reorder
   assign retire_valid_o = (buf_count_q != '0) ? buf_valid_q[buf_rd_q] : '0;
   assign retire_o = buf_lane_q[buf_rd_q];
 
-  // slots close as their last entry leaves
-  for (genvar i = 0; i < RetireWidth; i++) begin : g_free
-    assign slot_free_valid_o[i] = pop && retire_valid_o[i] && retire_o[i].meta.slot_last;
-    assign slot_free_o[i] = retire_o[i].meta.slot;
+  // slots close in the cycle after their last entry leaves, from a flop,
+  // because the pop follows the consumer's ready
+  logic  [RetireWidth-1:0] slot_free_valid_q;
+  slot_t [RetireWidth-1:0] slot_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < RetireWidth; i++) begin
+        slot_free_valid_q[i] <= pop && retire_valid_o[i] && retire_o[i].meta.slot_last;
+      end
+    end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      for (int i = 0; i < RetireWidth; i++) begin
+        slot_free_q[i] <= retire_o[i].meta.slot;
+      end
+    end
+  end
+
+  assign slot_free_valid_o = slot_free_valid_q;
+  assign slot_free_o = slot_free_q;
+
   // checks
-  `ABX_ASSERT_NEVER(PortBankClash, port_active[0] && port_active[1] && bank_of(port_wr_i[0].entry
-                    ) == bank_of(port_wr_i[1].entry))
-  `ABX_ASSERT_IMPLIES(PortOneOddOnly, port_active[1], port_wr_i[1].entry[0])
+  `ABX_ASSERT_NEVER(PortBankClash, port_active[0] && port_active[1] && bank_of(port_wr_q[0].entry
+                    ) == bank_of(port_wr_q[1].entry))
+  `ABX_ASSERT_IMPLIES(PortOneOddOnly, port_active[1], port_wr_q[1].entry[0])
   `ABX_ASSERT_NEVER(RobOverflow, count_q + (IdxW + 1)'(alloc_count) > (IdxW + 1)'(RobEntries))
   `ABX_ASSERT_NEVER(RetireBeyondCount, (IdxW + 1)'(take_count) > count_q)
   `ABX_ASSERT_NEVER(

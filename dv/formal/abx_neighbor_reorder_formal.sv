@@ -68,6 +68,8 @@ module abx_neighbor_reorder_formal
   logic [RobEntries-1:0] marker_q;
   logic [RobEntries-1:0] written_q;
   logic [RobEntries-1:0] queued_q;
+  // port writes land in the reorder a cycle after the port
+  logic [RobEntries-1:0] landing_q;
   logic [RobEntries-1:0] last_q;
   logic [RobEntries-1:0][6:0] bytes_q;
   logic [RobEntries-1:0][SlotIdxW-1:0] slot_q;
@@ -251,6 +253,8 @@ module abx_neighbor_reorder_formal
   logic [3:0] pop_count;
   logic [RetireWidth-1:0] marked;
   logic [RetireWidth-1:0] pop_last;
+  logic [RetireWidth-1:0] pop_last_q;
+  logic [RetireWidth-1:0][SlotIdxW-1:0] pop_slot_q;
   logic [3:0] free_count;
 
   assign pop = retire_valid[0] && retire_ready_i;
@@ -262,7 +266,7 @@ module abx_neighbor_reorder_formal
       pop_count   = pop_count + 4'(retire_valid[i]);
       marked[i]   = retire_valid[i] && retire[i].meta.weight[0];
       pop_last[i] = pop && retire_valid[i] && released_q[pop_seq_q+seq_t'(i)].last;
-      free_count  = free_count + 4'(pop_last[i]);
+      free_count  = free_count + 4'(pop_last_q[i]);
     end
   end
 
@@ -283,7 +287,8 @@ module abx_neighbor_reorder_formal
     for (int k = 0; k < RobEntries; k++) begin
       idx_t e;
       e = rel_q + idx_t'(k);
-      if (k <= int'(track_distance) && !(busy_q[e] && (written_q[e] || marker_q[e]))) begin
+      if (k <= int'(track_distance)
+          && !(busy_q[e] && (written_q[e] && !landing_q[e] || marker_q[e]))) begin
         track_eligible = 1'b0;
       end
     end
@@ -295,7 +300,7 @@ module abx_neighbor_reorder_formal
   logic [2:0] head_wait_q;
 
   assign head = u_dut.head_q;
-  assign head_ready = busy_q[head] && (written_q[head] || marker_q[head]);
+  assign head_ready = busy_q[head] && (written_q[head] && !landing_q[head] || marker_q[head]);
 
   // wrap counts for the cover run
   logic [5:0] popped_total_q;
@@ -314,6 +319,8 @@ module abx_neighbor_reorder_formal
       marker_q <= '0;
       written_q <= '0;
       queued_q <= '0;
+      landing_q <= '0;
+      pop_last_q <= '0;
       cache_wait_q <= '0;
       info_use_q <= '0;
       alloc_use_q <= '1;
@@ -376,8 +383,14 @@ module abx_neighbor_reorder_formal
           marker_q[rel_q+idx_t'(k)] <= 1'b0;
         end
       end
+      landing_q  <= '0;
+      pop_last_q <= pop_last;
+      for (int i = 0; i < RetireWidth; i++) begin
+        pop_slot_q[i] <= released_q[pop_seq_q+seq_t'(i)].slot;
+      end
       for (int p = 0; p < 2; p++) begin
         if (port_valid_i[p]) begin
+          landing_q[port_entry_i[p]] <= 1'b1;
           written_q[port_entry_i[p]] <= 1'b1;
           data_q[port_entry_i[p]] <= port_data_i[p];
           err_q[port_entry_i[p]] <= port_err_i[p];
@@ -512,9 +525,9 @@ module abx_neighbor_reorder_formal
             assert (retire[i].data_err == facts.err);
           end
         end
-        assert (slot_free_valid[i] == pop_last[i]);
-        if (pop_last[i]) begin
-          assert (slot_free[i] == slot_t'(facts.slot));
+        assert (slot_free_valid[i] == pop_last_q[i]);
+        if (pop_last_q[i]) begin
+          assert (slot_free[i] == slot_t'(pop_slot_q[i]));
         end
       end
     end

@@ -70,8 +70,16 @@ module abx_neighbor_reorder_sva
 
   // lanes checked at the pop
   logic [RetireWidth-1:0] facts_fault;
+  logic [RetireWidth-1:0] free_expect;
+  logic [RetireWidth-1:0] free_expect_q;
+  slot_t [RetireWidth-1:0] free_slot;
+  slot_t [RetireWidth-1:0] free_slot_q;
   logic [RetireWidth-1:0] free_fault;
   logic [RetireWidth-1:0] late_fault;
+
+  // port writes land in the reorder a cycle after the port
+  logic [1:0] land_valid_q;
+  idx_t [1:0] land_entry_q;
 
   always_comb begin
     for (int i = 0; i < RetireWidth; i++) begin
@@ -82,9 +90,10 @@ module abx_neighbor_reorder_sva
           || retire_o[i].info != slot_info_q[retire_o[i].meta.slot]
           || retire_o[i].meta.kind != ENT_MARKER
           && (retire_o[i].data != facts.data || retire_o[i].data_err != facts.err));
-      free_fault[i] = slot_free_valid_o[i] != (pop && retire_valid_o[i]
-          && facts.meta.slot_last) || slot_free_valid_o[i]
-          && slot_free_o[i] != facts.meta.slot;
+      free_expect[i] = pop && retire_valid_o[i] && facts.meta.slot_last;
+      free_slot[i] = facts.meta.slot;
+      free_fault[i] = slot_free_valid_o[i] != free_expect_q[i]
+          || slot_free_valid_o[i] && slot_free_o[i] != free_slot_q[i];
     end
     for (int k = 0; k < RetireWidth; k++) begin
       idx_t e;
@@ -104,6 +113,8 @@ module abx_neighbor_reorder_sva
       eligible_end_q   <= '0;
       eligible_count_q <= '0;
       ready_cycles_q   <= '0;
+      free_expect_q    <= '0;
+      land_valid_q     <= '0;
     end else begin
       logic [IdxW:0] count;
       idx_t e;
@@ -147,10 +158,20 @@ module abx_neighbor_reorder_sva
       end
       rel_q <= rel_q + idx_t'(retired_count_o);
 
+      // slot frees expected a cycle after the pop
+      free_expect_q <= free_expect;
+      free_slot_q   <= free_slot;
+
       // the second port's writes are ignored in a one-port build
+      for (int p = 0; p < 2; p++) begin
+        land_valid_q[p] <= port_wr_valid_i[p] && p < FeatPorts;
+        land_entry_q[p] <= port_wr_i[p].entry[IdxW-1:0];
+        if (land_valid_q[p]) begin
+          ready_q[land_entry_q[p]] <= 1'b1;
+        end
+      end
       for (int p = 0; p < FeatPorts; p++) begin
         if (port_wr_valid_i[p]) begin
-          ready_q[port_wr_i[p].entry[IdxW-1:0]] <= 1'b1;
           entry_data_q[port_wr_i[p].entry[IdxW-1:0]] <= port_wr_i[p].data;
           entry_err_q[port_wr_i[p].entry[IdxW-1:0]] <= port_wr_i[p].err;
         end

@@ -103,6 +103,7 @@ class Bench:
         self.slot_info = {}
         self.slot_busy = set()
         self.slot_order = deque()
+        self.pending_free = []
         self.next_slot = 0
         self.current = deque()
         self.current_slot = None
@@ -246,24 +247,33 @@ class Bench:
         dut = self.dut
         self.retired_reported += int(dut.retired_count_o.value)
 
-        cache_ready = int(dut.cache_wr_ready_o.value)
-        cache_valid = int(dut.cache_wr_valid_i.value)
-        assert cache_ready & ~cache_valid == 0, "cache ready without valid"
+        taken = int(dut.cache_wr_ready_o.value) & int(dut.cache_wr_valid_i.value)
         for bank in range(CACHE_BANKS):
-            if cache_ready >> bank & 1:
+            if taken >> bank & 1:
                 self.unwritten.discard(id(self.cache_held[bank]))
                 self.cache_held[bank] = None
 
-        valid = int(dut.retire_valid_o.value)
+        # slots of the last handshake close now
         free_valid = int(dut.slot_free_valid_o.value)
+        free_slots = dut.slot_free_o.value
+        want_free = 0
+        for lane, slot in self.pending_free:
+            want_free |= 1 << lane
+            got = known(lane_bits(free_slots, lane, 7), "slot_free_o")
+            assert got == slot, f"cycle {self.cycle}: lane {lane} frees slot {got}, expected {slot}"
+            assert self.slot_order and self.slot_order[0] == slot, "slot freed out of order"
+            self.slot_order.popleft()
+            self.slot_busy.discard(slot)
+        assert free_valid == want_free, f"cycle {self.cycle}: slot_free_valid {free_valid:#x}"
+        self.pending_free = []
+
+        valid = int(dut.retire_valid_o.value)
         fired = valid != 0 and ready
         if not fired:
-            assert free_valid == 0, "slot freed without a retire handshake"
             return
         lanes = bin(valid).count("1")
         assert valid == (1 << lanes) - 1, f"retire lanes {valid:#x} not from lane 0 upward"
         word = dut.retire_o.value
-        free_slots = dut.slot_free_o.value
         useful = 0
         freed = []
         for lane in range(lanes):
@@ -283,15 +293,7 @@ class Bench:
                 freed.append((lane, item.meta["slot"]))
             self.retired += 1
         assert useful <= RETIRE_BYTES, f"cycle {self.cycle}: {useful} useful bytes in one beat"
-        want_free = 0
-        for lane, slot in freed:
-            want_free |= 1 << lane
-            got = known(lane_bits(free_slots, lane, 7), "slot_free_o")
-            assert got == slot, f"cycle {self.cycle}: lane {lane} frees slot {got}, expected {slot}"
-            assert self.slot_order and self.slot_order[0] == slot, "slot freed out of order"
-            self.slot_order.popleft()
-            self.slot_busy.discard(slot)
-        assert free_valid == want_free, f"cycle {self.cycle}: slot_free_valid {free_valid:#x}"
+        self.pending_free = freed
         self.beats += 1
         self.beat_lanes += lanes
 
@@ -310,7 +312,8 @@ class Bench:
     async def drain(self, limit):
         self.stop_alloc = True
         for _ in range(limit):
-            if not self.expected and not self.current and self.retired_reported == self.allocated:
+            if (not self.expected and not self.current and not self.pending_free
+                    and self.retired_reported == self.allocated):
                 break
             await self.step()
         assert not self.expected, f"{len(self.expected)} entries never retired"
