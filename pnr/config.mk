@@ -26,21 +26,17 @@ export PLACE_DENSITY ?= 0.60
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final.tcl
 
 # neighbor reorder
-# Every input of this unit reaches a register or a macro write pin with no
-# register between, so hold at those ends needs as much delay as the clock
-# tree has latency. The tree is balanced and kept shallow from a clock pin at
-# the middle of an edge, and wider macro halos, a fence that keeps the macros
-# off the edges and a lower density leave rows for the hold buffers beside the
-# macro pins and the ports. The router reaches the macro pins from outside.
+# The ports are timed from one virtual clock at the unit's insertion delay, so
+# the tree must reach every register at nearly the same latency. It is kept
+# shallow and balanced from a clock pin at the middle of an edge, on a smaller
+# die. Pins line all four edges, and a fence keeps the macros off them so
+# that the port buffers have rows. The router reaches the macro pins from
+# outside, with the wider halo of the last passing run kept around them.
 ifeq ($(PNR_UNIT),neighbor_reorder)
 export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 4 4
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))clock_pin.tcl
 export CTS_ARGS = -max_skew 60 -load_ratio 1.2 -sink_clustering_size 64
-export HOLD_SLACK_MARGIN = 10
-export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
 export PRE_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_fence.tcl
 export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
 export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl

@@ -1,5 +1,5 @@
 # Keep the macros 10 um inside the core on every side. Pins line all four
-# edges, and their port buffers and hold buffers need rows behind them.
+# edges, and their port buffers need rows behind them.
 set core [[ord::get_db_block] getCoreArea]
 set inset [ord::microns_to_dbu 10]
 set ::env(RTLMP_FENCE_LX) [ord::dbu_to_microns [expr {[$core xMin] + $inset}]]
