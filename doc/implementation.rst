@@ -176,16 +176,27 @@ Neighbor reorder settings
 
 The neighbor reorder takes the settings below in place of the common ones,
 from a block of ``pnr/config.mk`` that applies when ``PNR_UNIT`` is
-``neighbor_reorder``. Its line and cache-write inputs reach the write pins of
-its 64 fakeregfile_128x64 macros and thousands of registers with no register
-between, so each such path must be delayed by the clock latency at its end
-less the 100 ps minimum input delay. A first run used the common settings on
-an earlier version of the unit (266,754 cells after synthesis). Its clock pin
-sat at a corner of the die and the tree came out unbalanced, with 428 to
-784 ps of latency over 10 to 21 levels. Hold repair then started from
--617 ps on 25,689 ends and reached its limit of buffers, and after global
-routing the macro write-data pins still failed by up to 107.9 ps where the
-rows beside the macros were full.
+``neighbor_reorder``. Its ports are timed from one virtual clock at the
+unit's insertion delay (see `Layout constraints`_), so the clock tree must
+reach its 30,057 registers and 192 macros at nearly the same latency. A first
+run used the common settings on an earlier version of the unit (266,754
+cells after synthesis). Its clock pin sat at a corner of the die and the tree
+came out unbalanced, with 428 to 784 ps of latency over 10 to 21 levels.
+Hold repair has no setting of its own in this unit. It runs with the
+common margin and buffer limit.
+
+With these settings and a port latency of 380 ps, the unit (153,844 cells
+after synthesis) reached global routing with every setup and hold slack
+met (55.1 ps of setup) on 267,803 cells, 43,827 of them hold buffers
+(16.4%). The tree had 362.6 to 407.6 ps of latency at the slow corner.
+The repair after the clock tree added 38,846 of the buffers, and its worst
+ends were output ports. The worst, ``slot_free_o`` straight from a flop,
+failed hold by 105.9 ps, which can only happen at the fast corner, because
+the ports keep their 380 ps of latency at both corners while the tree is
+faster there. The repair after global routing added 4,981 buffers, and its
+last end was a macro write-data pin. Detailed routing did not finish, because the run was stopped twice for
+lack of memory on the shared machine, so no final figures or equivalence
+result exist for it.
 
 .. list-table::
    :header-rows: 1
@@ -197,27 +208,18 @@ rows beside the macros were full.
    * - core utilization
      - 50%
      - a smaller die and a shorter clock tree
-   * - placement density
-     - 0.55
-     - room for hold buffers
    * - clock pin
      - middle of the left edge (``pnr/clock_pin.tcl``)
      - a shorter clock trunk
    * - clock tree
      - skew limit 60 ps, slew aim 75 ps at the registers, 64 sinks per leaf
      - a balanced tree of few levels
-   * - macro halo
-     - 4 um on the pin side
-     - rows for the hold buffers at the macro pins
    * - macro fence
      - 10 um inside the core (``pnr/macro_fence.tcl``)
-     - rows for the port and hold buffers along every edge
-   * - hold margin
-     - 10 ps
-     - headroom for the change from global-route estimates to extraction
-   * - hold buffers
-     - up to 40% of the cells (``pnr/hold_buffers.tcl``)
-     - hold repair runs to the end instead of stopping at 20%
+     - rows for the port buffers along every edge
+   * - macro halo
+     - 4 um on each side
+     - kept from the last run that passed, and not tried at 2 um
    * - macro pin access
      - M5 obstruction over each macro's pin strip
        (``pnr/macro_pin_access.tcl``)
