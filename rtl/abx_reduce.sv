@@ -21,149 +21,72 @@ module abx_reduce
     output events_t                                    events_o
 );
 
-  localparam int unsigned LandedW = 6;
-
-  // group input, registered both ways so that no port path enters the issue logic
-  logic grp_valid;
-  lane_group_t grp;
-  logic grp_ready;
-
-  abx_reduce_skid u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (grp_valid_i),
-      .in_ready_o (grp_ready_o),
-      .in_i       (grp_i),
-      .out_valid_o(grp_valid),
-      .out_ready_i(grp_ready),
-      .out_o      (grp)
-  );
-
-  // admission, op forming and node results
-  logic [NodeQueueCountW-1:0] queue_free;
-  logic [ResultsW-1:0] queue_push_count;
-  node_result_t [Results-1:0] queue_push_data;
-  acc_meta_t op_meta;
+  // ops and path setting to the tree
+  logic op_valid;
+  logic [2:0] op_kind;
   logic [Lanes-1:0][LaneW-1:0] op_lanes;
   logic [MaxRowsPerGroup-1:0] op_rows;
-  logic [MaxRowsPerGroup-1:0] op_ends;
   logic [MaxRowsPerGroup-1:0][31:0] op_block_weight;
-  logic [3:0] op_wfrac;
   logic path_weighted;
+  logic [3:0] op_wfrac;
   logic [1:0] path_levels;
   logic path_fill;
-  logic sum_lands;
-  logic fill_lands;
-  logic [ResultsW:0] land_results;
-  logic tree_busy;
+  logic [MaxRowsPerGroup-1:0] op_ends;
 
-  abx_reduce_issue u_issue (
+  // results back from the tree
+  logic [Lanes-1:0][LaneW-1:0] exit_lanes;
+  logic [Lanes/2-1:0][LaneW-1:0] exit_level1;
+  logic [Lanes/4-1:0][LaneW-1:0] exit_level2;
+
+  abx_reduce_core u_core (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .job_ctx_i           (job_ctx_i),
-      .grp_valid_i         (grp_valid),
-      .grp_ready_o         (grp_ready),
-      .grp_i               (grp),
-      .queue_free_i        (queue_free),
-      .push_count_o        (queue_push_count),
-      .push_data_o         (queue_push_data),
+      .grp_valid_i         (grp_valid_i),
+      .grp_ready_o         (grp_ready_o),
+      .grp_i               (grp_i),
+      .node_valid_o        (node_valid_o),
+      .node_ready_i        (node_ready_i),
+      .node_o              (node_o),
+      .pool_rd_en_i        (pool_rd_en_i),
+      .pool_rd_addr_i      (pool_rd_addr_i),
+      .pool_rd_data_o      (pool_rd_data_o),
       .pool_release_valid_i(pool_release_valid_i),
       .pool_release_words_i(pool_release_words_i),
-      .sum_lands_i         (sum_lands),
-      .fill_lands_i        (fill_lands),
-      .op_meta_o           (op_meta),
-      .op_lanes_o          (op_lanes),
-      .op_rows_o           (op_rows),
-      .op_ends_o           (op_ends),
-      .op_block_weight_o   (op_block_weight),
-      .op_wfrac_o          (op_wfrac),
-      .path_weighted_o     (path_weighted),
-      .path_levels_o       (path_levels),
-      .path_fill_o         (path_fill),
-      .busy_o              (tree_busy)
+      .events_o            (events_o),
+      .tree_valid_o        (op_valid),
+      .tree_kind_o         (op_kind),
+      .tree_lanes_o        (op_lanes),
+      .tree_rows_o         (op_rows),
+      .tree_block_weight_o (op_block_weight),
+      .tree_weighted_o     (path_weighted),
+      .tree_wfrac_o        (op_wfrac),
+      .tree_levels_o       (path_levels),
+      .tree_scan_o         (path_fill),
+      .tree_ends_o         (op_ends),
+      .tree_lanes_i        (exit_lanes),
+      .tree_level1_i       (exit_level1),
+      .tree_level2_i       (exit_level2)
   );
 
-  // tree, scan and pool
-  abx_reduce_accum u_accum (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .op_meta_i        (op_meta),
-      .op_lanes_i       (op_lanes),
-      .op_rows_i        (op_rows),
-      .op_ends_i        (op_ends),
-      .op_block_weight_i(op_block_weight),
-      .op_wfrac_i       (op_wfrac),
-      .path_weighted_i  (path_weighted),
-      .path_levels_i    (path_levels),
-      .path_fill_i      (path_fill),
-      .pool_rd_en_i     (pool_rd_en_i),
-      .pool_rd_addr_i   (pool_rd_addr_i),
-      .pool_rd_data_o   (pool_rd_data_o),
-      .sum_lands_o      (sum_lands),
-      .fill_lands_o     (fill_lands),
-      .land_results_o   (land_results)
+  abx_reduce_tree u_tree (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (op_valid),
+      .kind_i        (op_kind),
+      .lanes_i       (op_lanes),
+      .row_valid_i   (op_rows),
+      .block_weight_i(op_block_weight),
+      .weighted_i    (path_weighted),
+      .wfrac_i       (op_wfrac),
+      .levels_i      (path_levels),
+      .scan_i        (path_fill),
+      .row_end_i     (op_ends),
+      .lanes_o       (exit_lanes),
+      .level1_o      (exit_level1),
+      .level2_o      (exit_level2)
   );
 
-  // node results wait here until their last write has landed
-  logic [NodesPerBeat-1:0] queue_pop_valid;
-  logic [NodesPerBeat-1:0] node_taken;
-  logic [$clog2(NodesPerBeat+1)-1:0] node_take_count;
-  // waiver: the queue's side bits are used by normalization only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NodesPerBeat-1:0] queue_pop_side;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NodeQueueCountW-1:0] queue_count;
-
-  // the pushes are registered in the queue, which keeps the result selection
-  // off the entry write
-  abx_reduce_queue #(
-      .Depth  (NodeQueueDepth),
-      .Pushes (Results),
-      .PushReg(1'b1)
-  ) u_node_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_count_i(queue_push_count),
-      .push_data_i (queue_push_data),
-      .push_side_i ('0),
-      .free_o      (queue_free),
-      .pop_valid_o (queue_pop_valid),
-      .pop_count_i (node_take_count),
-      .pop_data_o  (node_o),
-      .pop_side_o  (queue_pop_side),
-      .count_o     (queue_count)
-  );
-
-  logic [LandedW-1:0] landed_q;
-
-  // several results leave per cycle, the first ones that have landed
-  always_comb begin
-    node_take_count = '0;
-    for (int lane = 0; lane < NodesPerBeat; lane++) begin
-      node_valid_o[lane] = queue_pop_valid[lane] && 32'(landed_q) > lane;
-      node_taken[lane] = node_valid_o[lane] && node_ready_i[lane];
-      node_take_count = node_take_count + $bits(node_take_count)'(node_taken[lane]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      landed_q <= '0;
-    end else begin
-      landed_q <= landed_q + LandedW'(land_results) - LandedW'(node_take_count);
-    end
-  end
-
-  always_comb begin
-    events_o = '0;
-    events_o.tree_busy = tree_busy;
-  end
-
-  `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)
-  `ABX_ASSERT_NEVER(NodeReadyGaps, ((node_ready_i + 1'b1) & node_ready_i) != '0)
-  for (genvar lane = 0; lane < NodesPerBeat; lane++) begin : g_node_check
-    `ABX_ASSERT_HANDSHAKE(NodeStable, node_valid_o[lane], node_taken[0], node_o[lane])
-  end
-  `ABX_ASSERT_NEVER(LandedOverrun, landed_q > LandedW'(queue_count))
+  `ABX_ASSERT_KNOWN(TreePathKnown, {path_weighted, path_levels, path_fill})
 
 endmodule

@@ -4,23 +4,21 @@ module abx_reduce_accum
   import abx_pkg::*;
   import abx_reduce_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  acc_meta_t                                  op_meta_i,
-    input  logic      [          Lanes-1:0][LaneW-1:0] op_lanes_i,
-    input  logic      [MaxRowsPerGroup-1:0]            op_rows_i,
-    input  logic      [MaxRowsPerGroup-1:0]            op_ends_i,
-    input  logic      [MaxRowsPerGroup-1:0][     31:0] op_block_weight_i,
-    input  logic      [                3:0]            op_wfrac_i,
-    input  logic                                       path_weighted_i,
-    input  logic      [                1:0]            path_levels_i,
-    input  logic                                       path_fill_i,
-    input  logic                                       pool_rd_en_i,
-    input  logic      [      PoolAddrW-1:0]            pool_rd_addr_i,
-    output logic      [          Lanes-1:0][LaneW-1:0] pool_rd_data_o,
-    output logic                                       sum_lands_o,
-    output logic                                       fill_lands_o,
-    output logic      [         ResultsW:0]            land_results_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  acc_meta_t                            op_meta_i,
+    input  logic                                 path_weighted_i,
+    input  logic      [          1:0]            path_levels_i,
+    input  logic                                 path_fill_i,
+    input  logic      [    Lanes-1:0][LaneW-1:0] tree_lanes_i,
+    input  logic      [  Lanes/2-1:0][LaneW-1:0] tree_level1_i,
+    input  logic      [  Lanes/4-1:0][LaneW-1:0] tree_level2_i,
+    input  logic                                 pool_rd_en_i,
+    input  logic      [PoolAddrW-1:0]            pool_rd_addr_i,
+    output logic      [    Lanes-1:0][LaneW-1:0] pool_rd_data_o,
+    output logic                                 sum_lands_o,
+    output logic                                 fill_lands_o,
+    output logic      [   ResultsW:0]            land_results_o
 );
 
   localparam int unsigned MulLatency = 4;
@@ -33,29 +31,6 @@ module abx_reduce_accum
 
   assign path_latency = path_fill_i ? 5'(FillLatency)
       : (path_weighted_i ? 5'(MulLatency) : 5'd0) + 5'({path_levels_i, 2'b00});
-
-  // weight multiply and short-row tree
-  logic [  Lanes-1:0][LaneW-1:0] path_lanes;
-  logic [Lanes/2-1:0][LaneW-1:0] tree_level1;
-  logic [Lanes/4-1:0][LaneW-1:0] tree_level2;
-
-  abx_reduce_tree u_tree (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (op_meta_i.has_data),
-      .kind_i        (op_meta_i.kind),
-      .lanes_i       (op_lanes_i),
-      .row_valid_i   (op_rows_i),
-      .block_weight_i(op_block_weight_i),
-      .weighted_i    (path_weighted_i),
-      .wfrac_i       (op_wfrac_i),
-      .levels_i      (path_levels_i),
-      .scan_i        (path_fill_i),
-      .row_end_i     (op_ends_i),
-      .lanes_o       (path_lanes),
-      .level1_o      (tree_level1),
-      .level2_o      (tree_level2)
-  );
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
   acc_meta_t acc_in;
@@ -85,9 +60,9 @@ module abx_reduce_accum
   abx_reduce_blocks u_blocks (
       .clk_i   (clk_i),
       .levels_i(path_levels_i),
-      .level1_i(tree_level1),
-      .level2_i(tree_level2),
-      .exit_i  (path_lanes),
+      .level1_i(tree_level1_i),
+      .level2_i(tree_level2_i),
+      .exit_i  (tree_lanes_i),
       .blocks_i(acc_in.blocks),
       .lanes_o (block_lanes)
   );
@@ -141,7 +116,7 @@ module abx_reduce_accum
 
   always_ff @(posedge clk_i) begin
     if (acc_in.has_data && !acc_in.fill) begin
-      acc_lanes_q <= acc_in.pack ? block_lanes : path_lanes;
+      acc_lanes_q <= acc_in.pack ? block_lanes : tree_lanes_i;
     end
   end
 
@@ -193,23 +168,23 @@ module abx_reduce_accum
       logic [31:0] first_value;
       unique case (path_levels_i)
         2'd1: begin
-          first_value = path_lanes[(32*first_end+lane)%Lanes];
-          last_block[lane] = path_lanes[(32*last_row+lane)%Lanes];
+          first_value = tree_lanes_i[(32*first_end+lane)%Lanes];
+          last_block[lane] = tree_lanes_i[(32*last_row+lane)%Lanes];
         end
         2'd2: begin
-          first_value = path_lanes[(16*first_end+lane%16)%Lanes];
-          last_block[lane] = path_lanes[(16*last_row+lane%16)%Lanes];
+          first_value = tree_lanes_i[(16*first_end+lane%16)%Lanes];
+          last_block[lane] = tree_lanes_i[(16*last_row+lane%16)%Lanes];
         end
         default: begin
-          first_value = path_lanes[(8*first_end+lane%8)%Lanes];
-          last_block[lane] = path_lanes[(8*last_row+lane%8)%Lanes];
+          first_value = tree_lanes_i[(8*first_end+lane%8)%Lanes];
+          last_block[lane] = tree_lanes_i[(8*last_row+lane%8)%Lanes];
         end
       endcase
       joined[lane] = acc_in.joins ? lane_pick_of(acc_in.kind, open_value_q[lane], first_value) :
           first_value;
     end
 
-    fill_word_d = path_lanes;
+    fill_word_d = tree_lanes_i;
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [2:0] row;
       logic [4:0] offset;

@@ -53,6 +53,7 @@ abx_reduce_skid.sv
 abx_reduce_results.sv
 abx_reduce_issue.sv
 abx_reduce_accum.sv
+abx_reduce_core.sv
 abx_reduce.sv
 abx_norm_pack_intake.sv
 abx_norm_pack_combine.sv

@@ -166,7 +166,7 @@ module abx_reduce_harness
   // free entries of the node-result queue, watched by the burst test
   logic [5:0] node_queue_free;
 
-  assign node_queue_free = u_reduce.u_node_queue.free_o;
+  assign node_queue_free = u_reduce.u_core.u_node_queue.free_o;
 
   assign out_kind_o = piece.kind;
   assign out_tag_o = piece.tag;

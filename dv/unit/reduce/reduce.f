@@ -18,6 +18,7 @@
 ../../../rtl/abx_reduce_results.sv
 ../../../rtl/abx_reduce_issue.sv
 ../../../rtl/abx_reduce_accum.sv
+../../../rtl/abx_reduce_core.sv
 ../../../rtl/abx_reduce.sv
 ../../../rtl/abx_norm_pack_intake.sv
 ../../../rtl/abx_norm_pack_combine.sv
