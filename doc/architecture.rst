@@ -771,7 +771,12 @@ rows of several nodes. A segmented scan of three comparator levels, one
 level per cycle, leaves in every row the maximum (or minimum) of its
 node's rows up to it. Row r at level l takes row ``r - 2^l`` only when no
 node starts between them, so a node never sees its neighbours' rows, and
-the scan is exact only because the order of max and min is free. At the
+the scan is exact only because the order of max and min is free. Lanes
+enter the scan as order keys, formed as the group enters the tree, so every
+level needs one unsigned compare. An FP32 key folds the magnitude below zero
+for a set sign, which places -0 below +0, and an INT32 key has its sign bit
+flipped. A NaN is carried beside its key as a flag, and a lane that takes a
+NaN leaves as the canonical NaN. At the
 end of the scan one more cycle joins a node that continues from the
 previous group with the open value (one register of 32 lanes), and the
 value of a node that continues into the next group becomes the new open
@@ -784,6 +789,13 @@ its degree, and a node that continues takes no word until it ends.
 Groups enter through a two-entry skid buffer, so the ready toward unpack is a
 register and no path from the group port reaches the issue logic. A group
 spends one cycle more in the unit and the rate is unchanged.
+
+The tree registers every op and path input as it enters, and the rest of the
+unit registers the tree's results as they return, so that each side of the
+boundary meets its own port budget. Every path through the tree, the
+full-row path included, is two cycles longer, and the ops in flight are
+delayed alike because they share one path setting. The tree busy event is registered before it leaves the unit
+and is counted one cycle late.
 
 Node results wait in a queue of 32 that takes up to nine results per cycle
 (one per node ending in the group and one for a marker) and offers the first
@@ -804,19 +816,21 @@ when a word is free. The free count drops when results are pushed at issue,
 registered pushes included, and rises only when normalization takes results.
 A group that does not fit waits at the input whole, so no result is pushed in
 part or lost. Every result in the queue belongs to an ended node or a
-marker whose ops are issued and land at most 22 cycles after issue, so the
+marker whose ops are issued and land at most 24 cycles after issue, so the
 queue drains whenever normalization takes results, whatever waits behind it. A burst of degree-1
 max or min nodes on 8-lane rows (eight results per group) fills the queue
 with four groups while they are in the scan, and then holds unpack back until
 results leave.
 
-The modules follow the stages. ``abx_reduce_skid`` holds the group input,
-``abx_reduce_issue`` admits groups, keeps the pool count and forms the ops,
-and ``abx_reduce_results`` forms the node results of each group.
-``abx_reduce_accum`` holds the tree (``abx_reduce_tree`` with
-``abx_reduce_scan`` and ``abx_reduce_blocks``), the accumulate stage, the
-open value and both pool copies, and ``abx_reduce_queue`` holds the node
-results.
+``abx_reduce`` contains two modules, each laid out on its own: the tree
+(``abx_reduce_tree``, with the multipliers, the pairing tree and the scan
+``abx_reduce_scan``) and the rest of the unit (``abx_reduce_core``). In the
+core the modules follow the stages. ``abx_reduce_skid`` holds the group
+input, ``abx_reduce_issue`` admits groups, keeps the pool count and forms the
+ops, and ``abx_reduce_results`` forms the node results of each group.
+``abx_reduce_accum`` times each op's path through the tree and holds the
+block delays (``abx_reduce_blocks``), the accumulate stage, the open value
+and both pool copies, and ``abx_reduce_queue`` holds the node results.
 
 .. list-table::
    :header-rows: 1

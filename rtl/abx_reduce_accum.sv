@@ -21,16 +21,19 @@ module abx_reduce_accum
     output logic      [   ResultsW:0]            land_results_o
 );
 
+  localparam int unsigned PortLatency = 2;
   localparam int unsigned MulLatency = 4;
-  localparam int unsigned MaxPathLatency = MulLatency + 12;
+  localparam int unsigned MaxPathLatency = PortLatency + MulLatency + 12;
   localparam int unsigned AccLatency = 5;
   localparam int unsigned FillLatency = 3;
   localparam int unsigned SlotLanes = 32;
 
   logic [4:0] path_latency;
 
-  assign path_latency = path_fill_i ? 5'(FillLatency)
-      : (path_weighted_i ? 5'(MulLatency) : 5'd0) + 5'({path_levels_i, 2'b00});
+  // the tree registers its inputs and the exits are registered here, so even
+  // a full row spends two cycles on the way
+  assign path_latency = 5'(PortLatency) + (path_fill_i ? 5'(FillLatency)
+      : (path_weighted_i ? 5'(MulLatency) : 5'd0) + 5'({path_levels_i, 2'b00}));
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
   acc_meta_t acc_in;
@@ -52,7 +55,25 @@ module abx_reduce_accum
     end
   end
 
-  assign acc_in = (path_latency == '0) ? op_meta_i : path_meta_q[4'(path_latency-5'd1)];
+  always_comb begin
+    acc_in = '0;
+    for (int stage = 0; stage < MaxPathLatency; stage++) begin
+      if (path_latency == 5'(stage + 1)) begin
+        acc_in = path_meta_q[stage];
+      end
+    end
+  end
+
+  // tree exits
+  logic [  Lanes-1:0][LaneW-1:0] exit_lanes_q;
+  logic [Lanes/2-1:0][LaneW-1:0] exit_level1_q;
+  logic [Lanes/4-1:0][LaneW-1:0] exit_level2_q;
+
+  always_ff @(posedge clk_i) begin
+    exit_lanes_q  <= tree_lanes_i;
+    exit_level1_q <= tree_level1_i;
+    exit_level2_q <= tree_level2_i;
+  end
 
   // every block of a packed group at its first row
   logic [Lanes-1:0][LaneW-1:0] block_lanes;
@@ -60,9 +81,9 @@ module abx_reduce_accum
   abx_reduce_blocks u_blocks (
       .clk_i   (clk_i),
       .levels_i(path_levels_i),
-      .level1_i(tree_level1_i),
-      .level2_i(tree_level2_i),
-      .exit_i  (tree_lanes_i),
+      .level1_i(exit_level1_q),
+      .level2_i(exit_level2_q),
+      .exit_i  (exit_lanes_q),
       .blocks_i(acc_in.blocks),
       .lanes_o (block_lanes)
   );
@@ -116,7 +137,7 @@ module abx_reduce_accum
 
   always_ff @(posedge clk_i) begin
     if (acc_in.has_data && !acc_in.fill) begin
-      acc_lanes_q <= acc_in.pack ? block_lanes : tree_lanes_i;
+      acc_lanes_q <= acc_in.pack ? block_lanes : exit_lanes_q;
     end
   end
 
@@ -168,23 +189,23 @@ module abx_reduce_accum
       logic [31:0] first_value;
       unique case (path_levels_i)
         2'd1: begin
-          first_value = tree_lanes_i[(32*first_end+lane)%Lanes];
-          last_block[lane] = tree_lanes_i[(32*last_row+lane)%Lanes];
+          first_value = exit_lanes_q[(32*first_end+lane)%Lanes];
+          last_block[lane] = exit_lanes_q[(32*last_row+lane)%Lanes];
         end
         2'd2: begin
-          first_value = tree_lanes_i[(16*first_end+lane%16)%Lanes];
-          last_block[lane] = tree_lanes_i[(16*last_row+lane%16)%Lanes];
+          first_value = exit_lanes_q[(16*first_end+lane%16)%Lanes];
+          last_block[lane] = exit_lanes_q[(16*last_row+lane%16)%Lanes];
         end
         default: begin
-          first_value = tree_lanes_i[(8*first_end+lane%8)%Lanes];
-          last_block[lane] = tree_lanes_i[(8*last_row+lane%8)%Lanes];
+          first_value = exit_lanes_q[(8*first_end+lane%8)%Lanes];
+          last_block[lane] = exit_lanes_q[(8*last_row+lane%8)%Lanes];
         end
       endcase
       joined[lane] = acc_in.joins ? lane_pick_of(acc_in.kind, open_value_q[lane], first_value) :
           first_value;
     end
 
-    fill_word_d = tree_lanes_i;
+    fill_word_d = exit_lanes_q;
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [2:0] row;
       logic [4:0] offset;

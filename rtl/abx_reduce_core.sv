@@ -167,9 +167,21 @@ module abx_reduce_core
     end
   end
 
+  // the busy event leaves from a register, a cycle late, to keep the issue
+  // decision off the output port; the counter it feeds is read between jobs
+  logic tree_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_busy_q <= 1'b0;
+    end else begin
+      tree_busy_q <= tree_busy;
+    end
+  end
+
   always_comb begin
     events_o = '0;
-    events_o.tree_busy = tree_busy;
+    events_o.tree_busy = tree_busy_q;
   end
 
   `ABX_ASSERT_KNOWN(NodeReadyKnown, node_ready_i)

@@ -128,4 +128,21 @@ package abx_reduce_pkg;
     return seen;
   endfunction
 
+  // the scan compares max and min operands as unsigned order keys: a float's
+  // sign folds its magnitude below zero, so -0 sits below +0, and an
+  // integer's sign bit is flipped
+  function automatic logic [31:0] order_key_of(input logic [2:0] kind, input logic [31:0] value);
+    if (kind[2]) return {~value[31], value[30:0]};
+    return value[31] ? ~value : {1'b1, value[30:0]};
+  endfunction
+
+  function automatic logic [31:0] value_of_key(input logic [2:0] kind, input logic [31:0] key);
+    if (kind[2]) return {~key[31], key[30:0]};
+    return key[31] ? {1'b0, key[30:0]} : ~key;
+  endfunction
+
+  function automatic logic lane_nan_of(input logic [2:0] kind, input logic [31:0] value);
+    return !kind[2] && value[30:23] == 8'hFF && value[22:0] != '0;
+  endfunction
+
 endpackage

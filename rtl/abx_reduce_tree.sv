@@ -2,6 +2,7 @@
 
 module abx_reduce_tree
   import abx_pkg::*;
+  import abx_reduce_pkg::*;
 (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -61,8 +62,50 @@ module abx_reduce_tree
     return (magnitude >= 17'd32767) ? 16'h7FFF : magnitude[15:0];
   endfunction
 
+  // every input is registered here, so no port path reaches the multipliers,
+  // the level muxes or the exit
+  logic valid_q;
+  logic weighted_q;
+  logic [1:0] levels_q;
+  logic scan_q;
+  logic [2:0] kind_q;
+  logic [Lanes-1:0][LaneW-1:0] lanes_q;
+  logic [MaxRowsPerGroup-1:0] row_valid_q;
+  logic [MaxRowsPerGroup-1:0][31:0] block_weight_q;
+  logic [3:0] wfrac_q;
+  logic [MaxRowsPerGroup-1:0] row_end_q;
+  logic [Lanes-1:0] lane_nan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      weighted_q <= 1'b0;
+      levels_q <= '0;
+      scan_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+      weighted_q <= weighted_i;
+      levels_q <= levels_i;
+      scan_q <= scan_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      kind_q <= kind_i;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        lanes_q[lane] <= scan_i ? order_key_of(kind_i, lanes_i[lane]) : lanes_i[lane];
+        lane_nan_q[lane] <= lane_nan_of(kind_i, lanes_i[lane]);
+      end
+      row_valid_q <= row_valid_i;
+      block_weight_q <= block_weight_i;
+      wfrac_q <= wfrac_i;
+      row_end_q <= row_end_i;
+    end
+  end
+
   logic int_weighted;
-  assign int_weighted = valid_i && weighted_i && kind_i[2];
+  assign int_weighted = valid_q && weighted_q && kind_q[2];
 
   // weight multiply, one rounding per product
   logic [Lanes-1:0][LaneW-1:0] products;
@@ -72,9 +115,9 @@ module abx_reduce_tree
     abx_fp32_mul u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (valid_i && weighted_i && !kind_i[2]),
-        .a_i      (lanes_i[lane]),
-        .b_i      (block_weight_i[lane/BlockLanes]),
+        .valid_i  (valid_q && weighted_q && !kind_q[2]),
+        .a_i      (lanes_q[lane]),
+        .b_i      (block_weight_q[lane/BlockLanes]),
         .valid_o  (product_valid[lane]),
         .product_o(products[lane])
     );
@@ -99,10 +142,10 @@ module abx_reduce_tree
   always_ff @(posedge clk_i) begin
     if (int_weighted) begin
       for (int block = 0; block < MaxRowsPerGroup; block++) begin
-        fixed_cut_q[block] <= fixed_cut(block_weight_i[block], wfrac_i);
+        fixed_cut_q[block] <= fixed_cut(block_weight_q[block], wfrac_q);
       end
       for (int lane = 0; lane < Lanes; lane++) begin
-        int_lanes_q[0][lane] <= lanes_i[lane][7:0];
+        int_lanes_q[0][lane] <= lanes_q[lane][7:0];
       end
     end
     if (int_weighted_q) begin
@@ -131,13 +174,13 @@ module abx_reduce_tree
     if (!rst_ni) begin
       mul_valid_q <= '0;
     end else begin
-      mul_valid_q <= {mul_valid_q[MulLatency-2:0], valid_i && weighted_i};
+      mul_valid_q <= {mul_valid_q[MulLatency-2:0], valid_q && weighted_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mul_rows_q <= {mul_rows_q[MulLatency-2:0], row_valid_i};
-    mul_kind_q <= {mul_kind_q[MulLatency-2:0], kind_i};
+    mul_rows_q <= {mul_rows_q[MulLatency-2:0], row_valid_q};
+    mul_kind_q <= {mul_kind_q[MulLatency-2:0], kind_q};
   end
 
   // tree input, straight or through the multipliers
@@ -148,11 +191,11 @@ module abx_reduce_tree
   logic [31:0] tree_identity;
   logic pair_valid;
 
-  assign tree_valid = weighted_i ? mul_valid_q[MulLatency-1] : valid_i;
-  assign pair_valid = tree_valid && !scan_i;
-  assign tree_kind = weighted_i ? mul_kind_q[MulLatency-1] : kind_i;
-  assign tree_rows = weighted_i ? mul_rows_q[MulLatency-1] : row_valid_i;
-  assign tree_in = !weighted_i ? lanes_i : mul_kind_q[MulLatency-1][2] ? int_products_d : products;
+  assign tree_valid = weighted_q ? mul_valid_q[MulLatency-1] : valid_q;
+  assign pair_valid = tree_valid && !scan_q;
+  assign tree_kind = weighted_q ? mul_kind_q[MulLatency-1] : kind_q;
+  assign tree_rows = weighted_q ? mul_rows_q[MulLatency-1] : row_valid_q;
+  assign tree_in = !weighted_q ? lanes_q : mul_kind_q[MulLatency-1][2] ? int_products_d : products;
   assign tree_identity = lane_identity_of(tree_kind);
 
   // level 1 adds row 2i to row 2i+1, an absent row adding the identity
@@ -169,7 +212,7 @@ module abx_reduce_tree
     logic right_present;
 
     always_comb begin
-      unique case (levels_i)
+      unique case (levels_q)
         2'd1: begin
           left = tree_in[m];
           right = tree_in[32+m];
@@ -194,7 +237,7 @@ module abx_reduce_tree
     abx_lane_op u_op (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (pair_valid && levels_i != 2'd0),
+        .valid_i (pair_valid && levels_q != 2'd0),
         .kind_i  (tree_kind),
         .a_i     (left_present ? left : tree_identity),
         .b_i     (right_present ? right : tree_identity),
@@ -218,9 +261,8 @@ module abx_reduce_tree
   logic [1:0] quads_present;
   logic [OpLatency-1:0][1:0] level2_quads_q;
   logic [OpLatency-1:0][2:0] level2_kind_q;
-  logic [31:0] level2_identity;
+  logic [31:0] level2_identity_q;
 
-  assign level2_identity  = lane_identity_of(level1_kind_q[OpLatency-1]);
   assign quads_present[0] = level1_pairs_q[OpLatency-1][0] || level1_pairs_q[OpLatency-1][1];
   assign quads_present[1] = level1_pairs_q[OpLatency-1][2] || level1_pairs_q[OpLatency-1][3];
 
@@ -231,7 +273,7 @@ module abx_reduce_tree
     logic right_present;
 
     always_comb begin
-      if (levels_i == 2'd3) begin
+      if (levels_q == 2'd3) begin
         left = level1_out[(2*(n/8))*8+n%8];
         right = level1_out[(2*(n/8)+1)*8+n%8];
         left_present = level1_pairs_q[OpLatency-1][2*(n/8)];
@@ -247,10 +289,10 @@ module abx_reduce_tree
     abx_lane_op u_op (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (level1_valid[0] && levels_i >= 2'd2),
+        .valid_i (level1_valid[0] && levels_q >= 2'd2),
         .kind_i  (level1_kind_q[OpLatency-1]),
-        .a_i     (left_present ? left : level2_identity),
-        .b_i     (right_present ? right : level2_identity),
+        .a_i     (left_present ? left : level2_identity_q),
+        .b_i     (right_present ? right : level2_identity_q),
         .valid_o (level2_valid[n]),
         .result_o(level2_out[n])
     );
@@ -264,18 +306,22 @@ module abx_reduce_tree
   // level 3 adds the two halves of an eight-row group
   logic [Level3Lanes-1:0][31:0] level3_out;
   logic [Level3Lanes-1:0] level3_valid;
-  logic [31:0] level3_identity;
+  logic [31:0] level3_identity_q;
 
-  assign level3_identity = lane_identity_of(level2_kind_q[OpLatency-1]);
+  // identities are formed a cycle ahead to keep the kind decode off the adders
+  always_ff @(posedge clk_i) begin
+    level2_identity_q <= lane_identity_of(level1_kind_q[OpLatency-2]);
+    level3_identity_q <= lane_identity_of(level2_kind_q[OpLatency-2]);
+  end
 
   for (genvar l = 0; l < Level3Lanes; l++) begin : g_level3
     abx_lane_op u_op (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (level2_valid[0] && levels_i == 2'd3),
+        .valid_i (level2_valid[0] && levels_q == 2'd3),
         .kind_i  (level2_kind_q[OpLatency-1]),
-        .a_i     (level2_quads_q[OpLatency-1][0] ? level2_out[l] : level3_identity),
-        .b_i     (level2_quads_q[OpLatency-1][1] ? level2_out[8+l] : level3_identity),
+        .a_i     (level2_quads_q[OpLatency-1][0] ? level2_out[l] : level3_identity_q),
+        .b_i     (level2_quads_q[OpLatency-1][1] ? level2_out[8+l] : level3_identity_q),
         .valid_o (level3_valid[l]),
         .result_o(level3_out[l])
     );
@@ -290,22 +336,23 @@ module abx_reduce_tree
   abx_reduce_scan u_scan (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (valid_i && scan_i),
-      .kind_i     (kind_i),
-      .lanes_i    (lanes_i),
-      .row_valid_i(row_valid_i),
-      .row_end_i  (row_end_i),
-      .levels_i   (levels_i),
+      .valid_i    (valid_q && scan_q),
+      .kind_i     (kind_q),
+      .keys_i     (lanes_q),
+      .nan_i      (lane_nan_q),
+      .row_valid_i(row_valid_q),
+      .row_end_i  (row_end_q),
+      .levels_i   (levels_q),
       .lanes_o    (scan_out)
   );
 
   // result at the exit of the path in use
   always_comb begin
     lanes_o = '0;
-    if (scan_i) begin
+    if (scan_q) begin
       lanes_o = scan_out;
     end else begin
-      unique case (levels_i)
+      unique case (levels_q)
         2'd0: lanes_o = tree_in;
         2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
         2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
@@ -315,21 +362,21 @@ module abx_reduce_tree
   end
 
   `ABX_ASSERT_KNOWN(ValidKnown, valid_i)
-  `ABX_ASSERT_IMPLIES(GroupNotEmpty, valid_i && levels_i != 2'd0, row_valid_i != '0)
-  `ABX_ASSERT_IMPLIES(ScanOnlyMaxMin, valid_i && scan_i,
-                      kind_i[1:0] != 2'd0 && !weighted_i && levels_i != 2'd0)
-  `ABX_ASSERT_IMPLIES(ScanRowsFromZero, valid_i && scan_i,
-                      ((row_valid_i + 8'd1) & row_valid_i) == '0)
+  `ABX_ASSERT_IMPLIES(GroupNotEmpty, valid_q && levels_q != 2'd0, row_valid_q != '0)
+  `ABX_ASSERT_IMPLIES(ScanOnlyMaxMin, valid_q && scan_q,
+                      kind_q[1:0] != 2'd0 && !weighted_q && levels_q != 2'd0)
+  `ABX_ASSERT_IMPLIES(ScanRowsFromZero, valid_q && scan_q,
+                      ((row_valid_q + 8'd1) & row_valid_q) == '0)
   `ABX_ASSERT_IMPLIES(ProductsInStep, mul_valid_q[MulLatency-1] && !mul_kind_q[MulLatency-1][2],
                       product_valid[0])
-  `ABX_ASSERT_IMPLIES(IntWeightsOnlyForSums, int_weighted, kind_i == 3'd4)
-  `ABX_ASSERT_IMPLIES(Level3InStep, level2_valid[0] && levels_i == 2'd3,
+  `ABX_ASSERT_IMPLIES(IntWeightsOnlyForSums, int_weighted, kind_q == 3'd4)
+  `ABX_ASSERT_IMPLIES(Level3InStep, level2_valid[0] && levels_q == 2'd3,
                       level2_quads_q[OpLatency-1] != '0)
   `ABX_ASSERT(ProductLanesAgree, product_valid == '0 || product_valid == '1)
   `ABX_ASSERT(Level1LanesAgree, level1_valid == '0 || level1_valid == '1)
   `ABX_ASSERT(Level2LanesAgree, level2_valid == '0 || level2_valid == '1)
   `ABX_ASSERT(Level3LanesAgree, level3_valid == '0 || level3_valid == '1)
   `ABX_COVER(Level3Used, level3_valid[0])
-  `ABX_COVER(ScanSeveralNodes, valid_i && scan_i && levels_i == 2'd3 && row_end_i[6:0] != '0)
+  `ABX_COVER(ScanSeveralNodes, valid_q && scan_q && levels_q == 2'd3 && row_end_q[6:0] != '0)
 
 endmodule
