@@ -135,6 +135,13 @@ module abx_reduce_accum
     end
   end
 
+  // the identity is decoded as the op enters, to keep the kind off the adders
+  logic [31:0] acc_identity_q;
+
+  always_ff @(posedge clk_i) begin
+    acc_identity_q <= lane_identity_of(acc_in.kind);
+  end
+
   always_ff @(posedge clk_i) begin
     if (acc_in.has_data && !acc_in.fill) begin
       acc_lanes_q <= acc_in.pack ? block_lanes : exit_lanes_q;
@@ -147,7 +154,7 @@ module abx_reduce_accum
         .rst_ni  (rst_ni),
         .valid_i (acc_meta_q[0].has_data),
         .kind_i  (acc_meta_q[0].kind),
-        .a_i     (acc_meta_q[0].first ? lane_identity_of(acc_meta_q[0].kind) : acc_rd_data[lane]),
+        .a_i     (acc_meta_q[0].first ? acc_identity_q : acc_rd_data[lane]),
         .b_i     (acc_lanes_q[lane]),
         .valid_o (acc_sum_valid[lane]),
         .result_o(acc_sum[lane])

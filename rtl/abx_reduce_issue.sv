@@ -396,8 +396,16 @@ module abx_reduce_issue
                                                               : pend_q.lanes[lane];
   end
 
+  // the held group is written whenever a hold could take it, without waiting
+  // for room: with no group pending the copy is unused until a hold marks it
+  // valid, and a pending one is only overwritten by a hold
+  logic pend_write;
+
+  assign pend_write = grp_valid_i && grp_i.kind == GRP_LONG && !grp_i.node_last
+      && (pend_valid_q ? same_chunk && !merged_complete : !alone_complete);
+
   always_ff @(posedge clk_i) begin
-    if (action == ACT_HOLD && grp_i.kind == GRP_LONG) begin
+    if (pend_write) begin
       pend_q <= grp_i;
       if (pend_valid_q) begin
         pend_q.lanes <= op_lanes_merge_hold;
@@ -425,6 +433,7 @@ module abx_reduce_issue
   assign path_fill_o = path_fill_q;
   assign busy_o = grp_valid_i && accept && in_data;
 
+  `ABX_ASSERT_IMPLIES(PendWriteOnHold, action == ACT_HOLD && grp_i.kind == GRP_LONG, pend_write)
   `ABX_ASSERT_KNOWN(GroupValidKnown, grp_valid_i)
   `ABX_ASSERT_IMPLIES(JobInfoCurrent, grp_valid_i, ctx == job_info_of(job_ctx_i[grp_i.info.tag]))
   `ABX_ASSERT_HANDSHAKE(GroupStable, grp_valid_i, grp_ready_o, grp_i)
