@@ -138,11 +138,94 @@ by one, each at full size. ``make pnr`` synthesizes every unit of
 ``PNR_UNITS`` in ``pnr/pnr.mk`` on its own, takes it through the stock
 OpenROAD-flow-scripts on ASAP7 from floorplan to the final reports with the
 router, and proves the routed netlist equal to the RTL. ``make pnr-<unit>``
-does the same for one unit (for example ``make pnr-reduce_tree``). Every unit
-uses the same flow configuration, ``pnr/config.mk``, where a block keyed on
-``PNR_UNIT`` may change a unit's layout settings, and the same constraints,
-``pnr/unit.sdc``. ``tools/README.rst`` names the tools that run
-each step.
+does the same for one unit (for example ``make pnr-reduce_tree``), and
+``make pnr-report`` prints the table of `Pass criteria`_ for every unit from
+the runs already made. Every unit uses the same flow configuration,
+``pnr/config.mk``, where a block keyed on ``PNR_UNIT`` may change a unit's
+layout settings, and the same constraints, ``pnr/unit.sdc``.
+``tools/README.rst`` names the tools that run each step.
+
+Together the units make up the default build of the top. A unit's top module
+is ``abx_<unit>`` unless ``PNR_TOP_<unit>`` names another, and
+``PNR_PARAMETERS_<unit>`` gives its parameter overrides. Synthesis, layout
+and the equivalence check all take the module and parameters from these
+variables. The two read managers are one module with two parameter sets,
+which are those that ``abx_top`` passes in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 12 34
+
+   * - Unit
+     - Top module
+     - Copies
+     - Contents
+   * - ``cmd``
+     - ``abx_cmd``
+     - 1
+     - command processor
+   * - ``csr_walker``
+     - ``abx_csr_walker``
+     - 1
+     - CSR walker
+   * - ``index_streamer``
+     - ``abx_index_streamer``
+     - 1
+     - index streamer
+   * - ``gather_issue``
+     - ``abx_gather_issue``
+     - 1
+     - gather issue
+   * - ``rd_mgr_desc``
+     - ``abx_axi_rd_mgr``
+     - 1
+     - descriptor read manager (256-bit data, 64 IDs, 4 clients, 2 beats)
+   * - ``rd_mgr_feat``
+     - ``abx_axi_rd_mgr``
+     - 2
+     - feature read manager (512-bit data, 192 IDs, 2 clients, 1 beat)
+   * - ``feature_cache_bank``
+     - ``abx_feature_cache_bank``
+     - 8
+     - one bank of the feature cache
+   * - ``feature_cache_core``
+     - ``abx_feature_cache_core``
+     - 1
+     - the feature cache without its banks
+   * - ``neighbor_reorder``
+     - ``abx_neighbor_reorder``
+     - 1
+     - neighbor reorder
+   * - ``unpack``
+     - ``abx_unpack``
+     - 1
+     - unpack
+   * - ``reduce_tree``
+     - ``abx_reduce_tree``
+     - 1
+     - reduction tree
+   * - ``reduce_core``
+     - ``abx_reduce_core``
+     - 1
+     - the reduction without its tree
+   * - ``norm_pack``
+     - ``abx_norm_pack``
+     - 1
+     - normalization and pack
+   * - ``writeback``
+     - ``abx_writeback``
+     - 1
+     - writeback and counters
+
+The copies are the instances in the default build (``PNR_COPIES_<unit>``,
+one unless given). ``make pnr-cells`` multiplies the cells of each unit's
+synthesis by its copies and compares the sum with the cells of the top's own
+synthesis (``make synth-default``). The top synthesis optimizes across the
+borders of all but its kept units, adds the top's glue logic and uses the
+top's constraints, so the two totals differ. The check prints both, the
+difference for each module that the top keeps, and fails when a report is
+missing or the totals differ by more than ``PNR_CELLS_TOLERANCE`` (10% of the
+top's cells).
 
 The unit is synthesized against the slow-corner Liberty as in `Synthesis`_,
 flattened, and with every register holding its RTL value rather than its
@@ -339,16 +422,21 @@ Pass criteria
 -------------
 
 ``pnr/report.py`` reads the flow's reports of each unit and fails the unit
-when a report or one of its figures is missing, or when any of these does
-not hold:
+when its folder, a report or one of its figures is missing, or when any of
+these does not hold:
 
 * every signal net that joins two pins or more has a routed wire;
 * the detailed router reports no DRC violation;
 * the worst setup and the worst hold slack are 0 or more at both corners;
 * the equivalence check ends with a proof (exit code 0).
 
-The slacks of each corner and the routed and unrouted nets are written by
-``pnr/final.tcl``, which the flow runs after its final report.
+The slacks of each corner, the routed and unrouted nets, the cells and the
+hold buffers are written by ``pnr/final.tcl``, which the flow runs after its
+final report. The report prints one row per unit with its result, cells, hold
+buffers and their share of the cells, macros, area, utilization, the setup
+and hold slack at each corner, DRC violations, unrouted nets, the
+equivalence check's exit code, and the run times of the flow and the check.
+A figure that could not be read is shown as ``-`` and fails the unit.
 
 Equivalence
 -----------

@@ -1,15 +1,23 @@
-PNR_UNITS := neighbor_reorder feature_cache_bank reduce_tree norm_pack
+PNR_UNITS := cmd csr_walker index_streamer gather_issue rd_mgr_desc rd_mgr_feat \
+  feature_cache_bank feature_cache_core neighbor_reorder unpack reduce_tree reduce_core \
+  norm_pack writeback
 PNR_DIR := build/pnr
 PNR_CORES ?= 4
 PNR_CONFIG := pnr/config.mk
 PNR_SDC := pnr/unit.sdc
 PNR_SYN_SDC := syn/abx_unit.sdc
 
-# parameter overrides (-GNAME=VALUE) of a unit laid out below its full size
-PNR_PARAMETERS_neighbor_reorder ?=
-PNR_PARAMETERS_feature_cache_bank ?=
-PNR_PARAMETERS_reduce_tree ?=
-PNR_PARAMETERS_norm_pack ?=
+# top module of each unit, abx_<unit> unless named here
+PNR_TOP_rd_mgr_desc := abx_axi_rd_mgr
+PNR_TOP_rd_mgr_feat := abx_axi_rd_mgr
+pnr_top = $(or $(PNR_TOP_$(1)),abx_$(1))
+
+# parameter overrides (-GNAME=VALUE) of each unit. the read managers take the
+# values that abx_top passes them in the default build, from abx_pkg
+PNR_PARAMETERS_rd_mgr_desc ?= -GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GDestW=8 \
+  -GBeatsPerReq=2
+PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 \
+  -GBeatsPerReq=1
 
 # clock insertion delay of each unit at the slow corner, in ps, from its last
 # layout run (6_clock_latency.rpt); the ports' virtual clock takes it
@@ -18,15 +26,35 @@ PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
 PNR_CLOCK_LATENCY_feature_cache_bank ?= 290
 
-pnr_netlist = $(PNR_DIR)/$(1)/syn/abx_$(1).v
+# copies of each unit in the default top, one unless given
+PNR_COPIES_feature_cache_bank := 8
+PNR_COPIES_rd_mgr_feat := 2
+pnr_copies = $(or $(PNR_COPIES_$(1)),1)
 
-.PHONY: pnr pnr-equiv
+# largest difference, in percent, between the units' cells over every copy and
+# the cells of the top's own synthesis, which optimizes across unit borders
+# and adds the top's glue logic
+PNR_CELLS_TOLERANCE ?= 10
+PNR_CELLS_TOP ?= build/syn/default
+
+pnr_netlist = $(PNR_DIR)/$(1)/syn/$(call pnr_top,$(1)).v
+
+.PHONY: pnr pnr-equiv pnr-report pnr-cells
 # every unit runs, whatever became of the one before, and the table at the end
 # judges them all
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	python3 pnr/report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; exit $$status
+
+pnr-report:
+	python3 pnr/report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# the units' synthesized cells against the top's, from earlier pnr-syn-UNIT
+# runs and make synth-default
+pnr-cells:
+	python3 pnr/cells.py --top $(PNR_CELLS_TOP) --tolerance $(PNR_CELLS_TOLERANCE) \
+	  $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_DIR)/$(unit)/syn:$(call pnr_top,$(unit)):$(call pnr_copies,$(unit)))
 
 # each unit: synthesis of the unit alone, the flow from floorplan to the final
 # reports, then the equivalence check of the routed netlist
@@ -38,13 +66,13 @@ pnr-%:
 
 pnr-syn-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/syn
-	SYN_TOP=abx_$* SYN_UNITS= SYN_SDC=$(PNR_SYN_SDC) SYN_STAGES=$(abspath $(PNR_DIR)/$*/syn/stages) \
+	SYN_TOP=$(call pnr_top,$*) SYN_UNITS= SYN_SDC=$(PNR_SYN_SDC) SYN_STAGES=$(abspath $(PNR_DIR)/$*/syn/stages) \
 	  $(call syn_run,$(PNR_DIR)/$*/syn,$(PNR_PARAMETERS_$*))
 
 pnr-flow-%:
 	@rm -rf $(addprefix $(PNR_DIR)/$*/,logs objects reports results flow.log start end)
 	@date +%s > $(PNR_DIR)/$*/start
-	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/$*,PNR_UNIT=$* PNR_TOP=abx_$* \
+	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/$*,PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) \
 	  PNR_NETLIST=$(abspath $(call pnr_netlist,$*)) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  PNR_CLOCK_LATENCY=$(or $(PNR_CLOCK_LATENCY_$*),$(PNR_CLOCK_LATENCY)),finish) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
@@ -52,4 +80,4 @@ pnr-flow-%:
 
 pnr-equiv: $(addprefix pnr-equiv-,$(PNR_UNITS))
 pnr-equiv-%:
-	$(call pnr_equiv,$(PNR_DIR)/$*/equiv,abx_$*,$(PNR_PARAMETERS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/syn/stages)
+	$(call pnr_equiv,$(PNR_DIR)/$*/equiv,$(call pnr_top,$*),$(PNR_PARAMETERS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/syn/stages)

@@ -62,81 +62,107 @@ def parse_checks(path):
 
 
 def unit_figures(folder):
+    """Figures of one unit and the reasons it fails. A figure whose report is
+    missing is left out and its absence fails the unit."""
     unit = folder.name
     logs = folder / "logs" / "asap7" / unit / "base"
     reports = folder / "reports" / "asap7" / unit / "base"
-    route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    final = read_metrics(logs / "6_report.json", [
-        "finish__design__instance__count__stdcell",
-        "finish__design__instance__count__macros",
-        "finish__design__instance__area",
-        "finish__design__instance__utilization",
-    ])
-    slacks, nets, hold = parse_checks(reports / "6_pnr_checks.rpt")
-    equiv_code = read_text(folder / "equiv" / "exit_code").strip()
-    figures = {
-        "unit": unit,
-        "cells": final["finish__design__instance__count__stdcell"],
-        "macros": final["finish__design__instance__count__macros"],
-        "area": final["finish__design__instance__area"],
-        "utilization": final["finish__design__instance__utilization"],
-        "drc": route["detailedroute__route__drc_errors"],
-        "routed": nets[0],
-        "unrouted": nets[1],
-        "slacks": slacks,
-        "hold_buffers": hold[1],
-        "hold_share": hold[1] / hold[0] if hold[0] else 0.0,
-        "equiv": equiv_code,
-        "flow_s": read_seconds(folder, "start", "end"),
-        "equiv_s": int(read_text(folder / "equiv" / "seconds")),
-    }
+    figures = {"unit": unit}
     failures = []
-    if figures["unrouted"] != 0:
+    if not folder.is_dir():
+        return figures, [f"{folder}: not run"]
+
+    try:
+        route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        figures["drc"] = route["detailedroute__route__drc_errors"]
+    except ReportError as error:
+        failures.append(str(error))
+
+    try:
+        final = read_metrics(logs / "6_report.json", [
+            "finish__design__instance__count__macros",
+            "finish__design__instance__area",
+            "finish__design__instance__utilization",
+        ])
+        figures["macros"] = final["finish__design__instance__count__macros"]
+        figures["area"] = final["finish__design__instance__area"]
+        figures["utilization"] = final["finish__design__instance__utilization"]
+    except ReportError as error:
+        failures.append(str(error))
+
+    try:
+        slacks, nets, hold = parse_checks(reports / "6_pnr_checks.rpt")
+        figures["slacks"] = slacks
+        figures["routed"], figures["unrouted"] = nets
+        figures["cells"], figures["hold_buffers"] = hold
+        figures["hold_share"] = hold[1] / hold[0] if hold[0] else 0.0
+    except ReportError as error:
+        failures.append(str(error))
+
+    try:
+        figures["flow_s"] = read_seconds(folder, "start", "end")
+    except ReportError as error:
+        failures.append(str(error))
+
+    try:
+        figures["equiv"] = read_text(folder / "equiv" / "exit_code").strip()
+        figures["equiv_s"] = int(read_text(folder / "equiv" / "seconds"))
+    except ReportError as error:
+        failures.append(str(error))
+    except ValueError as error:
+        failures.append(f"{folder / 'equiv' / 'seconds'}: {error}")
+
+    if figures.get("unrouted", 0) != 0:
         failures.append(f"{figures['unrouted']} nets unrouted")
-    if figures["drc"] != 0:
+    if figures.get("drc", 0) != 0:
         failures.append(f"{figures['drc']} DRC violations")
-    for corner in CORNERS:
-        setup, hold = slacks[corner]
+    for corner, (setup, hold) in figures.get("slacks", {}).items():
         if setup < 0:
             failures.append(f"setup slack {setup:.1f} ps at {corner}")
         if hold < 0:
             failures.append(f"hold slack {hold:.1f} ps at {corner}")
-    if equiv_code != "0":
-        failures.append(f"equivalence check exit {equiv_code}")
+    if "equiv" in figures and figures["equiv"] != "0":
+        failures.append(f"equivalence check exit {figures['equiv']}")
     return figures, failures
 
 
+def cell(figures, key, form="{}"):
+    return form.format(figures[key]) if key in figures else "-"
+
+
+def table_row(figures, failures):
+    slacks = figures.get("slacks", {})
+    corner = [f"{slacks[name][index]:.1f}" if name in slacks else "-"
+              for name in CORNERS for index in (0, 1)]
+    hold = "-"
+    if "hold_buffers" in figures:
+        hold = f"{figures['hold_buffers']} ({100 * figures['hold_share']:.1f}%)"
+    utilization = "-"
+    if "utilization" in figures:
+        utilization = f"{100 * figures['utilization']:.1f}%"
+    return (figures["unit"], "FAIL" if failures else "pass", cell(figures, "cells"), hold,
+            cell(figures, "macros"), cell(figures, "area", "{:.0f}"), utilization, *corner,
+            cell(figures, "drc"), cell(figures, "unrouted"), cell(figures, "equiv"),
+            cell(figures, "flow_s"), cell(figures, "equiv_s"))
+
+
 def main(folders):
+    header = ("unit", "result", "cells", "hold buffers", "macros", "area um2", "util",
+              "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted", "equiv",
+              "flow s", "equiv s")
     rows = []
     status = 0
-    header = ("unit", "cells", "hold buffers", "macros", "area um2", "util", "WC setup", "WC hold",
-              "BC setup", "BC hold", "DRC", "unrouted", "equiv", "flow s", "equiv s")
     for name in folders:
-        folder = Path(name)
-        try:
-            figures, failures = unit_figures(folder)
-        except ReportError as error:
-            print(f"{folder.name}: FAIL, {error}")
-            status = 1
-            continue
-        slacks = figures["slacks"]
-        rows.append((figures["unit"], figures["cells"],
-                     f"{figures['hold_buffers']} ({100 * figures['hold_share']:.1f}%)",
-                     figures["macros"], f"{figures['area']:.0f}",
-                     f"{100 * figures['utilization']:.1f}%",
-                     f"{slacks['WC'][0]:.1f}", f"{slacks['WC'][1]:.1f}",
-                     f"{slacks['BC'][0]:.1f}", f"{slacks['BC'][1]:.1f}",
-                     figures["drc"], figures["unrouted"], figures["equiv"],
-                     figures["flow_s"], figures["equiv_s"]))
+        figures, failures = unit_figures(Path(name))
+        rows.append(table_row(figures, failures))
         if failures:
-            print(f"{folder.name}: FAIL, {', '.join(failures)}")
+            print(f"{figures['unit']}: FAIL, {', '.join(failures)}")
             status = 1
         else:
-            print(f"{folder.name}: pass")
-    if rows:
-        widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
-        for row in [header] + rows:
-            print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
+            print(f"{figures['unit']}: pass")
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
     return status
 
 
