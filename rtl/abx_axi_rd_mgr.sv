@@ -55,6 +55,9 @@ module abx_axi_rd_mgr
   localparam int unsigned CountW = $clog2(NumIds + 1);
   localparam int unsigned TableW = ClientW + DestW;
   localparam int unsigned ArW = IdW + AddrW;
+  localparam int unsigned HeldW = AddrW + DestW;
+  localparam int unsigned HeldDepth = 2;
+  localparam int unsigned HeldCountW = $clog2(HeldDepth + 1);
 
   // normal non-cacheable bufferable, unprivileged non-secure data access
   localparam logic [3:0] ArCache = 4'b0011;
@@ -77,9 +80,10 @@ module abx_axi_rd_mgr
 
   logic [CountW-1:0] free_count;
   logic [1:0] ar_count;
+  logic [NumClients-1:0][HeldCountW-1:0] held_count;
   logic unused_counts;
 
-  assign unused_counts = ^{free_count, ar_count};
+  assign unused_counts = ^{free_count, ar_count, held_count};
   assign fresh_left = fresh_q < CountW'(NumIds);
   assign id_avail = fresh_left || free_pop_valid;
   assign new_id = fresh_left ? IdW'(fresh_q) : free_pop_id;
@@ -99,6 +103,36 @@ module abx_axi_rd_mgr
       .count_o     (free_count)
   );
 
+  // Each client's request waits in a two-entry queue, so that req_ready_o
+  // comes from registers only. A path from req_valid_i to req_ready_o would
+  // join two units' port budgets in one cycle. Two entries keep one request
+  // per cycle from each client.
+  logic [NumClients-1:0] held_valid;
+  logic [NumClients-1:0] held_pop;
+  logic [NumClients-1:0][HeldW-1:0] held_req;
+  addr_t [NumClients-1:0] held_addr;
+  logic [NumClients-1:0][DestW-1:0] held_dest;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_held
+    abx_fifo #(
+        .Width(HeldW),
+        .Depth(HeldDepth)
+    ) u_held (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(req_valid_i[c]),
+        .push_ready_o(req_ready_o[c]),
+        .push_data_i ({req_addr_i[c], req_dest_i[c]}),
+        .pop_valid_o (held_valid[c]),
+        .pop_ready_i (held_pop[c]),
+        .pop_data_o  (held_req[c]),
+        .count_o     (held_count[c])
+    );
+
+    assign held_addr[c] = held_req[c][HeldW-1-:AddrW];
+    assign held_dest[c] = held_req[c][DestW-1:0];
+  end
+
   // high from the first cycle out of reset
   logic rready_q;
 
@@ -115,7 +149,7 @@ module abx_axi_rd_mgr
     for (int unsigned k = 0; k < NumClients; k++) begin
       logic [ClientW-1:0] c;
       c = ClientW'((int'(rr_q) + k) % NumClients);
-      if (!grant_valid && req_valid_i[c]) begin
+      if (!grant_valid && held_valid[c]) begin
         grant = ClientW'(c);
         grant_valid = 1'b1;
       end
@@ -126,8 +160,8 @@ module abx_axi_rd_mgr
   assign free_pop = accept && !fresh_left;
 
   always_comb begin
-    req_ready_o = '0;
-    req_ready_o[grant] = accept;
+    held_pop = '0;
+    held_pop[grant] = accept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,7 +182,7 @@ module abx_axi_rd_mgr
   logic [ArW-1:0] ar_push_data;
   logic [ArW-1:0] ar_pop_data;
 
-  assign ar_push_data = {new_id, req_addr_i[grant]};
+  assign ar_push_data = {new_id, held_addr[grant]};
 
   abx_fifo #(
       .Width(ArW),
@@ -185,7 +219,7 @@ module abx_axi_rd_mgr
       .clk_i    (clk_i),
       .wr_en_i  (accept),
       .wr_addr_i(new_id),
-      .wr_data_i({grant, req_dest_i[grant]}),
+      .wr_data_i({grant, held_dest[grant]}),
       .rd_en_i  (m_axi_rvalid_i),
       .rd_addr_i(m_axi_rid_i),
       .rd_data_o(table_rd_data)
@@ -266,7 +300,7 @@ module abx_axi_rd_mgr
     end
   end
 
-  assign idle_o = in_use_q == '0;
+  assign idle_o = in_use_q == '0 && held_valid == '0;
 
   `ABX_ASSERT_NEVER(FreeListOverflow, free_push && !free_push_ready)
   `ABX_ASSERT_NEVER(TooManyInUse, in_use_q > CountW'(NumIds))
@@ -331,7 +365,7 @@ module abx_axi_rd_mgr
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      reserved_dest_q[new_id] <= {grant, req_dest_i[grant]};
+      reserved_dest_q[new_id] <= {grant, held_dest[grant]};
     end
   end
 

@@ -23,7 +23,7 @@ class Bench:
         self.cycle = 0
 
         self.held = [None] * self.clients
-        self.accepted = deque()
+        self.accepted = [deque() for _ in range(self.clients)]
         self.bursts = {}
         self.expected = deque()
         self.delivered = 0
@@ -79,14 +79,11 @@ class Bench:
     def sample(self):
         dut = self.dut
         cycle = self.cycle
-        busy = bool(self.bursts or self.accepted)
-        ready = int(dut.req_ready_o.value)
-        valid = int(dut.req_valid_i.value)
-        assert ready & ~valid == 0, f"cycle {cycle}: ready without valid"
-        assert bin(ready).count("1") <= 1, f"cycle {cycle}: two clients accepted"
+        busy = bool(self.bursts or any(self.accepted))
+        taken = int(dut.req_ready_o.value) & int(dut.req_valid_i.value)
         for client in range(self.clients):
-            if ready >> client & 1:
-                self.accepted.append((client, *self.held[client]))
+            if taken >> client & 1:
+                self.accepted[client].append(self.held[client])
                 self.held[client] = None
                 self.requested += 1
 
@@ -97,9 +94,13 @@ class Bench:
             ident = int(dut.m_axi_arid_o.value)
             assert ident < self.ids, f"cycle {cycle}: ARID {ident} out of range"
             assert ident not in self.bursts, f"cycle {cycle}: ARID {ident} already outstanding"
-            assert self.accepted, f"cycle {cycle}: AR without a request"
-            client, line, dest = self.accepted.popleft()
-            assert int(dut.m_axi_araddr_o.value) == line, f"cycle {cycle}: ARADDR"
+            # each client's requests leave in the order they were taken
+            addr = int(dut.m_axi_araddr_o.value)
+            heads = [client for client in range(self.clients)
+                     if self.accepted[client] and self.accepted[client][0][0] == addr]
+            assert heads, f"cycle {cycle}: AR to {addr:#x} is no client's oldest request"
+            client = heads[0]
+            line, dest = self.accepted[client].popleft()
             assert int(dut.m_axi_arlen_o.value) == self.beats - 1, "ARLEN"
             assert 1 << int(dut.m_axi_arsize_o.value) == self.data_w // 8, "ARSIZE"
             assert int(dut.m_axi_arburst_o.value) == 1, "ARBURST not INCR"
@@ -145,12 +146,12 @@ class Bench:
     async def drain(self):
         self.req_rate = 0.0
         for _ in range(5000):
-            if not (self.bursts or self.accepted or self.expected or any(self.held)):
+            if not (self.bursts or any(self.accepted) or self.expected or any(self.held)):
                 break
             await self.step()
         for _ in range(3):
             await self.step()
-        assert not self.bursts and not self.accepted and not self.expected
+        assert not self.bursts and not any(self.accepted) and not self.expected
         assert int(self.dut.idle_o.value), "not idle after every read returned"
 
 
@@ -300,37 +301,25 @@ async def id_reissued_at_once(dut):
         owner[ident] = n
     assert sorted(owner) == list(range(bench.ids))
 
-    # every ID is in use, so the next request waits
+    # every ID is in use, so the next request is held without an AR
     fresh_dest = bench.ids
-    dut.req_valid_i.value = 1
-    dut.req_addr_i.value = 0x9000
-    dut.req_dest_i.value = fresh_dest
+    await bench.request(0x9000, fresh_dest)
+    dut.m_axi_arready_i.value = 1
     for _ in range(5):
         await ReadOnly()
-        assert not int(dut.req_ready_o.value), "request taken with no ID free"
+        assert not int(dut.m_axi_arvalid_o.value), "AR issued with no ID free"
         await bench.tick()
+    dut.m_axi_arready_i.value = 0
 
     victim = bench.ids // 2
     last_beat = await bench.return_burst(victim, owner[victim])
 
-    # the waiting request takes the returned ID within a few cycles of RLAST
-    dut.m_axi_arready_i.value = 1
-    for _ in range(10):
-        await ReadOnly()
-        if int(dut.req_ready_o.value) & 1:
-            break
-        await bench.tick()
-    else:
-        raise AssertionError("waiting request not taken after the ID returned")
-    taken = bench.cycle
-    await bench.tick()
-    dut.req_valid_i.value = 0
+    # the held request takes the returned ID within a few cycles of RLAST
     ar_cycle, ident, addr = await bench.next_ar()
     assert ident == victim, f"reissued ID {ident}, want {victim}"
     assert addr == 0x9000
-    assert taken - last_beat <= 3, f"ID reissued {taken - last_beat} cycles after RLAST"
-    dut._log.info("ID %d returned at cycle %d, taken again at %d, AR at %d", victim, last_beat,
-                  taken, ar_cycle)
+    assert ar_cycle - last_beat <= 4, f"ID reissued {ar_cycle - last_beat} cycles after RLAST"
+    dut._log.info("ID %d returned at cycle %d, AR again at %d", victim, last_beat, ar_cycle)
 
     # the second return on the ID goes to the new destination
     await bench.return_burst(victim, fresh_dest)
@@ -344,3 +333,53 @@ async def id_reissued_at_once(dut):
         await bench.tick()
     await ReadOnly()
     assert int(dut.idle_o.value), "not idle after every read returned"
+
+
+@cocotb.test()
+async def ready_before_valid(dut):
+    """req_ready_o follows the manager's own room, never req_valid_i."""
+    await reset(dut)
+    bench = Directed(dut)
+    await ReadOnly()
+    every = (1 << bench.clients) - 1
+    assert int(dut.req_ready_o.value) == every, "ready low with every queue empty"
+    await bench.tick()
+
+    # with AR stalled, client 0 fills the address queue and then its own,
+    # presenting a request only once ready is seen high
+    sent = 0
+    while sent < 8:
+        await ReadOnly()
+        if not int(dut.req_ready_o.value) & 1:
+            break
+        await bench.tick()
+        dut.req_valid_i.value = 1
+        dut.req_addr_i.value = 0x4000 + 64 * sent
+        dut.req_dest_i.value = sent
+        await ReadOnly()
+        assert int(dut.req_ready_o.value) & 1, "ready fell with nothing taken"
+        await bench.tick()
+        dut.req_valid_i.value = 0
+        sent += 1
+    assert 2 <= sent < 8, f"{sent} requests taken with AR stalled"
+    await bench.tick()
+    for _ in range(3):
+        await ReadOnly()
+        assert not int(dut.req_ready_o.value) & 1, "ready with client 0's queue full"
+        assert int(dut.req_ready_o.value) >> 1 == every >> 1, "other clients held off"
+        await bench.tick()
+
+    # one AR makes room again, with valid still low
+    _, _, addr = await bench.next_ar()
+    assert addr == 0x4000, f"first AR to {addr:#x}"
+    for _ in range(3):
+        await ReadOnly()
+        if int(dut.req_ready_o.value) & 1:
+            break
+        await bench.tick()
+    else:
+        raise AssertionError("ready stayed low after an AR made room")
+    await bench.tick()
+    for n in range(1, sent):
+        _, _, addr = await bench.next_ar()
+        assert addr == 0x4000 + 64 * n, f"AR {n} to {addr:#x}"
