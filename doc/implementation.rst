@@ -360,7 +360,20 @@ and output setup are no longer measured from an ideal clock edge that the
 unit's registers see 300 to 800 ps later. Before the tree is built the real
 clock carries the same figure as ideal latency. ``pnr/final.tcl`` writes the
 tree's latency at each corner to ``6_clock_latency.rpt``, from which a
-unit's figure is set for its next run. The reset input is timed like any
+unit's figure is set for its next run.
+
+The one figure serves both corners, although the tree is about half as slow
+at the fast corner. A figure near the slow-corner latency makes every output
+need hold delay at the fast corner, and a figure near the fast-corner latency
+makes every input need hold delay at the slow corner. A unit therefore takes
+the latency of the corner whose side has fewer port bits to delay. The
+command processor (2,398 output and 520 input bits) takes 250 ps, its
+fast-corner latency of 190 to 213 ps plus the clock-to-output delay. Its
+first run at 400 ps reached the hold buffer limit with -15.4 ps of hold slack
+at ``BC``. At 250 ps its input setup is measured from a launch up to 130 ps
+earlier than a neighbour's at the slow corner (355 to 379 ps). That first
+run measured every path at ``WC``, the input paths included, with 318.8 ps of
+setup slack or more. The reset input is timed like any
 other input, so recovery and removal at every asynchronous clear are checked
 through the reset buffer tree that layout builds. No timing exception exists
 in layout.

@@ -41,5 +41,13 @@ puts $channel "cells $cells hold_buffers $hold_buffers"
 close $channel
 
 # clock insertion delay and skew of each corner, read by the designer to set
-# the unit's PNR_CLOCK_LATENCY
-report_clock_latency -clocks clk > $::env(REPORTS_DIR)/6_clock_latency.rpt
+# the unit's PNR_CLOCK_LATENCY. Without -corner the report mixes the fast
+# corner's earliest leaf with the slow corner's latest.
+set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency_report w]
+foreach corner $::env(CORNERS) {
+  set channel [open $latency_report a]
+  puts $channel "corner $corner"
+  close $channel
+  report_clock_latency -clocks clk -corner $corner >> $latency_report
+}
