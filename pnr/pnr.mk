@@ -20,10 +20,10 @@ PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -G
   -GBeatsPerReq=1
 
 # clock insertion delay of each unit at the slow corner, in ps, from its last
-# layout run (6_clock_latency.rpt); the ports' virtual clock takes it. The
+# layout run (6_clock_latency.rpt); the ports' virtual clock takes it. the
 # command processor has over four times as many output bits as input bits and
 # takes its fast-corner latency instead, because the hold of every output is
-# checked at that corner against this one figure.
+# checked at that corner against this one figure
 PNR_CLOCK_LATENCY ?= 400
 PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
