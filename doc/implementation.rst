@@ -352,31 +352,29 @@ decoded before they reach a register. A path from an input port straight to
 an output port would need both shares inside one unit, so it has no budget
 and fails these constraints. Such paths must be registered on one side.
 
-In layout the ports are timed from a virtual clock, ``ports``, whose source
-latency is the unit's own clock insertion delay (``PNR_CLOCK_LATENCY`` in
-``pnr/pnr.mk``, 400 ps unless a unit sets its own). A neighbour on the same
-tree launches and captures the port at about that latency, so input hold
-and output setup are no longer measured from an ideal clock edge that the
-unit's registers see 300 to 800 ps later. Before the tree is built the real
-clock carries the same figure as ideal latency. ``pnr/final.tcl`` writes the
-tree's latency at each corner to ``6_clock_latency.rpt``, from which a
-unit's figure is set for its next run.
+In layout every port delay counts from the clock's arrival at one flop of
+the unit (``-reference_pin``), the first flop that the timer lists. A
+neighbour on the same tree launches and captures the port at about that
+arrival, which the timer takes from the built tree at each corner. The tree
+is about half as slow at the fast corner as at the slow one (190 to 213 ps
+against 355 to 379 ps in the command processor), so no single latency figure
+serves both corners. Ports timed from a virtual clock at the slow-corner
+latency made every output need about 150 ps of hold delay at the fast
+corner. The first layout runs of the command processor and the two read
+managers, under those constraints, reached the hold buffer limit and missed
+hold at ``BC`` by 6.2 to 15.4 ps.
 
-The one figure serves both corners, although the tree is about half as slow
-at the fast corner. A figure near the slow-corner latency makes every output
-need hold delay at the fast corner, and a figure near the fast-corner latency
-makes every input need hold delay at the slow corner. A unit therefore takes
-the latency of the corner whose side has fewer port bits to delay. The
-command processor (2,398 output and 520 input bits) takes 250 ps, its
-fast-corner latency of 190 to 213 ps plus the clock-to-output delay. Its
-first run at 400 ps reached the hold buffer limit with -15.4 ps of hold slack
-at ``BC``. At 250 ps its input setup is measured from a launch up to 130 ps
-earlier than a neighbour's at the slow corner (355 to 379 ps). That first
-run measured every path at ``WC``, the input paths included, with 318.8 ps of
-setup slack or more. The reset input is timed like any
-other input, so recovery and removal at every asynchronous clear are checked
-through the reset buffer tree that layout builds. No timing exception exists
-in layout.
+Before the tree is built the clock carries the unit's ``PNR_CLOCK_LATENCY``
+(in ``pnr/pnr.mk``, 400 ps unless a unit sets its own) as ideal latency, and
+output delays count from it. Input delays count from the clock edge until the
+tree is built, so input paths are timed that much more loosely during
+placement and fully by the repairs after clock tree synthesis.
+``pnr/final.tcl`` writes the tree's latency at each corner to
+``6_clock_latency.rpt``.
+
+The reset input is timed like any other input, so recovery and removal at
+every asynchronous clear are checked through the reset buffer tree that
+layout builds. No timing exception exists in layout.
 
 Units synthesized alone under the port budgets
 ----------------------------------------------

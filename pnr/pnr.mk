@@ -20,15 +20,12 @@ PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -G
   -GBeatsPerReq=1
 
 # clock insertion delay of each unit at the slow corner, in ps, from its last
-# layout run (6_clock_latency.rpt); the ports' virtual clock takes it. the
-# command processor has over four times as many output bits as input bits and
-# takes its fast-corner latency instead, because the hold of every output is
-# checked at that corner against this one figure
+# layout run (6_clock_latency.rpt), which the clock carries until its tree is
+# built
 PNR_CLOCK_LATENCY ?= 400
 PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
 PNR_CLOCK_LATENCY_feature_cache_bank ?= 290
-PNR_CLOCK_LATENCY_cmd ?= 250
 
 # copies of each unit in the default top, one unless given
 PNR_COPIES_feature_cache_bank := 8

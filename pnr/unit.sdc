@@ -14,20 +14,31 @@ set output_min 0
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # the ports are launched and captured by neighbouring units on the same clock
-# tree, so they are timed from a virtual clock whose source latency is this
-# unit's own insertion delay (PNR_CLOCK_LATENCY). before the tree is built clk
-# carries the same figure as ideal latency, which the propagated tree then
-# replaces. a virtual clock's latency must be given as source latency, or it
-# is dropped once the tree is built.
+# tree, so every port delay counts from the clock's arrival at one of this
+# unit's own flops, which follows the tree at each corner. a single latency
+# figure would be wrong at one of the two corners, since the tree is about
+# half as slow at the fast one. before the tree is built the arrival there is
+# PNR_CLOCK_LATENCY, set as the clock's ideal latency, but input delays then
+# count from the clock edge, so input paths are timed that much more loosely
+# until the tree exists.
 set insertion $::env(PNR_CLOCK_LATENCY)
-create_clock -name ports -period $clk_period
-set_clock_latency -source $insertion [get_clocks ports]
 set_clock_latency $insertion [get_clocks clk]
+
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
+if {$reference eq {}} {
+  error "no flop clock pin to time the ports from"
+}
 
 # every port but the clock, the reset included, so that recovery and removal
 # at the asynchronous clears are timed through the reset's buffer tree
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $input_max -clock ports $inputs
-set_input_delay -min $input_min -clock ports $inputs
-set_output_delay -max $output_max -clock ports [all_outputs]
-set_output_delay -min $output_min -clock ports [all_outputs]
+set_input_delay -max $input_max -clock clk -reference_pin $reference $inputs
+set_input_delay -min $input_min -clock clk -reference_pin $reference $inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
