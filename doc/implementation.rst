@@ -357,8 +357,8 @@ the unit (``-reference_pin``), the first flop that the timer lists. A
 neighbour on the same tree launches and captures the port at about that
 arrival, which the timer takes from the built tree at each corner. The tree
 is about half as slow at the fast corner as at the slow one (190 to 213 ps
-against 355 to 379 ps in the command processor), so no single latency figure
-serves both corners. Ports timed from a virtual clock at the slow-corner
+against 355 to 379 ps in the first layout run of the command processor), so
+no single latency figure serves both corners. Ports timed from a virtual clock at the slow-corner
 latency made every output need about 150 ps of hold delay at the fast
 corner. The first layout runs of the command processor and the two read
 managers, under those constraints, reached the hold buffer limit and missed
