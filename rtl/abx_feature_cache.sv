@@ -40,58 +40,11 @@ module abx_feature_cache
 );
 
   localparam int unsigned Banks = CacheBanks;
-  localparam int unsigned BankW = 3;
   localparam int unsigned MshrW = 3;
-  localparam int unsigned OffsetW = $clog2(LineBytes);
-  localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCntW = 3;
 
-  // invalidate: intake stops at the request, tags clear once every bank is idle
-  logic inval_pending_q;
-  logic hold;
-  logic [Banks-1:0] bank_idle;
-  logic switch_idle;
-  logic clear;
-
-  assign hold  = inval_req_i || inval_pending_q;
-  assign clear = inval_pending_q && &bank_idle && switch_idle;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inval_pending_q <= 1'b0;
-    end else if (inval_req_i) begin
-      inval_pending_q <= 1'b1;
-    end else if (clear) begin
-      inval_pending_q <= 1'b0;
-    end
-  end
-
-  assign inval_done_o = !hold;
-
-  // lane switch: a lane enters its bank queue if the lanes before it leave room
-  logic [Banks-1:0][QueueCntW-1:0] queue_count;
   logic [Banks-1:0][CacheLanes-1:0] bank_push;
-  logic [CacheLanes-1:0][BankW-1:0] lane_bank;
-
-  always_comb begin
-    bank_push = '0;
-    for (int c = 0; c < CacheLanes; c++) begin
-      int unsigned ahead;
-      lane_bank[c] = req_i[c].addr[OffsetW+:BankW];
-      ahead = 0;
-      for (int j = 0; j < c; j++) begin
-        if (req_valid_i[j] && req_i[j].addr[OffsetW+:BankW] == lane_bank[c]) begin
-          ahead++;
-        end
-      end
-      // an idle lane's address is not looked at, so its ready never depends on stale data
-      req_ready_o[c] = !hold
-          && (!req_valid_i[c] || ahead + 32'(queue_count[lane_bank[c]]) < QueueDepth);
-      bank_push[lane_bank[c]][c] = req_valid_i[c] && req_ready_o[c];
-    end
-  end
-
-  // banks
+  logic [Banks-1:0][QueueCntW-1:0] bank_count;
   logic [Banks-1:0] rd_valid;
   logic [Banks-1:0] rd_port;
   feat_req_t [Banks-1:0] rd_req;
@@ -99,20 +52,67 @@ module abx_feature_cache
   logic use_port1;
   logic [Banks-1:0][1:0] ret_valid;
   logic [1:0][MshrW-1:0] ret_mshr;
+  line_t [1:0] ret_data;
+  logic [1:0] ret_err;
   logic [Banks-1:0] hit_valid;
   rob_write_t [Banks-1:0] hit;
   logic [Banks-1:0] hit_ready;
   logic [Banks-1:0] deliver_valid;
   rob_write_t [Banks-1:0] deliver;
   logic [Banks-1:0] deliver_ready;
+  logic hold;
+  logic clear;
+  logic [Banks-1:0] bank_idle;
   logic [Banks-1:0] ev_hit;
   logic [Banks-1:0] ev_miss;
   logic [Banks-1:0] ev_merge;
   logic [Banks-1:0] ev_nonalloc;
-  line_t [1:0] ret_data;
-  logic [1:0] ret_err;
 
-  assign use_port1 = FeatPorts > 1 && port1_active_i;
+  abx_feature_cache_core #(
+      .FeatPorts (FeatPorts),
+      .RobEntries(RobEntries)
+  ) u_core (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .job_ctx_i           (job_ctx_i),
+      .req_valid_i         (req_valid_i),
+      .req_ready_o         (req_ready_o),
+      .req_i               (req_i),
+      .fill_req_valid_o    (fill_req_valid_o),
+      .fill_req_ready_i    (fill_req_ready_i),
+      .fill_req_o          (fill_req_o),
+      .fill_rsp_valid_i    (fill_rsp_valid_i),
+      .fill_rsp_i          (fill_rsp_i),
+      .rob_wr_valid_o      (rob_wr_valid_o),
+      .rob_wr_ready_i      (rob_wr_ready_i),
+      .rob_wr_o            (rob_wr_o),
+      .port1_active_i      (port1_active_i),
+      .rd_busy_o           (rd_busy_o),
+      .inval_req_i         (inval_req_i),
+      .inval_done_o        (inval_done_o),
+      .events_o            (events_o),
+      .bank_push_o         (bank_push),
+      .bank_count_i        (bank_count),
+      .bank_rd_valid_i     (rd_valid),
+      .bank_rd_port_i      (rd_port),
+      .bank_rd_req_i       (rd_req),
+      .bank_rd_ready_o     (rd_ready),
+      .use_port1_o         (use_port1),
+      .bank_ret_valid_o    (ret_valid),
+      .bank_hit_valid_i    (hit_valid),
+      .bank_hit_i          (hit),
+      .bank_hit_ready_o    (hit_ready),
+      .bank_deliver_valid_i(deliver_valid),
+      .bank_deliver_i      (deliver),
+      .bank_deliver_ready_o(deliver_ready),
+      .hold_o              (hold),
+      .clear_o             (clear),
+      .bank_idle_i         (bank_idle),
+      .bank_ev_hit_i       (ev_hit),
+      .bank_ev_miss_i      (ev_miss),
+      .bank_ev_merge_i     (ev_merge),
+      .bank_ev_nonalloc_i  (ev_nonalloc)
+  );
 
   for (genvar p = 0; p < 2; p++) begin : g_ret
     assign ret_mshr[p] = fill_rsp_i[p].dest[MshrW-1:0];
@@ -121,11 +121,6 @@ module abx_feature_cache
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    for (genvar p = 0; p < 2; p++) begin : g_ret_route
-      assign ret_valid[b][p] = fill_rsp_valid_i[p] && (p < FeatPorts)
-          && fill_rsp_i[p].dest[MshrW+:BankW] == BankW'(b);
-    end
-
     abx_feature_cache_bank #(
         .CacheKb(CacheKb),
         .Bank   (b)
@@ -134,7 +129,7 @@ module abx_feature_cache
         .rst_ni         (rst_ni),
         .push_i         (bank_push[b]),
         .push_req_i     (req_i),
-        .queue_count_o  (queue_count[b]),
+        .queue_count_o  (bank_count[b]),
         .rd_valid_o     (rd_valid[b]),
         .rd_port_o      (rd_port[b]),
         .rd_req_o       (rd_req[b]),
@@ -161,152 +156,15 @@ module abx_feature_cache
     );
   end
 
-  // feature port arbiters: a granted bank keeps the port until its read is taken
-  logic [1:0][BankW-1:0] rr_q;
-  logic [1:0] lock_q;
-  logic [1:0][BankW-1:0] lock_bank_q;
-  logic [1:0][BankW-1:0] grant;
-  logic [1:0] grant_valid;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      grant_valid[p] = 1'b0;
-      grant[p] = '0;
-      for (int k = Banks - 1; k >= 0; k--) begin
-        logic [BankW-1:0] b;
-        b = BankW'(rr_q[p] + BankW'(k));
-        if (rd_valid[b] && rd_port[b] == 1'(p)) begin
-          grant_valid[p] = 1'b1;
-          grant[p] = b;
-        end
-      end
-      if (lock_q[p] && rd_valid[lock_bank_q[p]] && rd_port[lock_bank_q[p]] == 1'(p)) begin
-        grant_valid[p] = 1'b1;
-        grant[p] = lock_bank_q[p];
-      end
-      if (p >= FeatPorts) begin
-        grant_valid[p] = 1'b0;
-      end
-      fill_req_valid_o[p] = grant_valid[p];
-      fill_req_o[p] = rd_req[grant[p]];
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      rd_ready[b] = 1'b0;
-      for (int p = 0; p < 2; p++) begin
-        if (grant_valid[p] && grant[p] == BankW'(b) && fill_req_ready_i[p]) begin
-          rd_ready[b] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // a read presented to a port, granted or not, holds off that port's drain point
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      rd_busy_o[p] = 1'b0;
-      for (int b = 0; b < Banks; b++) begin
-        if (rd_valid[b] && rd_port[b] == 1'(p)) begin
-          rd_busy_o[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_q        <= '0;
-      lock_q      <= '0;
-      lock_bank_q <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        lock_q[p]      <= grant_valid[p] && !fill_req_ready_i[p];
-        lock_bank_q[p] <= grant[p];
-        if (grant_valid[p] && fill_req_ready_i[p]) begin
-          rr_q[p] <= grant[p] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // output switch: hit queues and fill deliveries to the reorder bank queues
-  logic [2*Banks-1:0] src_valid;
-  rob_write_t [2*Banks-1:0] src;
-  logic [2*Banks-1:0] src_ready;
-
-  assign src_valid = {deliver_valid, hit_valid};
-  assign src = {deliver, hit};
-  assign hit_ready = src_ready[Banks-1:0];
-  assign deliver_ready = src_ready[2*Banks-1:Banks];
-
-  abx_feature_cache_switch #(
-      .Sources(2 * Banks)
-  ) u_switch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .src_valid_i   (src_valid),
-      .src_i         (src),
-      .src_ready_o   (src_ready),
-      .rob_wr_valid_o(rob_wr_valid_o),
-      .rob_wr_ready_i(rob_wr_ready_i),
-      .rob_wr_o      (rob_wr_o),
-      .idle_o        (switch_idle)
-  );
-
-  // events: every field is a count of this cycle's events
-  localparam int unsigned LookupW = $bits(events_o.cache_lookup);
-  localparam int unsigned HitW = $bits(events_o.cache_hit);
-  localparam int unsigned MissW = $bits(events_o.cache_miss);
-  localparam int unsigned MergeW = $bits(events_o.cache_merge);
-  localparam int unsigned BypassW = $bits(events_o.cache_bypass);
-
-  logic [3:0] lookups;
-  logic [3:0] hits;
-  logic [3:0] misses;
-  logic [3:0] merges;
-  logic [3:0] nonallocs;
-
-  always_comb begin
-    lookups = 4'($countones(req_valid_i & req_ready_o));
-    hits = 4'($countones(ev_hit));
-    misses = 4'($countones(ev_miss));
-    merges = 4'($countones(ev_merge));
-    nonallocs = 4'($countones(ev_nonalloc));
-    events_o = '0;
-    events_o.cache_lookup = LookupW'(lookups);
-    events_o.cache_hit = HitW'(hits);
-    events_o.cache_miss = MissW'(misses);
-    events_o.cache_merge = MergeW'(merges);
-    events_o.cache_bypass = BypassW'(nonallocs);
-  end
-
   // checks
-  `ABX_ASSERT_NEVER(LookupFits, 32'(lookups) >= 2 ** LookupW)
-  `ABX_ASSERT_NEVER(HitFits, 32'(hits) >= 2 ** HitW)
-  `ABX_ASSERT_NEVER(MissFits, 32'(misses) >= 2 ** MissW)
-  `ABX_ASSERT_NEVER(MergeFits, 32'(merges) >= 2 ** MergeW)
-  `ABX_ASSERT_NEVER(BypassFits, 32'(nonallocs) >= 2 ** BypassW)
-  `ABX_ASSERT_IMPLIES(DoneLowWhilePending, inval_req_i || inval_pending_q, !inval_done_o)
-  `ABX_ASSERT_NEVER(RequestWhileInvalidate, |(req_valid_i & req_ready_o) && hold)
-  for (genvar c = 0; c < CacheLanes; c++) begin : g_lane_checks
-    `ABX_ASSERT_HANDSHAKE(RequestStable, req_valid_i[c], req_ready_o[c], req_i[c])
-    `ABX_ASSERT_IMPLIES(CachedJobOnly, req_valid_i[c], !job_ctx_i[req_i[c].tag].bypass)
-    `ABX_ASSERT_IMPLIES(EntryInRange, req_valid_i[c], 32'(req_i[c].entry) < RobEntries)
-    `ABX_ASSERT_IMPLIES(LineAligned, req_valid_i[c], req_i[c].addr[OffsetW-1:0] == '0)
+  for (genvar p = 0; p < 2; p++) begin : g_ret_checks
+    logic [Banks-1:0] routed;
+
+    for (genvar b = 0; b < Banks; b++) begin : g_routed
+      assign routed[b] = ret_valid[b][p];
+    end
+
+    `ABX_ASSERT_NEVER(ReturnToTwoBanks, !$onehot0(routed))
   end
-  for (genvar p = 0; p < 2; p++) begin : g_port_checks
-    `ABX_ASSERT_HANDSHAKE(FillRequestStable, fill_req_valid_o[p], fill_req_ready_i[p],
-                          fill_req_o[p])
-    `ABX_ASSERT_IMPLIES(FillReturnTagged, fill_rsp_valid_i[p], fill_rsp_i[p].dest[FeatDestW-1])
-    `ABX_ASSERT_IMPLIES(NonAllocParity,
-                        fill_req_valid_o[p] && !fill_req_o[p].dest[FeatDestW-1] && use_port1,
-                        fill_req_o[p].dest[0] == 1'(p))
-  end
-  `ABX_ASSERT_NEVER(PortOneInactive, fill_req_valid_o[1] && !use_port1)
-  `ABX_ASSERT_NEVER(
-      TwoFillsOneMshr,
-      &fill_rsp_valid_i && fill_rsp_i[0].dest[MshrW+BankW-1:0] == fill_rsp_i[1].dest[MshrW+BankW-1:0])
 
 endmodule

@@ -36,6 +36,7 @@ abx_feature_cache_queue.sv
 abx_feature_cache_mshr.sv
 abx_feature_cache_switch.sv
 abx_feature_cache_bank.sv
+abx_feature_cache_core.sv
 abx_feature_cache.sv
 abx_neighbor_reorder.sv
 abx_unpack_pkg.sv
