@@ -433,13 +433,52 @@ The cache has 8 banks selected by line address bits 8:6, each with 8 ways of
 64-byte lines, pseudo-LRU replacement and 8 MSHRs of 8 targets. At 128 KB a
 bank holds 256 lines in 32 sets with a 34-bit tag, and at 32 KB it holds
 64 lines in 8 sets with a 36-bit tag. Gather places up to four requests per cycle into
-four-entry queues, one per bank. Each bank pipeline has four stages:
+two-entry lane buffers, from which up to four per cycle enter four-entry
+queues, one per bank. Each bank pipeline has four stages:
 
 1. tag and MSHR lookup;
 2. hit, miss or merge decision and way choice, pseudo-LRU update;
-3. data array read, or miss issue;
-4. output to the bank's hit queue of four entries, which the switch drains
-   into the reorder write queues.
+3. data array read, or miss issue into the bank's read slot;
+4. output to the bank's hit queue of four entries, which drains through a
+   two-entry source buffer and the switch into the reorder write queues.
+
+The banks sit in eight instances of one module, and the lane buffers, bank
+queue accounting, read slots, port arbiters, source buffers, switch,
+invalidate and event counts sit in one core module, so that a bank and the
+core can each be laid out alone. Every signal between the core and a bank,
+and every port of the cache, is driven from a flop or ends in one on at
+least one side of the boundary. The flops below were added for that reason,
+and each costs the latency given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Flop
+     - Added latency
+     - Effect
+   * - lane buffer, two entries per lane
+     - 1 cycle on every lookup
+     - ``req_ready`` shows only the buffer's room, and pushes into the
+       bank queues leave from the buffer heads
+   * - bank queue accounting
+     - none
+     - the core counts each bank queue as the bank's count of the last
+       cycle plus its own pushes since, which may run one pop ahead of the
+       queue, so a bank can lose one of its four entries for a cycle
+   * - read slot, one per bank
+     - 1 cycle on every fill and non-allocating read
+     - a slot takes a read only while empty, so a bank issues at most one
+       read every other cycle
+   * - source buffer, two entries per hit queue and per fill delivery
+     - 1 cycle on every hit and delivery
+     - none, the buffer takes one entry per cycle
+   * - bank decision events and the core's event counts
+     - 2 cycles on the cache events
+     - none, since counters are read with no job in flight
+   * - invalidate
+     - 1 cycle on the clear
+     - ``inval_done`` is a strobe in the cycle of the clear
 
 An MSHR is idle, waiting for its read, holding returned fill data not yet
 written, or delivering. It owns its line from allocation until the fill
@@ -496,17 +535,23 @@ slot.
 
 The pipeline stalls only when a hit in stage 3 finds no room in the hit
 queue (see Neighbor reorder), or the request in stage 3 needs a read (a miss
-or a non-allocating read) and its port has no free ID, or the read is held
-back during a port-1 change (below). Stages 1 to 3 then hold while stage 4
+or a non-allocating read) and the bank's read slot is still full, because
+its port has no free ID or the read is held back during a port-1 change
+(below). Stages 1 to 3 then hold while stage 4
 drains, and the fill engine and releases go on.
 
 Fills of bank b use feature port b mod 2, or port 0 when port 1 is not
-active. Stage 3 chooses the port from ``port1_active`` in every cycle in
-which it presents a read. While ``port1_drain`` is high it holds back an odd
-read (a fill of an odd bank or a non-allocating read of an odd entry),
-whose port would change, unless the read was already presented in the
-previous cycle. A presented read keeps its port and payload until the port
-takes it, because the setting cannot change while ``cache_busy`` shows it.
+active. The core chooses the port of a full read slot from ``port1_active``
+in every cycle in which it presents the read. While ``port1_drain`` is high
+it holds back an odd read (a fill of an odd bank or a non-allocating read of
+an odd entry), whose port would change, unless the read was already
+presented in the previous cycle. A presented read keeps its port and payload
+until the port takes it, because the setting cannot change while
+``cache_busy`` shows it. The core takes ``port1_active`` and ``port1_drain``
+into flops and registers ``cache_busy``. The flag for a cycle is formed in
+the cycle before from the slots as they will be, and while a change is
+pending it counts an odd read for both ports, so it shows every read that
+can be presented in its cycle.
 
 A bank handles one fill at a time. It delivers the line to the targets of
 the current fill one per cycle, in merge order, from a fill register, and
@@ -527,9 +572,10 @@ An MSHR is released after its last target has been delivered, once no
 request in stage 2 recorded it at lookup.
 
 The command processor raises ``inval_req`` once no cache job is in flight.
-From then on stage 1 takes no request, and the banks clear every valid bit
-(held in flops) once every bank pipeline is empty, every MSHR is idle and
-every reorder entry of a cache job has retired. No fill or non-allocating
+From the next cycle on the core accepts no request and stage 1 takes none.
+The core raises the clear, which is also the ``inval_done`` strobe, in the
+cycle after it finds every bank pipeline empty, every MSHR idle and its own
+buffers empty, and the banks then clear every valid bit (held in flops). No fill or non-allocating
 read is outstanding at the clear, so no line read before it is installed
 after it.
 
@@ -546,9 +592,9 @@ Port-1 change
 A write to CTRL takes effect in the cycle after its AW and W handshakes,
 and the register port raises BVALID one cycle later
 (``make test-top_review_port1_bound`` logs the distance). Gather issue must
-hold every read whose port would change, and stage 3 of every bank must see
-``port1_drain``, no later than the first cycle in which BVALID of the write
-is high, that is within one cycle of the write taking effect. From that
+hold every read whose port would change, and the read slots of the cache
+must see ``port1_drain``, no later than the first cycle in which BVALID of
+the write is high, that is within one cycle of the write taking effect. From that
 cycle on, port 1 takes only the reads committed to it before, which gives
 the specification's bound on AR transfers after a write clearing
 port1_enable.
@@ -567,7 +613,7 @@ port1_enable.
      - 2
      - 2
    * - a fill of an odd bank or a non-allocating read of an odd entry
-       presented by stage 3 in the previous cycle, one per bank
+       presented by a read slot in the previous cycle, one per bank
      - 8
      - 0
    * - total
@@ -579,14 +625,15 @@ that gather or a bank can fill again in the same cycle. Every cycle by which
 the hold lags the first BVALID cycle can therefore add one transfer, so the
 bound holds only with the hold in place by then.
 
-In the RTL the hold has no delay of its own. ``port1_drain`` is the
-comparison of the CTRL bit with gather's ``port1_active`` flop, formed
-without a register, so gather issue and stage 3 of every bank see it in the
-cycle in which the write takes effect, one cycle ahead of the first BVALID
-cycle.
+``port1_drain`` is the comparison of the CTRL bit with gather's
+``port1_active`` flop, formed without a register, so gather issue sees it in
+the cycle in which the write takes effect, one cycle ahead of the first
+BVALID cycle. The cache core takes it into a flop, so its read slots hold
+from the first BVALID cycle, which is the latest cycle that the bound
+allows.
 
-While the change waits for its drain point, a bank whose stage 3 holds back
-a read stops. Its stages 1 to 3 take nothing further, hits included, and its
+While the change waits for its drain point, a bank whose read slot holds
+back a read stops once its stage 3 holds a further read. Its stages 1 to 3 take nothing further, hits included, and its
 fill writes wait. Fills of the bank that return meanwhile are written into
 their MSHRs' line data, which take a return from each port in every cycle,
 and stay there as returned fill data not yet written, at most one per MSHR

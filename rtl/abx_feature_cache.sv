@@ -40,17 +40,19 @@ module abx_feature_cache
 );
 
   localparam int unsigned Banks = CacheBanks;
+  localparam int unsigned BankW = 3;
   localparam int unsigned MshrW = 3;
   localparam int unsigned QueueCntW = 3;
+  localparam logic [1:0] PortMask = FeatPorts > 1 ? 2'b11 : 2'b01;
 
   logic [Banks-1:0][CacheLanes-1:0] bank_push;
+  line_req_t [CacheLanes-1:0] bank_req;
   logic [Banks-1:0][QueueCntW-1:0] bank_count;
   logic [Banks-1:0] rd_valid;
-  logic [Banks-1:0] rd_port;
   feat_req_t [Banks-1:0] rd_req;
   logic [Banks-1:0] rd_ready;
-  logic use_port1;
-  logic [Banks-1:0][1:0] ret_valid;
+  logic [1:0] ret_valid;
+  logic [1:0][BankW-1:0] ret_bank;
   logic [1:0][MshrW-1:0] ret_mshr;
   line_t [1:0] ret_data;
   logic [1:0] ret_err;
@@ -81,24 +83,21 @@ module abx_feature_cache
       .fill_req_valid_o    (fill_req_valid_o),
       .fill_req_ready_i    (fill_req_ready_i),
       .fill_req_o          (fill_req_o),
-      .fill_rsp_valid_i    (fill_rsp_valid_i),
-      .fill_rsp_i          (fill_rsp_i),
       .rob_wr_valid_o      (rob_wr_valid_o),
       .rob_wr_ready_i      (rob_wr_ready_i),
       .rob_wr_o            (rob_wr_o),
       .port1_active_i      (port1_active_i),
+      .port1_drain_i       (port1_drain_i),
       .rd_busy_o           (rd_busy_o),
       .inval_req_i         (inval_req_i),
       .inval_done_o        (inval_done_o),
       .events_o            (events_o),
       .bank_push_o         (bank_push),
+      .bank_req_o          (bank_req),
       .bank_count_i        (bank_count),
       .bank_rd_valid_i     (rd_valid),
-      .bank_rd_port_i      (rd_port),
       .bank_rd_req_i       (rd_req),
       .bank_rd_ready_o     (rd_ready),
-      .use_port1_o         (use_port1),
-      .bank_ret_valid_o    (ret_valid),
       .bank_hit_valid_i    (hit_valid),
       .bank_hit_i          (hit),
       .bank_hit_ready_o    (hit_ready),
@@ -114,7 +113,11 @@ module abx_feature_cache
       .bank_ev_nonalloc_i  (ev_nonalloc)
   );
 
+  // fill returns go straight to every bank, which picks its own by the bank field
+  assign ret_valid = fill_rsp_valid_i & PortMask;
+
   for (genvar p = 0; p < 2; p++) begin : g_ret
+    assign ret_bank[p] = fill_rsp_i[p].dest[MshrW+:BankW];
     assign ret_mshr[p] = fill_rsp_i[p].dest[MshrW-1:0];
     assign ret_data[p] = fill_rsp_i[p].data;
     assign ret_err[p]  = fill_rsp_i[p].err;
@@ -128,15 +131,13 @@ module abx_feature_cache
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .push_i         (bank_push[b]),
-        .push_req_i     (req_i),
+        .push_req_i     (bank_req),
         .queue_count_o  (bank_count[b]),
         .rd_valid_o     (rd_valid[b]),
-        .rd_port_o      (rd_port[b]),
         .rd_req_o       (rd_req[b]),
         .rd_ready_i     (rd_ready[b]),
-        .use_port1_i    (use_port1),
-        .drain_i        (port1_drain_i),
-        .ret_valid_i    (ret_valid[b]),
+        .ret_valid_i    (ret_valid),
+        .ret_bank_i     (ret_bank),
         .ret_mshr_i     (ret_mshr),
         .ret_data_i     (ret_data),
         .ret_err_i      (ret_err),
@@ -157,14 +158,11 @@ module abx_feature_cache
   end
 
   // checks
-  for (genvar p = 0; p < 2; p++) begin : g_ret_checks
-    logic [Banks-1:0] routed;
-
-    for (genvar b = 0; b < Banks; b++) begin : g_routed
-      assign routed[b] = ret_valid[b][p];
-    end
-
-    `ABX_ASSERT_NEVER(ReturnToTwoBanks, !$onehot0(routed))
+  for (genvar p = 0; p < 2; p++) begin : g_port_checks
+    `ABX_ASSERT_IMPLIES(FillReturnTagged, fill_rsp_valid_i[p], fill_rsp_i[p].dest[FeatDestW-1])
   end
+  `ABX_ASSERT_NEVER(
+      TwoFillsOneMshr,
+      &fill_rsp_valid_i && fill_rsp_i[0].dest[MshrW+BankW-1:0] == fill_rsp_i[1].dest[MshrW+BankW-1:0])
 
 endmodule

@@ -22,14 +22,12 @@ module abx_feature_cache_bank
 
     // feature reads: MSHR fills and non-allocating reads
     output logic      rd_valid_o,
-    output logic      rd_port_o,
     output feat_req_t rd_req_o,
     input  logic      rd_ready_i,
-    input  logic      use_port1_i,
-    input  logic      drain_i,
 
-    // fill returns for this bank
+    // fill returns of both ports, taken where the bank matches
     input logic  [1:0]            ret_valid_i,
+    input logic  [1:0][BankW-1:0] ret_bank_i,
     input logic  [1:0][MshrW-1:0] ret_mshr_i,
     input line_t [1:0]            ret_data_i,
     input logic  [1:0]            ret_err_i,
@@ -47,7 +45,7 @@ module abx_feature_cache_bank
     input  logic clear_i,
     output logic idle_o,
 
-    // decisions, one strobe each
+    // decisions, one strobe each, a cycle after the decision
     output logic ev_hit_o,
     output logic ev_miss_o,
     output logic ev_merge_o,
@@ -102,6 +100,13 @@ module abx_feature_cache_bank
     way[0] = bits[3+way[2:1]];
     return way;
   endfunction
+
+  // fill returns for this bank
+  logic [1:0] ret_own;
+
+  for (genvar p = 0; p < 2; p++) begin : g_ret_own
+    assign ret_own[p] = ret_valid_i[p] && ret_bank_i[p] == BankW'(Bank);
+  end
 
   // request queue
   logic queue_valid;
@@ -206,7 +211,7 @@ module abx_feature_cache_bank
       .target_i       (s2_req_q.entry),
       .held_valid_i   (s2_valid_q && s2_saw_q),
       .held_mshr_i    (s2_seen_q),
-      .ret_valid_i    (ret_valid_i),
+      .ret_valid_i    (ret_own),
       .ret_mshr_i     (ret_mshr_i),
       .ret_data_i     (ret_data_i),
       .ret_err_i      (ret_err_i),
@@ -428,25 +433,7 @@ module abx_feature_cache_bank
   end
 
   // stage 3 reads
-  logic rd_odd;
-  logic rd_hold;
-  logic rd_shown_q;
-
-  // an odd read would change port at a port-1 change, so it waits while one is
-  // pending. a read already presented keeps its port and payload until taken.
-  assign rd_odd = s3_op_q == OP_MISS ? Bank % 2 == 1 : s3_req_q.entry[0];
-  assign rd_hold = drain_i && rd_odd && !rd_shown_q;
-  assign rd_valid_o = s3_valid_q && s3_op_q != OP_HIT && !rd_hold;
-  assign rd_port_o = use_port1_i && rd_odd;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_shown_q <= 1'b0;
-    end else begin
-      rd_shown_q <= rd_valid_o && !rd_ready_i;
-    end
-  end
-
+  assign rd_valid_o = s3_valid_q && s3_op_q != OP_HIT;
   assign rd_req_o.addr = {s3_req_q.addr[AddrW-1:OffsetW], OffsetW'(0)};
   assign rd_req_o.dest = s3_op_q == OP_MISS ? {1'b1, (FeatDestW - 1 - BankW - MshrW)'(0), BankW'(Bank),
                                                s3_mshr_q} : {1'b0, s3_req_q.entry};
@@ -477,10 +464,20 @@ module abx_feature_cache_bank
   assign idle_o = queue_count_o == '0 && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q
       && hit_count == '0 && mshr_idle;
 
-  assign ev_hit_o = s2_decide && go_hit;
-  assign ev_miss_o = alloc;
-  assign ev_merge_o = merge;
-  assign ev_nonalloc_o = s2_decide && go_nonalloc;
+  // events leave from flops, because the decision depends on rd_ready_i late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_hit_o      <= 1'b0;
+      ev_miss_o     <= 1'b0;
+      ev_merge_o    <= 1'b0;
+      ev_nonalloc_o <= 1'b0;
+    end else begin
+      ev_hit_o      <= s2_decide && go_hit;
+      ev_miss_o     <= alloc;
+      ev_merge_o    <= merge;
+      ev_nonalloc_o <= s2_decide && go_nonalloc;
+    end
+  end
 
   // checks
   `ABX_ASSERT_NEVER(HitQueueOverflow, s4_valid_q && !hit_push_ready)
@@ -489,8 +486,7 @@ module abx_feature_cache_bank
   `ABX_ASSERT_IMPLIES(OneHitWay, s2_valid_q, $onehot0(s2_hits))
   `ABX_ASSERT_IMPLIES(ClearWhenIdle, clear_i, idle_o)
   `ABX_ASSERT_IMPLIES(ReplayHasRoom, replay, !s1_valid_q || s1_advance)
-  `ABX_ASSERT_HANDSHAKE(ReadStable, rd_valid_o, rd_ready_i, {rd_port_o, rd_req_o})
-  `ABX_ASSERT_NEVER(OddReadDuringDrain, rd_valid_o && drain_i && rd_odd && !rd_shown_q)
+  `ABX_ASSERT_HANDSHAKE(ReadStable, rd_valid_o, rd_ready_i, rd_req_o)
   for (genvar c = 0; c < CacheLanes; c++) begin : g_lane_checks
     `ABX_ASSERT_IMPLIES(LaneBank, push_i[c], push_req_i[c].addr[OffsetW+:BankW] == BankW'(Bank))
   end

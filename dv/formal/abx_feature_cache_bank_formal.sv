@@ -11,8 +11,6 @@ module abx_feature_cache_bank_formal
     input logic [CacheLanes-1:0]               push_entry_i,
 
     input logic rd_ready_i,
-    input logic use_port1_i,
-    input logic drain_i,
 
     input logic [1:0]      ret_valid_i,
     input logic [1:0][2:0] ret_mshr_i,
@@ -100,7 +98,6 @@ module abx_feature_cache_bank_formal
 
   // fill returns only for fill reads in flight, with the line's data
   logic rd_valid;
-  logic rd_port;
   feat_req_t rd_req;
   logic [Mshrs-1:0] fill_out_q;
   line_t_h [Mshrs-1:0] fill_line_q;
@@ -137,12 +134,10 @@ module abx_feature_cache_bank_formal
       .push_req_i     (push_req),
       .queue_count_o  (queue_count),
       .rd_valid_o     (rd_valid),
-      .rd_port_o      (rd_port),
       .rd_req_o       (rd_req),
       .rd_ready_i     (rd_ready_i),
-      .use_port1_i    (use_port1_i),
-      .drain_i        (drain_i),
       .ret_valid_i    (ret_valid_i),
+      .ret_bank_i     ('0),
       .ret_mshr_i     (ret_mshr_i),
       .ret_data_i     (ret_data),
       .ret_err_i      (ret_err_i),
@@ -346,7 +341,7 @@ module abx_feature_cache_bank_formal
   // errored fill reaches a target. memory and the reorder buffer never wait
   // here, which only shortens the search for these traces.
   always_comb begin
-    assume (rd_ready_i && hit_ready_i && deliver_ready_i && !drain_i);
+    assume (rd_ready_i && hit_ready_i && deliver_ready_i);
     if (rst_ni) begin
       cover (alloc_total_q > 4'(Mshrs));
       cover (evicted_q);

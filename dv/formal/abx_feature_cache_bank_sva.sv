@@ -170,7 +170,7 @@ bind abx_feature_cache_bank abx_feature_cache_bank_sva u_bank_sva (
     .rd_valid_o     (rd_valid_o),
     .rd_req_o       (rd_req_o),
     .rd_ready_i     (rd_ready_i),
-    .ret_valid_i    (ret_valid_i),
+    .ret_valid_i    (ret_own),
     .ret_mshr_i     (ret_mshr_i),
     .ret_data_i     (ret_data_i),
     .ret_err_i      (ret_err_i),

@@ -232,7 +232,9 @@ async def test_c8_invalidate(dut):
     assert not any(bench.inval_done_log[start:]), "done rose while a miss was outstanding"
     bench.hold_lines.clear()
     await bench.drain()
-    assert bench.inval_done_log[-1] == 1, "invalidate never completed"
+    # done is a strobe in the cycle of the clear
+    await wait_for(bench, lambda: any(bench.inval_done_log[start:]), what="the invalidate")
+    assert sum(bench.inval_done_log[start:]) == 1, "invalidate completed more than once"
     # the memory changes behind the cache; after the clear both lines are read anew
     bench.version = 1
     reads_before = len(bench.read_log)
