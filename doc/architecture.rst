@@ -225,8 +225,8 @@ Channels
      - every cycle
    * - ``inval_req``, ``inval_done``
      - command processor, cache
-     - invalidate handshake
-     - level
+     - invalidate request, clear done
+     - one-cycle strobes
    * - ``port1_enable``, ``port1_active``, ``feat_idle``
      - command processor, gather issue, ports
      - port-1 request, setting in force, port idle
@@ -432,9 +432,9 @@ Feature cache
 The cache has 8 banks selected by line address bits 8:6, each with 8 ways of
 64-byte lines, pseudo-LRU replacement and 8 MSHRs of 8 targets. At 128 KB a
 bank holds 256 lines in 32 sets with a 34-bit tag, and at 32 KB it holds
-64 lines in 8 sets with a 36-bit tag. Gather places up to four requests per cycle into
-two-entry lane buffers, from which up to four per cycle enter four-entry
-queues, one per bank. Each bank pipeline has four stages:
+64 lines in 8 sets with a 36-bit tag. Gather places up to four requests per
+cycle into two-entry lane buffers, from which up to four per cycle enter
+four-entry queues, one per bank. Each bank pipeline has four stages:
 
 1. tag and MSHR lookup;
 2. hit, miss or merge decision and way choice, pseudo-LRU update;
@@ -445,10 +445,10 @@ queues, one per bank. Each bank pipeline has four stages:
 The banks sit in eight instances of one module, and the lane buffers, bank
 queue accounting, read slots, port arbiters, source buffers, switch,
 invalidate and event counts sit in one core module, so that a bank and the
-core can each be laid out alone. Every signal between the core and a bank,
-and every port of the cache, is driven from a flop or ends in one on at
-least one side of the boundary. The flops below were added for that reason,
-and each costs the latency given.
+core can each be laid out alone. Neither module has a path from an input
+port to an output port within one cycle, as the port budgets require (see
+Layout constraints in Abbeyleix-GNN Implementation). The flops below were
+added for that reason, and each costs the latency given.
 
 .. list-table::
    :header-rows: 1
@@ -464,8 +464,8 @@ and each costs the latency given.
    * - bank queue accounting
      - none
      - the core counts each bank queue as the bank's count of the last
-       cycle plus its own pushes since, which may run one pop ahead of the
-       queue, so a bank can lose one of its four entries for a cycle
+       cycle plus its own pushes since, so for one cycle after a pop the
+       count is one entry high and that entry stays unused
    * - read slot, one per bank
      - 1 cycle on every fill and non-allocating read
      - a slot takes a read only while empty, so a bank issues at most one
@@ -633,8 +633,8 @@ from the first BVALID cycle, which is the latest cycle that the bound
 allows.
 
 While the change waits for its drain point, a bank whose read slot holds
-back a read stops once its stage 3 holds a further read. Its stages 1 to 3 take nothing further, hits included, and its
-fill writes wait. Fills of the bank that return meanwhile are written into
+back a read stops once its stage 3 holds a further read. Its stages 1 to 3
+take nothing further, hits included, and its fill writes wait. Fills of the bank that return meanwhile are written into
 their MSHRs' line data, which take a return from each port in every cycle,
 and stay there as returned fill data not yet written, at most one per MSHR
 of the bank. No return is stalled. Requests for the stopped bank collect in
@@ -1156,9 +1156,24 @@ its unit. Pipeline and holding registers are not listed.
      - 64 x 10
      - 1 read, 1 write
      - unit
+   * - lane buffer, per lane (4)
+     - feature cache
+     - 2 x 60
+     - 1 read, 1 write
+     - queue
    * - hit queue, per bank (8)
      - feature cache
      - 4 x 523
+     - 1 read, 1 write
+     - queue
+   * - read slot, per bank (8)
+     - feature cache
+     - 1 x 59
+     - 1 read, 1 write
+     - unit
+   * - source buffer, per hit queue and fill delivery (16)
+     - feature cache
+     - 2 x 523
      - 1 read, 1 write
      - queue
    * - reorder write queue, per bank (8)
