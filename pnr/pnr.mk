@@ -25,7 +25,8 @@ PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -G
 PNR_CLOCK_LATENCY ?= 400
 PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
-PNR_CLOCK_LATENCY_feature_cache_bank ?= 290
+PNR_CLOCK_LATENCY_feature_cache_bank ?= 170
+PNR_CLOCK_LATENCY_feature_cache_core ?= 450
 
 # copies of each unit in the default top, one unless given
 PNR_COPIES_feature_cache_bank := 8
