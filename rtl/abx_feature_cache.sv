@@ -30,7 +30,7 @@ module abx_feature_cache
     output rob_write_t [CacheBanks-1:0] rob_wr_o,
 
     input  logic       port1_active_i,
-    input  logic       port1_drain_i,
+    input  logic       port1_enable_i,
     output logic [1:0] rd_busy_o,
 
     input  logic inval_req_i,
@@ -87,7 +87,7 @@ module abx_feature_cache
       .rob_wr_ready_i      (rob_wr_ready_i),
       .rob_wr_o            (rob_wr_o),
       .port1_active_i      (port1_active_i),
-      .port1_drain_i       (port1_drain_i),
+      .port1_enable_i      (port1_enable_i),
       .rd_busy_o           (rd_busy_o),
       .inval_req_i         (inval_req_i),
       .inval_done_o        (inval_done_o),

@@ -27,7 +27,7 @@ module abx_feature_cache_core
     output rob_write_t [CacheBanks-1:0] rob_wr_o,
 
     input  logic       port1_active_i,
-    input  logic       port1_drain_i,
+    input  logic       port1_enable_i,
     output logic [1:0] rd_busy_o,
 
     input  logic inval_req_i,
@@ -164,6 +164,7 @@ module abx_feature_cache_core
   logic [Banks-1:0] slot_full_q;
   feat_req_t [Banks-1:0] slot_q;
   logic [Banks-1:0] shown_q;
+  logic drain;
   logic drain_q;
   logic use_port1;
   logic use_port1_q;
@@ -178,6 +179,12 @@ module abx_feature_cache_core
   endfunction
 
   assign use_port1 = FeatPorts > 1 && port1_active_i;
+
+  // a port-1 change is pending from the cycle the CTRL write takes effect.
+  // it is formed here from the two flops rather than taken from gather, whose
+  // own copy is a cycle later, so that the slots still hold by the first BVALID
+  // cycle.
+  assign drain = FeatPorts > 1 && port1_enable_i != port1_active_i;
   assign bank_rd_ready_o = ~slot_full_q;
   assign load = bank_rd_valid_i & ~slot_full_q;
 
@@ -252,7 +259,7 @@ module abx_feature_cache_core
       end
       slot_full_q <= (slot_full_q & ~taken) | load;
       shown_q     <= eligible & ~taken;
-      drain_q     <= port1_drain_i;
+      drain_q     <= drain;
       use_port1_q <= use_port1;
     end
   end
@@ -281,10 +288,10 @@ module abx_feature_cache_core
       full_next  = (slot_full_q[b] && !taken[b]) || load[b];
       shown_next = eligible[b] && !taken[b];
       odd_next   = load[b] ? odd_of(bank_rd_req_i[b]) : slot_odd[b];
-      if (full_next && !(port1_drain_i && odd_next && !shown_next)) begin
+      if (full_next && !(drain && odd_next && !shown_next)) begin
         if (!odd_next) begin
           busy[0] = 1'b1;
-        end else if (port1_drain_i) begin
+        end else if (drain) begin
           busy = 2'b11;
         end else begin
           busy[use_port1] = 1'b1;

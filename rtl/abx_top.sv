@@ -586,7 +586,7 @@ module abx_top
         .rob_wr_ready_i  (cache_wr_ready),
         .rob_wr_o        (cache_wr),
         .port1_active_i  (port1_active),
-        .port1_drain_i   (port1_drain),
+        .port1_enable_i  (port1_enable),
         .rd_busy_o       (cache_busy),
         .inval_req_i     (inval_req),
         .inval_done_o    (inval_done),

@@ -122,7 +122,7 @@ class CacheBench:
         dut.fill_rsp_err_i.value = 0
         dut.rob_wr_ready_i.value = 0
         dut.port1_active_i.value = 1
-        dut.port1_drain_i.value = 0
+        dut.port1_enable_i.value = 1
         dut.inval_req_i.value = 0
 
     def fail(self, text):
@@ -135,11 +135,6 @@ class CacheBench:
 
     def use_port1(self):
         return self.feat_ports > 1 and self.port1_active
-
-    def draining(self):
-        # the port-1 drain of gather issue: a change waits for its drain point
-        enable = self.port1_active if self.port1_enable is None else self.port1_enable
-        return self.feat_ports > 1 and enable != self.port1_active
 
     def submit(self, line, lane=None):
         if not self.free_entries:
@@ -219,8 +214,9 @@ class CacheBench:
                 rob_ready |= 1 << b
         dut.rob_wr_ready_i.value = rob_ready
         dut.port1_active_i.value = self.port1_active
-        drain = self.draining()
-        dut.port1_drain_i.value = int(drain)
+        enable = self.port1_active if self.port1_enable is None else self.port1_enable
+        dut.port1_enable_i.value = int(enable)
+        drain = self.feat_ports > 1 and enable != self.port1_active
         dut.inval_req_i.value = int(self.inval_pulse)
         self.inval_pulse = False
 
