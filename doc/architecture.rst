@@ -678,9 +678,13 @@ group, a multiple of 8 bytes, as the beat leaves the two-beat queue.
 
 The retire beat is registered as it is accepted, together with the row
 length, input format, row slot and grouping (filled, packed or neither) of
-each lane's job, and the intake logic works from that register. Each lane
-forms its piece's place for every free row that the scan can hand it, so the
-scan's result only selects. The register and the queue behind it hold three beats,
+each lane's job, and the intake logic works from that register. Each lane's
+row moves are decoded before the register as well. For every free row before
+the lane they give the free row after it (one-hot) and, for a packed node,
+the row that the piece takes and whether it completes or breaks the group.
+Behind the register only the scan over these maps and the final selects
+remain. Each lane forms its piece's place for every free row that the scan
+can hand it, so the scan's result only selects. The register and the queue behind it hold three beats,
 so the retire ready is formed from flops and still takes a beat in every
 cycle in which the queue's head leaves. Every output of unpack comes from a
 flop. The register, the per-lane conversion (``abx_unpack_lane``), the row

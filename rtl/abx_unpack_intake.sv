@@ -21,22 +21,184 @@ module abx_unpack_intake
 
   localparam int unsigned Width = RetireWidth;
 
+  localparam int unsigned Rows = MaxRowsPerGroup;
+  localparam int unsigned ScanLevels = $clog2(Width);
+
   // the retire beat and its jobs' fields wait one cycle in a register, so
-  // that no retire or context input reaches the placement logic. the row slot
-  // and the grouping of each lane's job are decoded before the register,
-  // where the inputs leave time to spare.
+  // that no retire or context input reaches the placement logic. the row slot,
+  // the grouping of each lane's job and each lane's row moves are decoded
+  // before the register, where the inputs leave time to spare, so that only
+  // the scan and the final selects follow it.
   typedef struct packed {
     logic [RowLenW-1:0] row_len;
     in_fmt_e in_fmt;
     logic [5:0] row_slot;
+    logic [2:0] rows_case;  // 2, 4 or 8 rows a group, one-hot
     logic fill;
     logic pack;
   } lane_ctx_t;
+
+  // free row after a lane for each free row before it, one-hot, so that
+  // the scan composes maps with and-or terms and no decoder
+  typedef logic [Rows-1:0] row_hot_t;
+  typedef row_hot_t [Rows-1:0] row_map_t;
+
+  // for each free row before the lane: the free row after it and, for packed
+  // nodes, the row it takes and whether it completes or breaks the group
+  typedef struct packed {
+    row_map_t next_row;
+    logic [Rows-1:0][2:0] pack_row;
+    logic [Rows-1:0] pack_completes;
+    logic [Rows-1:0] pack_breaks;
+  } lane_moves_t;
+
+  // max and min rows take the next free row, whatever their node
+  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
+    unique case (row_slot)
+      6'd8: return 3'd7;
+      6'd16: return 3'd3;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
+  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
+    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
+  endfunction
+
+  // block of r rows, r from 1 to k
+  function automatic logic [3:0] block_of(input logic [3:0] rows);
+    if (rows <= 4'd2) return 4'd2;
+    if (rows <= 4'd4) return 4'd4;
+    return 4'd8;
+  endfunction
+
+  function automatic logic [3:0] round_up(input logic [3:0] position, input logic [3:0] block);
+    return (position + block - 4'd1) & ~(block - 4'd1);
+  endfunction
+
+  // a packed node starts at the next multiple of its first block and, at its end, moves the
+  // free row to the end of its last block; a node that does not fit breaks the group
+  typedef struct packed {
+    row_hot_t next_row;
+    logic [2:0] pack_row;
+    logic completes;
+    logic breaks;
+  } row_move_t;
+
+  // first block of 2, 4 or 8 rows, or no node start
+  localparam int unsigned StartCases = 4;
+  // last block of 2, 4 or 8 rows, a last edge that does not end the node, or no last edge
+  localparam int unsigned StepCases = 5;
+
+  function automatic row_move_t pack_move(input int row, input int rows_log2, input int start,
+                                          input int step);
+    logic [3:0] rows;
+    logic [3:0] at;
+    logic [3:0] after;
+    row_move_t move;
+    rows = 4'd1 << rows_log2;
+    at = (start < 3) ? round_up(4'(row), 4'd2 << start) : 4'(row);
+    move.breaks = row != 0 && at >= rows;
+    if (at >= rows) begin
+      at = '0;
+    end
+    after = at;
+    if (step < 3) begin
+      after = round_up(at + 4'd1, 4'd2 << step);
+    end else if (step == 3) begin
+      after = at + 4'd1;
+    end
+    move.completes = step < 4 && after >= rows;
+    move.pack_row  = 3'(at);
+    move.next_row  = row_hot_t'(1) << ((after >= rows) ? 3'd0 : 3'(after));
+    return move;
+  endfunction
+
+  // a == b - 1 without a borrow chain: a ^ b must be a low mask that ends one
+  // bit above the trailing ones of a. b = 0 never matches, and no data entry has it.
+  function automatic logic is_before(input logic [31:0] value, input logic [31:0] next);
+    logic [31:0] differ;
+    differ = value ^ next;
+    return differ[0] && (value & differ) == (differ >> 1);
+  endfunction
+
+  // every move is a constant of the row count and the start and step cases, and
+  // the cases are formed for each row count, so that the late node end, degree
+  // and job fields only select among them
+  function automatic lane_moves_t moves_of(input logic valid, input retire_t entry,
+                                           input lane_ctx_t ctx);
+    lane_moves_t moves;
+    logic marker;
+    logic node_start;
+    logic node_end;
+    logic edge_last;
+    logic [31:0] degree;
+    logic [2:0][StartCases-1:0] start_case;
+    logic [2:0][StepCases-1:0] step_case;
+
+    marker = entry.meta.kind == ENT_MARKER;
+    edge_last = entry.meta.edge_last;
+    node_start = entry.meta.edge_first && entry.meta.pos == '0;
+    node_end = edge_last && is_before(entry.meta.pos, entry.info.degree);
+    degree = entry.info.degree;
+
+    for (int r = 0; r < 3; r++) begin
+      logic [3:0] rows;
+      logic [3:0] start_block;
+      logic [3:0] end_block;
+      logic [3:0] last_rows;
+      rows = 4'd2 << r;
+      last_rows = 4'((degree - 32'd1) & 32'(rows - 4'd1)) + 4'd1;
+      start_block = (degree > 32'(rows >> 1)) ? rows : block_of(4'(degree));
+      // a node of more than eight groups adds its last group into a used partial, so it
+      // shares no group
+      end_block = (degree > (32'(rows) << 3)) ? rows : block_of(last_rows);
+      for (int block = 0; block < 3; block++) begin
+        start_case[r][block] = node_start && start_block == 4'd2 << block;
+        step_case[r][block]  = node_end && end_block == 4'd2 << block;
+      end
+      start_case[r][3] = !node_start;
+      step_case[r][3]  = edge_last && !node_end;
+      step_case[r][4]  = !edge_last;
+    end
+
+    for (int x = 0; x < Rows; x++) begin
+      row_move_t move;
+      move = '0;
+      for (int r = 0; r < 3; r++) begin
+        for (int start = 0; start < StartCases; start++) begin
+          for (int step = 0; step < StepCases; step++) begin
+            if (ctx.rows_case[r] && start_case[r][start] && step_case[r][step]) begin
+              move |= pack_move(x, r + 1, start, step);
+            end
+          end
+        end
+      end
+      moves.pack_breaks[x] = move.breaks;
+      moves.pack_completes[x] = move.completes;
+      moves.pack_row[x] = move.pack_row;
+      moves.next_row[x] = move.next_row;
+      if (!valid || !ctx.pack) begin
+        moves.next_row[x] = row_hot_t'(1) << x;
+      end
+      if (valid && marker) begin
+        moves.next_row[x] = row_hot_t'(1);
+      end else if (valid && ctx.fill && edge_last) begin
+        moves.next_row[x] = '0;
+        for (int r = 0; r < 3; r++) begin
+          moves.next_row[x] |= ctx.rows_case[r] ? row_hot_t'(1) << ((x + 1) % (2 << r)) : '0;
+        end
+      end
+    end
+    return moves;
+  endfunction
 
   logic stage_valid_q;
   logic [Width-1:0] stage_lanes_q;
   retire_t [Width-1:0] stage_q;
   lane_ctx_t [Width-1:0] stage_ctx_q;
+  lane_moves_t [Width-1:0] stage_moves_q;
   logic accept;
   logic push;
 
@@ -52,19 +214,33 @@ module abx_unpack_intake
     end
   end
 
+  // each job's fields are decoded before the tag selects them, so that the
+  // late tag meets only the select
+  lane_ctx_t [NumJobs-1:0] job_lane_ctx;
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      logic [5:0] row_slot;
+      row_slot = row_slot_of(job_ctx_i[j].row_len);
+      job_lane_ctx[j].row_len = job_ctx_i[j].row_len;
+      job_lane_ctx[j].in_fmt = job_ctx_i[j].in_fmt;
+      job_lane_ctx[j].row_slot = row_slot;
+      job_lane_ctx[j].rows_case = {
+        row_slot == 6'd8, row_slot == 6'd16, row_slot != 6'd8 && row_slot != 6'd16
+      };
+      job_lane_ctx[j].fill = fills_groups(row_slot, job_ctx_i[j].op);
+      job_lane_ctx[j].pack = packs_groups(row_slot, job_ctx_i[j].op);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       stage_q <= retire_i;
       for (int i = 0; i < Width; i++) begin
-        job_ctx_t ctx;
-        ctx = job_ctx_i[retire_i[i].info.tag];
-        stage_ctx_q[i] <= '{
-            row_len: ctx.row_len,
-            in_fmt: ctx.in_fmt,
-            row_slot: row_slot_of(ctx.row_len),
-            fill: fills_groups(row_slot_of(ctx.row_len), ctx.op),
-            pack: packs_groups(row_slot_of(ctx.row_len), ctx.op)
-        };
+        stage_ctx_q[i] <= job_lane_ctx[retire_i[i].info.tag];
+        stage_moves_q[i] <= moves_of(
+            retire_valid_i[i], retire_i[i], job_lane_ctx[retire_i[i].info.tag]
+        );
       end
     end
   end
@@ -116,103 +292,39 @@ module abx_unpack_intake
     );
   end
 
-  // max and min rows take the next free row, whatever their node
-  function automatic logic [2:0] last_row_of(input logic [5:0] row_slot);
-    unique case (row_slot)
-      6'd8: return 3'd7;
-      6'd16: return 3'd3;
-      default: return 3'd1;
-    endcase
-  endfunction
-
-  // sums of 8 and 16-lane rows share groups in aligned blocks of at least two rows
-  function automatic logic packs_groups(input logic [5:0] row_slot, input op_e op);
-    return (row_slot == 6'd8 || row_slot == 6'd16) && (op == OP_SUM || op == OP_WSUM || op == OP_MEAN);
-  endfunction
-
-  // block of r rows, r from 1 to k
-  function automatic logic [3:0] block_of(input logic [3:0] rows);
-    if (rows <= 4'd2) return 4'd2;
-    if (rows <= 4'd4) return 4'd4;
-    return 4'd8;
-  endfunction
-
-  function automatic logic [3:0] round_up(input logic [3:0] position, input logic [3:0] block);
-    return (position + block - 4'd1) & ~(block - 4'd1);
-  endfunction
-
-  // filled rows are placed at intake, so the group logic sees final rows
-  localparam int unsigned Rows = MaxRowsPerGroup;
-  localparam int unsigned ScanLevels = $clog2(Width);
-
-  typedef logic [Rows-1:0][2:0] row_map_t;
-
   // row count after a lane as a map of the count before it, so that the lanes
   // combine in a log tree instead of a chain
+  function automatic row_hot_t then_row(input row_hot_t first, input row_map_t second);
+    row_hot_t row;
+    row = '0;
+    for (int y = 0; y < Rows; y++) begin
+      row |= first[y] ? second[y] : '0;
+    end
+    return row;
+  endfunction
+
   function automatic row_map_t then_map(input row_map_t first, input row_map_t second);
     row_map_t both;
     for (int x = 0; x < Rows; x++) begin
-      both[x] = second[first[x]];
+      both[x] = then_row(first[x], second);
     end
     return both;
   endfunction
 
+  // filled rows are placed at intake, so the group logic sees final rows
   piece_t [Width-1:0] placed;
-  logic [2:0] fill_q;
-  logic [2:0] fill_after;
-  row_map_t [Width-1:0] lane_map;
+  row_hot_t fill_q;
+  row_hot_t fill_after;
   row_map_t [Width-1:0] upto_map;
-  logic [Width-1:0][2:0] filled;
+  row_hot_t [Width-1:0] filled;
 
-  // a packed node starts at the next multiple of its first block and, at its end, moves the
-  // free row to the end of its last block; a node that does not fit breaks the group
-  row_map_t [Width-1:0] pack_row;
-  logic [Width-1:0][Rows-1:0] pack_completes;
-  logic [Width-1:0][Rows-1:0] pack_breaks;
-
+  // the free row before the beat enters the scan as lane 0's map, one that
+  // sends every row to it, and lane i takes the map of lane i - 1
   always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      logic [ 3:0] rows;
-      logic [ 3:0] start_block;
-      logic [ 3:0] end_block;
-      logic [ 3:0] last_rows;
-      logic [31:0] degree;
-      rows = 4'(last_row_of(incoming[i].row_slot)) + 4'd1;
-      degree = incoming[i].info.degree;
-      last_rows = 4'((degree - 32'd1) & 32'(rows - 4'd1)) + 4'd1;
-      start_block = (degree > 32'(rows >> 1)) ? rows : block_of(4'(degree));
-      // a node of more than eight groups adds its last group into a used partial, so it
-      // shares no group
-      end_block = (degree > (32'(rows) << 3)) ? rows : block_of(last_rows);
-      for (int x = 0; x < Rows; x++) begin
-        logic [3:0] at;
-        logic [3:0] after;
-        at = incoming[i].node_start ? round_up(4'(x), start_block) : 4'(x);
-        pack_breaks[i][x] = x != 0 && at >= rows;
-        if (at >= rows) begin
-          at = '0;
-        end
-        after = at;
-        if (incoming[i].edge_last) begin
-          after = incoming[i].node_end ? round_up(at + 4'd1, end_block) : at + 4'd1;
-        end
-        pack_completes[i][x] = incoming[i].edge_last && after >= rows;
-        pack_row[i][x] = 3'(at);
-        lane_map[i][x] = (after >= rows) ? 3'd0 : 3'(after);
-        if (!stage_lanes_q[i] || !incoming[i].pack) begin
-          lane_map[i][x] = 3'(x);
-        end
-        if (stage_lanes_q[i] && incoming[i].marker) begin
-          lane_map[i][x] = '0;
-        end else if (stage_lanes_q[i] && incoming[i].fill && incoming[i].edge_last) begin
-          lane_map[i][x] = (3'(x) + 3'd1) & last_row_of(incoming[i].row_slot);
-        end
-      end
+    upto_map[0] = {Rows{fill_q}};
+    for (int i = 1; i < Width; i++) begin
+      upto_map[i] = stage_moves_q[i-1].next_row;
     end
-  end
-
-  always_comb begin
-    upto_map = lane_map;
     for (int level = 0; level < ScanLevels; level++) begin
       row_map_t [Width-1:0] below;
       below = upto_map;
@@ -222,11 +334,10 @@ module abx_unpack_intake
         end
       end
     end
-    filled[0] = fill_q;
-    for (int i = 1; i < Width; i++) begin
-      filled[i] = upto_map[i-1][fill_q];
+    for (int i = 0; i < Width; i++) begin
+      filled[i] = upto_map[i][0];
     end
-    fill_after = upto_map[Width-1][fill_q];
+    fill_after = then_row(filled[Width-1], stage_moves_q[Width-1].next_row);
   end
 
   // where a short row's piece sits in its group
@@ -270,23 +381,28 @@ module abx_unpack_intake
     placed = incoming;
     for (int i = 0; i < Width; i++) begin
       row_place_t [Rows-1:0] places;
+      row_place_t place;
       for (int x = 0; x < Rows; x++) begin
         if (incoming[i].pack) begin
-          places[x] = place_at(incoming[i], pack_row[i][x], stage_q[i].meta);
-          places[x].completes = pack_completes[i][x];
-          places[x].breaks = pack_breaks[i][x];
+          places[x] = place_at(incoming[i], stage_moves_q[i].pack_row[x], stage_q[i].meta);
+          places[x].completes = stage_moves_q[i].pack_completes[x];
+          places[x].breaks = stage_moves_q[i].pack_breaks[x];
         end else begin
           places[x] = place_at(incoming[i], 3'(x), stage_q[i].meta);
           places[x].completes = incoming[i].edge_last && 3'(x) == last_row_of(incoming[i].row_slot);
         end
       end
+      place = '0;
+      for (int x = 0; x < Rows; x++) begin
+        place |= filled[i][x] ? places[x] : '0;
+      end
       if (stage_lanes_q[i] && !incoming[i].marker && (incoming[i].fill || incoming[i].pack)) begin
-        placed[i].start = places[filled[i]].start;
-        placed[i].head_end = places[filled[i]].head_end;
-        placed[i].word_shift = places[filled[i]].word_shift;
-        placed[i].row_index = places[filled[i]].row_index;
-        placed[i].completes = places[filled[i]].completes;
-        placed[i].breaks = places[filled[i]].breaks;
+        placed[i].start = place.start;
+        placed[i].head_end = place.head_end;
+        placed[i].word_shift = place.word_shift;
+        placed[i].row_index = place.row_index;
+        placed[i].completes = place.completes;
+        placed[i].breaks = place.breaks;
         if (incoming[i].fill) begin
           placed[i].group = '0;
         end
@@ -323,7 +439,7 @@ module abx_unpack_intake
       queue_wr_q <= 1'b0;
       queue_rd_q <= 1'b0;
       queue_count_q <= '0;
-      fill_q <= '0;
+      fill_q <= row_hot_t'(1);
     end else begin
       if (push) begin
         queue_valid_q[queue_wr_q] <= stage_lanes_q;
@@ -351,5 +467,6 @@ module abx_unpack_intake
   `ABX_ASSERT_NEVER(QueueOverflow, queue_count_q == 2'd3)
   `ABX_ASSERT_NEVER(StageOverwritten, accept && stage_valid_q && !push)
   `ABX_ASSERT_NEVER(PopEmpty, pop_i && queue_count_q == '0)
+  `ABX_ASSERT(FillRowOneHot, $onehot(fill_q))
 
 endmodule
