@@ -157,7 +157,7 @@ Channels
    * - ``slot_info``
      - walker, reorder
      - ``slot_info_t`` for one slot
-     - valid only, written when the slot is handed out
+     - valid only, one cycle after the slot is handed out
    * - ``slot_free`` (8)
      - reorder, walker
      - slots whose last entry retired
@@ -309,8 +309,13 @@ length needs only one free slot to continue. At its first split a hub keeps
 its end pointer and the start and bound of its next segment, so the segments
 after the first are formed without reading the pointer window. Each job
 splits its hubs by the threshold in force when its start was accepted, which
-the walker keeps per job tag. On abort the walker stops
-reading pointers and issues one closing job end that also ends an open node.
+the walker keeps per job tag. The slot table entry (``slot_info``) leaves
+from flops one cycle after its slot is handed out, which is no later than
+the item leaves the output queue.
+
+The walker takes ``job_abort`` through a flop and acts on it one cycle after
+it rises. On abort the walker stops reading pointers and issues one closing
+job end that also ends an open node.
 The closing job end of a failed or aborted job waits until every pointer line
 the job requested has returned, and a window slot is freed only after its line
 has returned.

@@ -70,6 +70,19 @@ module abx_csr_walker
   logic [31:0] rc_count;
   logic [NumJobs-1:0][25:0] job_threshold;
 
+  // the abort is taken through a flop so that no output or pointer request
+  // waits on it. every unit keeps a tag's abort until the tag is freed, so
+  // acting a cycle later changes no outcome.
+  logic [NumJobs-1:0] job_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_abort_q <= '0;
+    end else begin
+      job_abort_q <= job_abort_i;
+    end
+  end
+
   // request side: the final pointer's line, then every line of the pointer range
   abx_csr_walker_request #(
       .BufLines     (BufLines),
@@ -78,7 +91,7 @@ module abx_csr_walker
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .job_ctx_i         (job_ctx_i),
-      .job_abort_i       (job_abort_i),
+      .job_abort_i       (job_abort_q),
       .job_start_valid_i (job_start_valid_i),
       .job_start_ready_o (job_start_ready_o),
       .job_start_tag_i   (job_start_tag_i),
@@ -104,11 +117,12 @@ module abx_csr_walker
       .count_o           (rc_count)
   );
 
-  // lines past the first pointer's line up to the final pointer's line
-  function automatic logic [28:0] line_span_of(input job_ctx_t ctx);
-    logic [32:0] words;
-    words = 33'(ctx.node_count) + 33'(first_word_of(ctx));
-    return words[32:4];
+  // lines past the first pointer's line up to the final pointer's line, as
+  // the line count of node_count and the carry of its low bits, added later
+  function automatic logic span_carry_of(input job_ctx_t ctx);
+    logic [4:0] words;
+    words = 5'(ctx.node_count[3:0]) + 5'(first_word_of(ctx));
+    return words[4];
   endfunction
 
   // line buffer, filled out of order by line and in order by beat
@@ -206,7 +220,7 @@ module abx_csr_walker
   ) u_open (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .job_abort_i       (job_abort_i),
+      .job_abort_i       (job_abort_q),
       .start_valid_i     (start_take),
       .start_ready_o     (open_ready),
       .start_tag_i       (start_tag),
@@ -261,6 +275,7 @@ module abx_csr_walker
   node_t c_err_node_q, c_err_node_d;
   logic c_fin_q, c_fin_d;
   logic [31:0] c_buf_left_q, c_buf_left_d;
+  logic c_span_carry_q, c_span_carry_d;
   logic [WordsPerLine-1:0][31:0] final_line_q;
   logic final_load;
   logic advance;
@@ -287,7 +302,7 @@ module abx_csr_walker
   assign c_ctx = job_ctx_i[c_tag_q];
   assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN || c_state_q == C_HOLD)
       && (c_err_q != ERR_NONE);
-  assign c_abort = job_abort_i[c_tag_q];
+  assign c_abort = job_abort_q[c_tag_q];
   // once the buffered stream lines are used up, the current line is the saved final one
   assign line_ready = c_fin_q || (&buf_valid_q[cons_slot]);
   assign line_err = !c_fin_q && buf_err_q[cons_slot];
@@ -340,6 +355,7 @@ module abx_csr_walker
     c_err_node_d = c_err_node_q;
     c_fin_d = c_fin_q;
     c_buf_left_d = c_buf_left_q;
+    c_span_carry_d = c_span_carry_q;
     final_load = 1'b0;
     advance = 1'b0;
     walk_ready = 1'b0;
@@ -368,7 +384,8 @@ module abx_csr_walker
           c_node_d = job_ctx_i[walk_tag].node_first;
           c_left_d = job_ctx_i[walk_tag].node_count;
           c_word_d = 4'(final_word_of(job_ctx_i[walk_tag]));
-          c_buf_left_d = 32'(line_span_of(job_ctx_i[walk_tag]));
+          c_buf_left_d = 32'(job_ctx_i[walk_tag].node_count[31:4]);
+          c_span_carry_d = span_carry_of(job_ctx_i[walk_tag]);
           if (job_ctx_i[walk_tag].invalid || job_ctx_i[walk_tag].fetch_error
               || job_ctx_i[walk_tag].node_count == '0) begin
             c_state_d = C_END;
@@ -387,7 +404,8 @@ module abx_csr_walker
           c_lines_d = c_lines_q + 32'd1;
           c_final_d = word_value;
           c_word_d = 4'(first_word_of(c_ctx));
-          c_fin_d = c_buf_left_q == '0;
+          c_buf_left_d = c_buf_left_q + 32'(c_span_carry_q);
+          c_fin_d = c_buf_left_q == '0 && !c_span_carry_q;
           if (line_err) begin
             fail = ERR_ROWPTR_READ;
           end else begin
@@ -587,6 +605,7 @@ module abx_csr_walker
       c_err_node_q <= '0;
       c_fin_q <= 1'b0;
       c_buf_left_q <= '0;
+      c_span_carry_q <= 1'b0;
     end else begin
       c_state_q <= c_state_d;
       c_tag_q <= c_tag_d;
@@ -608,6 +627,7 @@ module abx_csr_walker
       c_err_node_q <= c_err_node_d;
       c_fin_q <= c_fin_d;
       c_buf_left_q <= c_buf_left_d;
+      c_span_carry_q <= c_span_carry_d;
     end
   end
 
@@ -635,19 +655,35 @@ module abx_csr_walker
       .count_o     (unused_item_count)
   );
 
-  // the slot table entry is written as the slot is handed out
-  assign slot_info_valid_o = item_load;
-  assign slot_info_slot_o = item_d.slot;
+  // the slot table entry leaves one cycle after the slot is handed out, from
+  // flops, because the load decision comes late in the cycle
+  slot_info_t info_d;
+
   always_comb begin
-    slot_info_o = '0;
-    slot_info_o.kind = item_d.kind;
-    slot_info_o.tag = item_d.tag;
-    slot_info_o.node = item_d.node;
-    slot_info_o.degree = item_d.degree;
-    slot_info_o.zero_run = item_d.zero_run;
-    slot_info_o.seg_first = item_d.seg_first;
-    slot_info_o.seg_last = item_d.seg_last;
-    slot_info_o.err = item_d.err;
+    info_d = '0;
+    info_d.kind = item_d.kind;
+    info_d.tag = item_d.tag;
+    info_d.node = item_d.node;
+    info_d.degree = item_d.degree;
+    info_d.zero_run = item_d.zero_run;
+    info_d.seg_first = item_d.seg_first;
+    info_d.seg_last = item_d.seg_last;
+    info_d.err = item_d.err;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_info_valid_o <= 1'b0;
+    end else begin
+      slot_info_valid_o <= item_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_load) begin
+      slot_info_slot_o <= item_d.slot;
+      slot_info_o <= info_d;
+    end
   end
 
   assign events_o = '0;

@@ -16,6 +16,8 @@ JOB_CTX = [("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), (
 SLOT_ITEM = [("kind", 2), ("tag", 2), ("slot", 7), ("node", 32), ("degree", 32),
              ("edge_base", 32), ("seg_edges", 32), ("seg_pos", 32), ("zero_run", 32),
              ("seg_first", 1), ("seg_last", 1), ("err", 8)]
+SLOT_INFO = [("kind", 2), ("tag", 2), ("node", 32), ("degree", 32), ("zero_run", 32),
+             ("seg_first", 1), ("seg_last", 1), ("err", 8)]
 STREAM_OPEN = [("tag", 2), ("edge_first", 32), ("edge_end", 32), ("weighted", 1)]
 DESC_REQ = [("addr", 48), ("dest", 8)]
 
@@ -95,6 +97,7 @@ class Walker:
         self.lines = []
         self.hold = False
         self.thresholds = []
+        self.slot_table = {}
 
     def read_word(self, addr):
         return self.memory.get(addr, 0)
@@ -149,8 +152,15 @@ class Walker:
             dut.slot_free_valid_i.value = valid
             dut.slot_free_i.value = value
             await ReadOnly()
+            if int(dut.slot_info_valid_o.value):
+                self.slot_table[int(dut.slot_info_slot_o.value)] = unpack(
+                    SLOT_INFO, int(dut.slot_info_o.value))
             if int(dut.item_valid_o.value) and int(dut.item_ready_i.value):
                 item = unpack(SLOT_ITEM, int(dut.item_o.value))
+                # the slot table entry is written no later than the item leaves
+                info = self.slot_table.get(item["slot"])
+                assert info is not None and all(info[k] == item[k] for k in info), (
+                    f"slot {item['slot']}: table entry {info} for item {item}")
                 self.items.append(item)
                 self.ends += item["kind"] == ITEM_JOB_END
                 self.held.append([self.rng.randint(1, 40), item["slot"]])
