@@ -383,6 +383,8 @@ beat cut at each line end of the other stream would have held the rate to
 3.2.
 
 A stream of an aborted job, current or opened early, takes no further lines.
+The streamer takes ``job_abort`` through a flop and acts on it one cycle
+after it rises.
 A job end leaves the streamer only once every line of its streams has returned,
 so a record never passes an index or weight read of its job. The check looks
 at the lines in flight as of the previous cycle and at a pending demand miss

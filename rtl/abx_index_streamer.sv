@@ -37,6 +37,19 @@ module abx_index_streamer
 
   logic [PosW-1:0] distance;
 
+  // the abort is taken through a flop, because it fans out to every line of
+  // both windows. a tag keeps its abort until it is freed, so acting a cycle
+  // later changes no outcome.
+  logic [NumJobs-1:0] job_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_abort_q <= '0;
+    end else begin
+      job_abort_q <= job_abort_i;
+    end
+  end
+
   // stream records, in job order
   logic [Recs-1:0] rec_valid_q;
   logic [Recs-1:0][Streams-1:0] rec_busy_q;
@@ -184,7 +197,7 @@ module abx_index_streamer
   abx_index_streamer_lookup u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .job_abort_i    (job_abort_i),
+      .job_abort_i    (job_abort_q),
       .lines_valid_i  (lines_valid),
       .lines_ready_o  (lines_ready),
       .lines_beat_i   (lines_beat),
@@ -255,7 +268,7 @@ module abx_index_streamer
         .open_edge_first_i(so_i.edge_first),
         .open_edge_end_i  (so_i.edge_end),
         .rec_pop_o        (rec_pop[s]),
-        .job_abort_i      (job_abort_i),
+        .job_abort_i      (job_abort_q),
         .distance_i       (distance),
         .ld_valid_i       (lines_valid && lines_ready),
         .ld_rec_i         (lines_beat.rec),

@@ -68,9 +68,13 @@ module abx_index_streamer_beat
   logic bg_join;
   logic [2:0] bg_take;
   logic bg_join_done;
-  logic [2:0] load_skip;
-  logic load_whole;
   beat_t bg_beat;
+  logic [2:0] load_skip;
+  logic load_stepped;
+  logic [4:0] held_limit;
+  logic [2:0] held_count;
+  logic held_done;
+  logic [2:0] join_take;
 
   logic [28:0] bg_edge_upper;
   logic [28:0] bg_pos_upper;
@@ -132,28 +136,39 @@ module abx_index_streamer_beat
 
   // the next node of the same job fills the lanes the current one leaves free
   assign bg_join = bg_valid_q && bg_kind_q == ITEM_NODE && bg_stream && bg_err_q == ERR_NONE
-      && bg_count < 3'(bg_limit) && item_valid_i && item_i.kind == ITEM_NODE && item_match
+      && held_count < 3'(held_limit) && item_valid_i && item_i.kind == ITEM_NODE && item_match
       && item_i.err == ERR_NONE && item_i.edge_base == bg_end;
 
+  // the held item's beat, from flops alone
   always_comb begin
-    bg_take = 3'(bg_limit) - bg_count;
-    if (item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] < bg_take) begin
-      bg_take = 3'(item_i.seg_edges);
+    held_limit = (bg_fresh_q && bg_stream) ? 5'(rec_cut_i[bg_rec_q]) : 5'(EdgesPerBeat);
+    if (bg_kind_q != ITEM_NODE) begin
+      held_count = '0;
+    end else if (bg_left_q[31:3] == '0 && bg_left_q[2:0] < 3'(held_limit)) begin
+      held_count = 3'(bg_left_q);
+    end else begin
+      held_count = 3'(held_limit);
     end
-    if (!bg_join) begin
-      bg_take = '0;
+    join_take = 3'(held_limit) - held_count;
+    if (item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] < join_take) begin
+      join_take = 3'(item_i.seg_edges);
     end
   end
 
-  assign bg_join_done = bg_join && item_i.seg_edges[31:3] == '0 && item_i.seg_edges[2:0] == bg_take;
-  assign item_ready_o = !bg_valid_q || (bg_emit && bg_done);
+  assign held_done = bg_kind_q != ITEM_NODE
+      || (bg_left_q[31:3] == '0 && bg_left_q[2:0] <= held_count);
+  assign bg_take = bg_join ? join_take : '0;
+
+  assign bg_join_done = bg_join && item_i.seg_edges[31:3] == '0
+      && item_i.seg_edges[2:0] == join_take;
+  assign item_ready_o = !bg_valid_q || (!bg_held && beat_ready_i && held_done);
   assign item_load = item_valid_i && item_ready_o;
 
   // edges of the loaded item already sent, by a join or by the empty-generator
-  // path; an item not sent on arrival is loaded whole, picked behind the step
-  // adders so that the record check stays off them
-  assign load_skip = bg_valid_q ? bg_take : bg_count;
-  assign load_whole = !bg_valid_q && !bg_emit;
+  // path; an item not sent on arrival is loaded whole. both steps are formed
+  // ahead of the join and emit decisions, which only pick among them.
+  assign load_skip = bg_valid_q ? join_take : bg_count;
+  assign load_stepped = bg_valid_q ? bg_join : bg_emit;
 
   always_comb begin
     bg_beat.kind = src_kind;
@@ -214,19 +229,19 @@ module abx_index_streamer_beat
         bg_tag_q <= item_i.tag;
         bg_slot_q <= item_i.slot;
         bg_err_q <= item_i.err;
-        bg_edge_q <= load_whole ? item_i.edge_base : step_up(
+        bg_edge_q <= load_stepped ? step_up(
             item_i.edge_base, item_edge_upper, load_skip
-        );
+        ) : item_i.edge_base;
         bg_end_low_q <= 17'(item_i.edge_base[15:0]) + 17'(item_i.seg_edges[15:0]);
         bg_end_high_q[0] <= item_i.edge_base[31:16] + item_i.seg_edges[31:16];
         bg_end_high_q[1] <= item_i.edge_base[31:16] + item_i.seg_edges[31:16] + 16'd1;
-        bg_pos_q <= load_whole ? item_i.seg_pos : step_up(
+        bg_pos_q <= load_stepped ? step_up(
             item_i.seg_pos, item_pos_upper, load_skip
-        );
-        bg_left_q <= load_whole ? item_i.seg_edges : step_down(
+        ) : item_i.seg_pos;
+        bg_left_q <= load_stepped ? step_down(
             item_i.seg_edges, item_left_upper, load_skip
-        );
-        bg_first_q <= load_whole || load_skip == '0;
+        ) : item_i.seg_edges;
+        bg_first_q <= !load_stepped || load_skip == '0;
         bg_rec_q <= bg_ptr_q;
         bg_rec_lap_q <= bg_lap_q;
         bg_stream_q <= item_match;
