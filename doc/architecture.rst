@@ -424,6 +424,10 @@ are packed to the front before the line walk, so the reorder buffer can
 receive the entries of two slots in one cycle, each slot ending with its
 own ``slot_last``.
 
+Gather issue takes ``job_abort`` and ``port1_enable`` through flops and acts
+on each one cycle after it changes. The edge count event leaves one cycle
+after its beat is taken.
+
 Bypassed lines are sent by entry parity (even to port 0, odd to port 1) and
 cached lines to the cache bank queues. When ``port1_enable`` changes, gather
 raises ``port1_drain`` and holds the reads whose port would change. It
@@ -586,11 +590,12 @@ that gather or a bank can fill again in the same cycle. Every cycle by which
 the hold lags the first BVALID cycle can therefore add one transfer, so the
 bound holds only with the hold in place by then.
 
-In the RTL the hold has no delay of its own. ``port1_drain`` is the
-comparison of the CTRL bit with gather's ``port1_active`` flop, formed
-without a register, so gather issue and stage 3 of every bank see it in the
-cycle in which the write takes effect, one cycle ahead of the first BVALID
-cycle.
+In the RTL ``port1_drain`` is the comparison of gather's copy of the CTRL
+bit with its ``port1_active`` flop. The copy is taken one cycle after the
+write takes effect, so gather issue and stage 3 of every bank see the hold
+in the first BVALID cycle, the last cycle that the bound allows. The copy is
+a flop so that ``port1_drain`` meets the output budget of gather issue (see
+Layout constraints in Abbeyleix-GNN Implementation).
 
 While the change waits for its drain point, a bank whose stage 3 holds back
 a read stops. Its stages 1 to 3 take nothing further, hits included, and its

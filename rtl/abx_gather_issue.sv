@@ -148,6 +148,19 @@ module abx_gather_issue
       .count_o     (queue_count)
   );
 
+  // the abort is taken through a flop so that the lane decisions start at
+  // flops. a tag keeps its abort until it is freed, so acting a cycle later
+  // changes no outcome.
+  logic [NumJobs-1:0] job_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_abort_q <= '0;
+    end else begin
+      job_abort_q <= job_abort_i;
+    end
+  end
+
   // lanes of the queue head
   logic [Lanes4-1:0] lane_active;
   logic [Lanes4-1:0][EntriesW-1:0] lane_entries;
@@ -161,7 +174,7 @@ module abx_gather_issue
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_ctx_i     (job_ctx_i),
-      .job_abort_i   (job_abort_i),
+      .job_abort_i   (job_abort_q),
       .queue_head_i  (queue_head),
       .load_i        (queue_pop),
       .lane_active_o (lane_active),
@@ -213,6 +226,19 @@ module abx_gather_issue
       .cache_push_data_o (cache_push_data)
   );
 
+  // the port-1 request is taken through a flop so that port1_drain comes off
+  // flops. the hold then starts in the first BVALID cycle of the CTRL write,
+  // which is still within the port-1 bound.
+  logic port1_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port1_enable_q <= FeatPorts == 2;
+    end else begin
+      port1_enable_q <= port1_enable_i;
+    end
+  end
+
   // port and cache queues, port-1 setting
   abx_gather_issue_port #(
       .FeatPorts(FeatPorts),
@@ -232,7 +258,7 @@ module abx_gather_issue
       .cache_req_valid_o (cache_req_valid_o),
       .cache_req_ready_i (cache_req_ready_i),
       .cache_req_o       (cache_req_o),
-      .port1_enable_i    (port1_enable_i),
+      .port1_enable_i    (port1_enable_q),
       .port1_active_o    (port1_active),
       .change_pending_o  (change_pending),
       .feat_idle_i       (feat_idle_i),
@@ -242,10 +268,14 @@ module abx_gather_issue
   assign port1_active_o = port1_active;
   assign port1_drain_o  = change_pending;
 
-  // events
-  always_comb begin
-    events_o = '0;
-    events_o.edges = (edge_fire && edge_i.kind == ITEM_NODE) ? edge_i.count : 3'd0;
+  // events, one cycle after the edges are taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= '0;
+      events_o.edges <= (edge_fire && edge_i.kind == ITEM_NODE) ? edge_i.count : 3'd0;
+    end
   end
 
   // checks

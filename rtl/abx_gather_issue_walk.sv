@@ -169,8 +169,26 @@ module abx_gather_issue_walk
   logic [RowBytesW-1:0] s_row_bytes;
   logic unused_head;
 
-  assign s_row_bytes = job_ctx_i[s_head_q.tag].row_bytes;
-  assign use_cache   = HasCache && !job_ctx_i[s_head_q.tag].bypass;
+  // row size and cache use of every tag, copied into flops so that the entry
+  // and issue decisions start at flops. a context is loaded long before its
+  // job's first edge gets here and stays unchanged until completion.
+  logic [NumJobs-1:0][RowBytesW-1:0] row_bytes_q;
+  logic [NumJobs-1:0] bypass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_bytes_q <= '0;
+      bypass_q <= '0;
+    end else begin
+      for (int t = 0; t < NumJobs; t++) begin
+        row_bytes_q[t] <= job_ctx_i[t].row_bytes;
+        bypass_q[t] <= job_ctx_i[t].bypass;
+      end
+    end
+  end
+
+  assign s_row_bytes = row_bytes_q[s_head_q.tag];
+  assign use_cache   = HasCache && !bypass_q[s_head_q.tag];
   assign unused_head = ^{s_head_q.kind, s_head_q.count, s_head_q.last, s_head_q.err};
 
   // a data entry whose port would change waits during a drain, and every

@@ -240,6 +240,7 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     pending = None
     enable = int(two_ports)
     edges_in = 0
+    edge_events = 0
     switches = 0
     active = int(two_ports)
     busy = 0
@@ -272,6 +273,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             retired += 1
             count += 1
         dut.retired_count_i.value = count
+        # the drain flag follows the port-1 request one cycle late
+        enable_taken = enable
         if toggle_every and cycle % toggle_every == toggle_every - 1:
             enable ^= 1
             dut.port1_enable_i.value = enable
@@ -294,7 +297,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             active ^= 1
             switches += 1
             assert two_ports, "port 1 became active in a one-port build"
-        assert int(dut.port1_drain_o.value) == int(bool(two_ports) and enable != active), (
+        edge_events += int(dut.edges_o.value)
+        assert int(dut.port1_drain_o.value) == int(bool(two_ports) and enable_taken != active), (
             f"cycle {cycle}: drain flag")
         valid = int(dut.alloc_valid_o.value)
         values = {f: int(getattr(dut, f"alloc_{f}_o").value) for f in FIELDS}
@@ -345,6 +349,7 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     want_requests = {n for n, e in enumerate(expected) if e["kind"] == ENT_DATA}
     assert requested == want_requests, "data entries not requested exactly once"
     assert edges_in == want_edges
+    assert edge_events == want_edges, f"edge events {edge_events}, want {want_edges}"
     dut._log.info("%d entries, %d reads, %d cycles, %d port-1 switches", len(allocated),
                   len(requested), cycle, switches)
     return switches
