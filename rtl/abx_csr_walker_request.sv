@@ -219,10 +219,15 @@ module abx_csr_walker_request
   assign start_first_word_o = start_first_word_q;
   assign req_ptr_o = req_ptr_q;
 
-  // a job that failed or was aborted in the walk reads no further pointers
+  // a job that failed or was aborted in the walk reads no further pointers,
+  // but a request already shown stays up until it is taken
   logic req_stop;
+  logic req_shown_q;
+  logic req_drop;
+
   assign req_stop = job_abort_i[req_tag_q] || (failed_i && failed_tag_i == req_tag_q);
-  assign rp_req_valid_o = (req_state_q != REQ_IDLE) && buf_room && !req_stop;
+  assign req_drop = req_stop && !req_shown_q;
+  assign rp_req_valid_o = (req_state_q != REQ_IDLE) && buf_room && !req_drop;
   assign rp_req_o.addr = {req_line_q, 6'b0};
   assign rp_req_o.dest = DescDestW'(req_ptr_q[BufIdxW-1:0]);
   assign req_fire = rp_req_valid_o && rp_req_ready_i;
@@ -253,7 +258,7 @@ module abx_csr_walker_request
         end
       end
       REQ_FINAL: begin
-        if (req_stop) begin
+        if (req_drop) begin
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
           // the final pointer's line also closes the stream, so it is read only once
@@ -268,7 +273,7 @@ module abx_csr_walker_request
         end
       end
       REQ_STREAM: begin
-        if (req_stop) begin
+        if (req_drop) begin
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
           req_count_d = req_count_q + 32'd1;
@@ -323,7 +328,9 @@ module abx_csr_walker_request
       req_one_q   <= 1'b0;
       req_count_q <= '0;
       req_ptr_q   <= '0;
+      req_shown_q <= 1'b0;
     end else begin
+      req_shown_q <= rp_req_valid_o && !rp_req_ready_i;
       req_state_q <= req_state_d;
       req_tag_q   <= req_tag_d;
       req_line_q  <= req_line_d;
