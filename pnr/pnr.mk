@@ -18,6 +18,8 @@ PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
 PNR_CLOCK_LATENCY_feature_cache_bank ?= 290
 PNR_CLOCK_LATENCY_csr_walker ?= 360
+PNR_CLOCK_LATENCY_gather_issue ?= 340
+PNR_CLOCK_LATENCY_index_streamer ?= 300
 
 pnr_netlist = $(PNR_DIR)/$(1)/syn/abx_$(1).v
 
