@@ -314,8 +314,9 @@ from flops one cycle after its slot is handed out, which is no later than
 the item leaves the output queue.
 
 The walker takes ``job_abort`` through a flop and acts on it one cycle after
-it rises. On abort the walker stops reading pointers and issues one closing
-job end that also ends an open node.
+it rises. On abort the walker stops reading pointers once a request it has
+already shown is taken, and issues one closing job end that also ends an
+open node.
 The closing job end of a failed or aborted job waits until every pointer line
 the job requested has returned, and a window slot is freed only after its line
 has returned.
