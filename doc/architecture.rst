@@ -157,7 +157,7 @@ Channels
    * - ``slot_info``
      - walker, reorder
      - ``slot_info_t`` for one slot
-     - valid only, written when the slot is handed out
+     - valid only, one cycle after the slot is handed out
    * - ``slot_free`` (8)
      - reorder, walker
      - slots whose last entry retired
@@ -309,8 +309,14 @@ length needs only one free slot to continue. At its first split a hub keeps
 its end pointer and the start and bound of its next segment, so the segments
 after the first are formed without reading the pointer window. Each job
 splits its hubs by the threshold in force when its start was accepted, which
-the walker keeps per job tag. On abort the walker stops
-reading pointers and issues one closing job end that also ends an open node.
+the walker keeps per job tag. The slot table entry (``slot_info``) leaves
+from flops one cycle after its slot is handed out, which is no later than
+the item leaves the output queue.
+
+The walker takes ``job_abort`` through a flop and acts on it one cycle after
+it rises. On abort the walker stops reading pointers once a request it has
+already shown is taken, and issues one closing job end that also ends an
+open node.
 The closing job end of a failed or aborted job waits until every pointer line
 the job requested has returned, and a window slot is freed only after its line
 has returned.
@@ -378,6 +384,8 @@ beat cut at each line end of the other stream would have held the rate to
 3.2.
 
 A stream of an aborted job, current or opened early, takes no further lines.
+The streamer takes ``job_abort`` through a flop and acts on it one cycle
+after it rises.
 A job end leaves the streamer only once every line of its streams has returned,
 so a record never passes an index or weight read of its job. The check looks
 at the lines in flight as of the previous cycle and at a pending demand miss
@@ -416,6 +424,10 @@ of the second slot into a marker with the same error. The lanes with entries
 are packed to the front before the line walk, so the reorder buffer can
 receive the entries of two slots in one cycle, each slot ending with its
 own ``slot_last``.
+
+Gather issue takes ``job_abort`` and ``port1_enable`` through flops and acts
+on each one cycle after it changes. The edge count event leaves one cycle
+after its beat is taken.
 
 Bypassed lines are sent by entry parity (even to port 0, odd to port 1) and
 cached lines to the cache bank queues. When ``port1_enable`` changes, gather
@@ -625,12 +637,14 @@ that gather or a bank can fill again in the same cycle. Every cycle by which
 the hold lags the first BVALID cycle can therefore add one transfer, so the
 bound holds only with the hold in place by then.
 
-``port1_drain`` is the comparison of the CTRL bit with gather's
-``port1_active`` flop, formed without a register, so gather issue sees it in
-the cycle in which the write takes effect, one cycle ahead of the first
-BVALID cycle. The cache core takes it into a flop, so its read slots hold
-from the first BVALID cycle, which is the latest cycle that the bound
-allows.
+Gather issue takes the CTRL bit through a flop and compares the copy with
+its ``port1_active`` flop, so its hold starts in the first BVALID cycle. The
+cache core does not wait for gather. It compares the CTRL bit itself with
+``port1_active``, both flops of their units, and takes the result into a
+flop, so its read slots also hold from the first BVALID cycle, the latest
+cycle that the bound allows. Each side thereby has a register at its
+boundary (see Layout constraints in Abbeyleix-GNN Implementation), and
+neither hold waits for the other.
 
 While the change waits for its drain point, a bank whose read slot holds
 back a read stops once its stage 3 holds a further read. Its stages 1 to 3
