@@ -162,6 +162,31 @@ module abx_writeback
   logic [16:0] record_low;
   logic [LineAddrW-1:0] record_line;
 
+  // record fields of each job's context
+  typedef struct packed {
+    logic [15:0] job_id;
+    logic [1:0] ring;
+    logic [15:0] ring_index;
+    logic [15:0] cpl_index;
+    logic [BadBits-1:0] bad;
+    logic invalid;
+    logic fetch_error;
+  } record_ctx_t;
+
+  function automatic record_ctx_t record_ctx_of(input job_ctx_t ctx);
+    record_ctx_t fields;
+    fields.job_id = ctx.job_id;
+    fields.ring = ctx.ring;
+    fields.ring_index = ctx.ring_index;
+    fields.cpl_index = ctx.cpl_index;
+    fields.bad = ctx.bad;
+    fields.invalid = ctx.invalid;
+    fields.fetch_error = ctx.fetch_error;
+    return fields;
+  endfunction
+
+  record_ctx_t [NumJobs-1:0] record_ctx_q;
+
   // per-job state
   logic [NumJobs-1:0] abort_seen_q;
   logic [NumJobs-1:0] wr_err_q;
@@ -294,9 +319,23 @@ module abx_writeback
       && resp_ready && sched_ready;
   assign burst_ready = pass_end || drop_burst || load_burst;
 
-  assign rec_cpl_index = job_ctx_i[recq_tag].cpl_index;
-  assign rec_fetch_error = job_ctx_i[recq_tag].fetch_error;
-  assign rec_invalid = job_ctx_i[recq_tag].invalid;
+  // the record reads a registered copy of its job's context, so no path runs
+  // from the context to the W channel. a context is written before its job
+  // starts and holds until the job's completion frees the tag, and a record
+  // comes long after the start, so the copy is always current here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_ctx_q <= '0;
+    end else begin
+      for (int job = 0; job < NumJobs; job++) begin
+        record_ctx_q[job] <= record_ctx_of(job_ctx_i[job]);
+      end
+    end
+  end
+
+  assign rec_cpl_index = record_ctx_q[recq_tag].cpl_index;
+  assign rec_fetch_error = record_ctx_q[recq_tag].fetch_error;
+  assign rec_invalid = record_ctx_q[recq_tag].invalid;
   assign cpl_mask = 16'(~(17'h1ffff << cpl_size_log2_i));
 
   // the ring base, its upper part plus one and the slot mask are taken a cycle
@@ -305,13 +344,13 @@ module abx_writeback
   // that the record path holds no 42-bit carry chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_line_q <= '0;
+      ring_line_q  <= '0;
       ring_upper_q <= '0;
-      ring_mask_q <= '0;
+      ring_mask_q  <= '0;
     end else begin
-      ring_line_q <= cpl_base_i[AddrW-1:6];
+      ring_line_q  <= cpl_base_i[AddrW-1:6];
       ring_upper_q <= cpl_base_i[AddrW-1:22] + 26'd1;
-      ring_mask_q <= cpl_mask;
+      ring_mask_q  <= cpl_mask;
     end
   end
 
@@ -414,10 +453,10 @@ module abx_writeback
   assign sched_tag = sched_data[JobTagW-1:0];
 
   // data stage
-  assign w_job_id = job_ctx_i[sched_tag].job_id;
-  assign w_ring = job_ctx_i[sched_tag].ring;
-  assign w_ring_index = job_ctx_i[sched_tag].ring_index;
-  assign w_bad = job_ctx_i[sched_tag].bad;
+  assign w_job_id = record_ctx_q[sched_tag].job_id;
+  assign w_ring = record_ctx_q[sched_tag].ring;
+  assign w_ring_index = record_ctx_q[sched_tag].ring_index;
+  assign w_bad = record_ctx_q[sched_tag].bad;
   always_comb begin
     record_data = '0;
     record_data[15:0] = w_job_id;
@@ -650,6 +689,17 @@ module abx_writeback
   `ABX_ASSERT_HANDSHAKE(WHeld, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
                                                                 m_axi_wlast_o})
   `ABX_ASSERT_NEVER(PendingOverflow, rows_pending_q > PendingW'(60000))
+
+  // the copies read by a record must match the live context
+  logic load_ctx_current;
+  logic beat_ctx_current;
+
+  assign load_ctx_current = record_ctx_q[recq_tag] == record_ctx_of(job_ctx_i[recq_tag]);
+  assign beat_ctx_current = record_ctx_q[sched_tag] == record_ctx_of(job_ctx_i[sched_tag]);
+
+  `ABX_ASSERT_IMPLIES(RecordLoadCopyCurrent, load_record, load_ctx_current)
+  `ABX_ASSERT_IMPLIES(RecordBeatCopyCurrent, sched_valid && sched_kind == W_RECORD,
+                      beat_ctx_current)
 `endif
 
 endmodule
