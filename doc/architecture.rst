@@ -876,9 +876,10 @@ these bits. The half word is read
 once, and after the last level the 8-lane units of the rows are moved down
 to lane 0 one after another, so the entry holds the rows back to back.
 
-The second and third levels register their inputs, so the combine takes 14
-cycles. The degree reciprocal is formed from a table, two Newton-Raphson
-steps and a final correction (13 stages), so that it equals the integer
+The pool word is registered as it arrives, and the second and third levels
+register their inputs, so the combine takes 15 cycles. The degree reciprocal
+is formed from a table, two Newton-Raphson steps and a final correction (13
+stages), so that it equals the integer
 definition exactly. Every multiplier of this unit takes two stages: the
 partial products are compressed to a sum and a carry word in the first and
 added by a prefix adder in the second. One such multiplier forms each node's
@@ -898,6 +899,19 @@ of a shared entry is scaled by its own reciprocal in the same cycle. The
 table read starts two cycles before the entry's value reaches the scalers,
 and its factors are ready when the scalers take them. The reciprocal unit and
 its queue serve the other mean nodes.
+
+The unit reads job contexts only from registered copies, so no path runs from
+the job-context input to a port. The reader copies the fields it needs
+(operation, input format, row shape and descriptor status) as it takes a
+node. The scaling and output stages read a copy of every context that is
+registered one cycle late, and the job scale behind it is registered once
+more. A context is written before its job starts and does not change until
+the job completes, and the first read of these copies comes at least two
+cycles after the reader takes the job's first node, so every copy is current
+when it is read. An assertion checks that the copy matches the input from
+the cycle after that node is taken until the job's end leaves the unit. The
+reader also takes an abort one cycle after it is raised, and the pool read
+address leaves from a register that steps with the partial and chunk counts.
 
 An entry of several rows is cut at line ends, so that each of its pieces
 holds whole rows of one line. The piece names its first node and gives the

@@ -24,7 +24,7 @@ module abx_norm_pack
   localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned Levels = 3;
   localparam int unsigned OpLatency = 4;
-  localparam int unsigned CombineLatency = Levels * OpLatency + Levels - 1;
+  localparam int unsigned CombineLatency = Levels * OpLatency + Levels;
   localparam int unsigned NodeTakeW = $clog2(NodesPerBeat + 1);
   localparam int unsigned SlotUnits = HalfLanes / 8;
   localparam int unsigned EntryQueueDepth = 32;
@@ -35,6 +35,29 @@ module abx_norm_pack
     ENTRY_ZEROS,
     ENTRY_END
   } entry_kind_e;
+
+  // context fields read with the node, loaded as it is taken
+  typedef struct packed {
+    op_e op;
+    in_fmt_e in_fmt;
+    logic [RowLenW-1:0] row_len;
+    logic [4:0] chunks;
+    logic [5:0] row_slot;
+    logic invalid;
+    logic fetch_error;
+  } node_ctx_t;
+
+  function automatic node_ctx_t node_ctx_of(input job_ctx_t ctx);
+    node_ctx_t fields;
+    fields.op = ctx.op;
+    fields.in_fmt = ctx.in_fmt;
+    fields.row_len = ctx.row_len;
+    fields.chunks = ctx.chunks;
+    fields.row_slot = ctx.row_slot;
+    fields.invalid = ctx.invalid;
+    fields.fetch_error = ctx.fetch_error;
+    return fields;
+  endfunction
 
   // one entry is half a pool word, the lanes of one output row from elem on
   typedef struct packed {
@@ -70,11 +93,22 @@ module abx_norm_pack
   logic [NumJobs-1:0] packed_q;
   logic [NumJobs-1:0] mean_q;
 
+  // the abort is taken a cycle late, so that no path runs from it to the pool
+  // read port
+  logic [NumJobs-1:0] abort_q;
+
+  // contexts of the scaling and output stages, a cycle late
+  job_ctx_t [NumJobs-1:0] ctx_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       packed_q <= '0;
       mean_q   <= '0;
+      abort_q  <= '0;
+      ctx_q    <= '0;
     end else begin
+      abort_q <= job_abort_i;
+      ctx_q   <= job_ctx_i;
       for (int job = 0; job < NumJobs; job++) begin
         mean_q[job] <= job_ctx_i[job].op == OP_MEAN;
         packed_q[job] <= job_ctx_i[job].row_slot != '0
@@ -124,10 +158,7 @@ module abx_norm_pack
   logic [3:0] cur_chunk_q;
   logic [2:0] cur_partial_q;
 
-  // waiver: the context is read for its row shape, formats and status fields only
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_ctx_t cur_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  node_ctx_t cur_ctx_q;
   logic cur_short;
   logic cur_table;
   logic [4:0] cur_chunks;
@@ -149,11 +180,11 @@ module abx_norm_pack
   logic start_entry;
   logic read;
 
-  assign cur_ctx = job_ctx_i[cur_q.info.tag];
-  assign cur_short = cur_ctx.row_slot != '0;
-  assign cur_chunks = cur_short ? 5'd1 : cur_ctx.chunks;
-  assign cur_left = cur_ctx.row_len - RowLenW'({cur_chunk_q, 6'd0});
-  assign cur_table = cur_ctx.op == OP_MEAN && cur_short && cur_q.partials_used == 4'd1 && cur_small_q;
+  assign cur_short = cur_ctx_q.row_slot != '0;
+  assign cur_chunks = cur_short ? 5'd1 : cur_ctx_q.chunks;
+  assign cur_left = cur_ctx_q.row_len - RowLenW'({cur_chunk_q, 6'd0});
+  assign cur_table = cur_ctx_q.op == OP_MEAN && cur_short && cur_q.partials_used == 4'd1
+      && cur_small_q;
 
   // a chunk of more than 32 lanes is combined in two halves on consecutive
   // cycles, a short row only in the half that holds its row slot
@@ -166,9 +197,9 @@ module abx_norm_pack
   // partial would leave that partial held in the pairing stages.
   assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
       && cur_q.partials_used != '0 && !failed_q[cur_q.info.tag]
-      && !(job_abort_i[cur_q.info.tag] && cur_partial_q == '0);
+      && !(abort_q[cur_q.info.tag] && cur_partial_q == '0);
   assign cur_zeros = cur_q.info.kind == ITEM_ZERO && !failed_q[cur_q.info.tag]
-      && !job_abort_i[cur_q.info.tag];
+      && !abort_q[cur_q.info.tag];
   assign cur_end = cur_q.info.kind == ITEM_JOB_END;
   assign cur_needs_entry = cur_row ? (cur_partial_q == '0) : (cur_zeros || cur_end);
   assign cur_last_partial = 4'(cur_partial_q) == cur_q.partials_used - 4'd1;
@@ -191,12 +222,14 @@ module abx_norm_pack
   assign start_entry = cur_valid_q && !blocked && cur_needs_entry && credit_ok;
   assign head_pop = head_valid && (!cur_valid_q || cur_done);
 
+  // the read address is kept in step with the partial and chunk counts, so
+  // that the port is driven from a register. partials of one chunk lie
+  // chunks words apart.
+  logic [PoolAddrW-1:0] rd_addr_q;
+  logic [PoolAddrW-1:0] chunk_addr_q;
+
   assign pool_rd_en_o = read;
-  always_comb begin
-    logic [PoolAddrW-1:0] offset;
-    offset = PoolAddrW'(cur_partial_q) * PoolAddrW'(cur_chunks) + PoolAddrW'(cur_chunk_q);
-    pool_rd_addr_o = cur_q.pool_base + offset;
-  end
+  assign pool_rd_addr_o = rd_addr_q;
 
   assign pool_release_valid_o = cur_done && cur_q.release_words != '0;
   assign pool_release_words_o = cur_q.release_words;
@@ -206,6 +239,8 @@ module abx_norm_pack
       cur_valid_q   <= 1'b0;
       cur_chunk_q   <= '0;
       cur_partial_q <= '0;
+      rd_addr_q     <= '0;
+      chunk_addr_q  <= '0;
       hold_q        <= 1'b0;
     end else begin
       hold_q <= read && cur_fire && cur_wide;
@@ -213,16 +248,29 @@ module abx_norm_pack
         cur_valid_q   <= 1'b1;
         cur_chunk_q   <= '0;
         cur_partial_q <= '0;
+        rd_addr_q     <= head[0].pool_base;
+        chunk_addr_q  <= head[0].pool_base;
       end else if (cur_done) begin
         cur_valid_q <= 1'b0;
       end else if (read) begin
         if (cur_last_partial) begin
           cur_partial_q <= '0;
           cur_chunk_q   <= cur_chunk_q + 4'd1;
+          rd_addr_q     <= chunk_addr_q + PoolAddrW'(1);
+          chunk_addr_q  <= chunk_addr_q + PoolAddrW'(1);
         end else begin
           cur_partial_q <= cur_partial_q + 3'd1;
+          rd_addr_q     <= rd_addr_q + PoolAddrW'(cur_chunks);
         end
       end
+    end
+  end
+
+  // the node's context is copied as it is taken, so no path runs from the
+  // context to the pool read port
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      cur_ctx_q <= node_ctx_of(job_ctx_i[head[0].info.tag]);
     end
   end
 
@@ -245,10 +293,10 @@ module abx_norm_pack
 
   always_comb begin
     for (int unit = 0; unit < SlotUnits; unit++) begin
-      if (!cur_short || cur_ctx.row_slot == 6'd32) begin
+      if (!cur_short || cur_ctx_q.row_slot == 6'd32) begin
         cur_unit_sel[unit] = 2'(unit);
         cur_unit_degree[unit] = cur_degrees_q[0];
-      end else if (cur_ctx.row_slot == 6'd16) begin
+      end else if (cur_ctx_q.row_slot == 6'd16) begin
         cur_unit_sel[unit] = {cur_units_q[unit/2][1], 1'(unit % 2)};
         cur_unit_degree[unit] = cur_degrees_q[unit/2];
       end else begin
@@ -284,10 +332,10 @@ module abx_norm_pack
     end
     new_meta.status = STATUS_OK;
     new_meta.err = ERR_NONE;
-    if (cur_ctx.invalid) begin
+    if (cur_ctx_q.invalid) begin
       new_meta.status = STATUS_INVALID;
       new_meta.err = ERR_DESC_CHECK;
-    end else if (cur_ctx.fetch_error) begin
+    end else if (cur_ctx_q.fetch_error) begin
       new_meta.status = STATUS_ERROR;
       new_meta.err = ERR_DESC_FETCH;
     end else if (failed_q[tag]) begin
@@ -295,7 +343,7 @@ module abx_norm_pack
       new_meta.err = fail_err_q[tag];
       new_meta.err_node = fail_node_q[tag];
       new_meta.err_edge = fail_edge_q[tag];
-    end else if (job_abort_i[tag] || cur_q.info.err == ERR_ABORT) begin
+    end else if (abort_q[tag] || cur_q.info.err == ERR_ABORT) begin
       new_meta.status = STATUS_ABORTED;
       new_meta.err = ERR_ABORT;
     end else if (cur_q.info.err != ERR_NONE) begin
@@ -324,7 +372,7 @@ module abx_norm_pack
       if (cur_end) begin
         failed_q[cur_q.info.tag] <= 1'b0;
       end else if (cur_q.err != ERR_NONE && !failed_q[cur_q.info.tag]
-                   && !job_abort_i[cur_q.info.tag]) begin
+                   && !abort_q[cur_q.info.tag]) begin
         failed_q[cur_q.info.tag] <= 1'b1;
         fail_err_q[cur_q.info.tag] <= cur_q.err;
         fail_node_q[cur_q.info.tag] <= cur_q.info.node;
@@ -374,7 +422,7 @@ module abx_norm_pack
       .read_i        (read),
       .index_i       (cur_partial_q),
       .last_i        (cur_last_partial),
-      .kind_i        (lane_kind_of(cur_ctx.op, cur_ctx.in_fmt)),
+      .kind_i        (lane_kind_of(cur_ctx_q.op, cur_ctx_q.in_fmt)),
       .wide_i        (cur_wide),
       .half_i        (cur_half),
       .word_i        (pool_rd_data_i),
@@ -451,7 +499,7 @@ module abx_norm_pack
   // the table does not cover
   logic recip_start;
 
-  assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx.op == OP_MEAN
+  assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx_q.op == OP_MEAN
       && !cur_table;
 
   logic [HalfLanes-1:0][LaneW-1:0] scaled;
@@ -464,7 +512,7 @@ module abx_norm_pack
   ) u_scale (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .job_ctx_i      (job_ctx_i),
+      .job_ctx_i      (ctx_q),
       .recip_start_i  (recip_start),
       .recip_degree_i (cur_q.info.degree),
       .recip_tag_i    (cur_q.info.tag),
@@ -525,7 +573,7 @@ module abx_norm_pack
   abx_norm_pack_out u_out (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .job_ctx_i         (job_ctx_i),
+      .job_ctx_i         (ctx_q),
       .job_abort_i       (job_abort_i),
       .entry_valid_i     (queue_pop_valid),
       .entry_ready_o     (queue_pop),
@@ -552,14 +600,14 @@ module abx_norm_pack
   `ABX_ASSERT_IMPLIES(SharedRowsSlotted, cur_valid_q && cur_extra_q != '0,
                       cur_short && packed_q[cur_q.info.tag] && cur_q.partials_used == 4'd1)
   `ABX_ASSERT_IMPLIES(SharedRowsFitHalf, cur_valid_q && cur_extra_q != '0,
-                      32'(cur_ctx.row_slot) * (32'(cur_extra_q) + 1) <= HalfLanes)
+                      32'(cur_ctx_q.row_slot) * (32'(cur_extra_q) + 1) <= HalfLanes)
   `ABX_ASSERT_IMPLIES(QueueHasRoom, push_valid, queue_push_ready)
   `ABX_ASSERT_IMPLIES(TreeResultInStep, tree_valid && tree_meta.kind == ENTRY_CHUNK,
                       tree_out_valid && tree_out_last)
   `ABX_ASSERT_IMPLIES(TreeResultExpected, tree_out_valid && tree_out_last,
                       tree_valid && tree_meta.kind == ENTRY_CHUNK)
   `ABX_ASSERT_IMPLIES(SharedMeanRowsTabled,
-                      cur_valid_q && cur_row && cur_extra_q != '0 && cur_ctx.op == OP_MEAN,
+                      cur_valid_q && cur_row && cur_extra_q != '0 && cur_ctx_q.op == OP_MEAN,
                       cur_table)
   `ABX_ASSERT_IMPLIES(TableInStep, table_valid_q[TableLead],
                       meta_valid_q[TableLead] && meta_q[TableLead].kind == ENTRY_CHUNK)
@@ -570,6 +618,41 @@ module abx_norm_pack
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
   `ABX_ASSERT_IMPLIES(
       LaneBaseFits, cur_valid_q && cur_row,
-      cur_short ? (cur_q.lane_base & (cur_ctx.row_slot - 6'd1)) == '0 : cur_q.lane_base == '0)
+      cur_short ? (cur_q.lane_base & (cur_ctx_q.row_slot - 6'd1)) == '0 : cur_q.lane_base == '0)
+`ifndef SYNTHESIS
+  logic [PoolAddrW-1:0] rd_addr_expected;
+
+  assign rd_addr_expected = cur_q.pool_base + PoolAddrW'(cur_partial_q) * PoolAddrW'(cur_chunks)
+      + PoolAddrW'(cur_chunk_q);
+
+  `ABX_ASSERT_IMPLIES(ReadAddressInStep, read, rd_addr_q == rd_addr_expected)
+
+  // the contexts of the later stages lag the input by one cycle, and the job
+  // scale of the scaling stage by two. a context is written before its job
+  // starts and holds until the job completes, and the first of these reads
+  // comes at least two cycles after the reader takes the job's first node,
+  // so it is enough that ctx_q matches the input from the cycle after that
+  // node is taken until the job's end leaves.
+  logic [NumJobs-1:0] job_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q <= '0;
+    end else begin
+      for (int job = 0; job < NumJobs; job++) begin
+        if (out_valid_o && out_ready_i && out_o.kind == OUT_JOB_END
+            && out_o.tag == job_tag_t'(job)) begin
+          job_open_q[job] <= 1'b0;
+        end else if (head_pop && head[0].info.tag == job_tag_t'(job)) begin
+          job_open_q[job] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar job = 0; job < NumJobs; job++) begin : g_ctx_check
+    `ABX_ASSERT_IMPLIES(ContextCopyCurrent, job_open_q[job], ctx_q[job] == job_ctx_i[job])
+  end
+`endif
 
 endmodule

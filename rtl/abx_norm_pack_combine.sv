@@ -22,7 +22,16 @@ module abx_norm_pack_combine
     output logic [HalfLanes-1:0][LaneW-1:0] result_o
 );
 
-  // words read from the pool, arriving the cycle after their read
+  // words read from the pool arrive the cycle after their read and are
+  // registered before level 0, because the pool data reaches this unit late
+  // in the cycle
+  logic read_valid_q;
+  logic [2:0] read_index_q;
+  logic read_last_q;
+  logic [2:0] read_kind_q;
+  logic read_wide_q;
+  logic read_half_q;
+  logic [Lanes-1:0][LaneW-1:0] word_q;
   logic word_valid_q;
   logic [2:0] word_index_q;
   logic word_last_q;
@@ -32,18 +41,26 @@ module abx_norm_pack_combine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q <= 1'b0;
       word_valid_q <= 1'b0;
     end else begin
-      word_valid_q <= read_i;
+      read_valid_q <= read_i;
+      word_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    word_index_q <= index_i;
-    word_last_q  <= last_i;
-    word_kind_q  <= kind_i;
-    word_wide_q  <= wide_i;
-    word_half_q  <= half_i;
+    read_index_q <= index_i;
+    read_last_q  <= last_i;
+    read_kind_q  <= kind_i;
+    read_wide_q  <= wide_i;
+    read_half_q  <= half_i;
+    word_q       <= word_i;
+    word_index_q <= read_index_q;
+    word_last_q  <= read_last_q;
+    word_kind_q  <= read_kind_q;
+    word_wide_q  <= read_wide_q;
+    word_half_q  <= read_half_q;
   end
 
   // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials
@@ -69,7 +86,7 @@ module abx_norm_pack_combine
   logic [2:0] upper_kind_q;
   logic [HalfLanes-1:0][LaneW-1:0] upper_q;
 
-  assign word_halves = word_i;
+  assign word_halves = word_q;
   assign word_odd = word_index_q[0];
   assign word_fire = word_valid_q && (word_odd || word_last_q);
   assign word_sel = !word_wide_q && word_half_q;
@@ -117,8 +134,8 @@ module abx_norm_pack_combine
     logic half_next;
     logic [LaneW-1:0] identity_next;
     upper_next = word_fire && word_wide_q;
-    odd_next   = index_i[0];
-    half_next  = !wide_i && half_i;
+    odd_next   = read_index_q[0];
+    half_next  = !read_wide_q && read_half_q;
     sel_q.a_held_upper <= upper_next || (odd_next && half_next);
     sel_q.a_held_lower <= !upper_next && odd_next && !half_next;
     sel_q.a_word_lower <= !upper_next && !odd_next && !half_next;
@@ -126,7 +143,7 @@ module abx_norm_pack_combine
     sel_q.b_upper <= upper_next && word_odd;
     sel_q.b_word_lower <= !upper_next && odd_next && !half_next;
     sel_q.b_word_upper <= !upper_next && odd_next && half_next;
-    identity_next = upper_next ? lane_identity_of(word_kind_q) : lane_identity_of(kind_i);
+    identity_next = upper_next ? lane_identity_of(word_kind_q) : lane_identity_of(read_kind_q);
     sel_identity_q <= (upper_next ? word_odd : odd_next) ? '0 : identity_next;
   end
 
