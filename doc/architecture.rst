@@ -982,10 +982,16 @@ first node is the piece's first node. Rows written and the failing node of
 a write error therefore follow the same rules as for pieces of one row.
 After a job's end and its last row
 response it writes the completion record and reports the record response on
-``cpl_done``. On a row error it starts no further burst of that job. The 24
-counters of 64 bits sit here, incremented from the ORed event strobes and
-read by index with one cycle of latency. The strobes are registered on entry,
-so a counter grows one cycle after the strobe, and a strobe that meets a
+``cpl_done``. The record takes the job's fields (``job_id``, ``ring``,
+``ring_index``, ``cpl_index``, the check bits and the descriptor status) from a
+copy of the job contexts that is registered every cycle, so the W channel has
+no path from the job-context input. A record follows its job's start by far
+more than one cycle, and the tag is not reused before ``cpl_done``, so the
+copy is current, which assertions check at the record's address and beat.
+On a row error it starts no further burst of that job. The 24 counters of
+64 bits sit here, incremented from the ORed event strobes and read by index
+with one cycle of latency. The strobes are registered on entry, so a counter
+grows one cycle after the strobe, and a strobe that meets a
 counter clear is dropped. Each counter is kept in two halves of 32 bits. The
 upper half steps when the lower one wraps, which a flop of the lower half's
 bits 31:4 predicts, so a read always sees the whole count.
