@@ -17,6 +17,7 @@ PNR_CLOCK_LATENCY ?= 400
 PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
 PNR_CLOCK_LATENCY_feature_cache_bank ?= 290
+PNR_CLOCK_LATENCY_writeback ?= 150
 
 pnr_netlist = $(PNR_DIR)/$(1)/syn/abx_$(1).v
 
