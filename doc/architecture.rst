@@ -961,9 +961,10 @@ these bits. The half word is read
 once, and after the last level the 8-lane units of the rows are moved down
 to lane 0 one after another, so the entry holds the rows back to back.
 
-The second and third levels register their inputs, so the combine takes 14
-cycles. The degree reciprocal is formed from a table, two Newton-Raphson
-steps and a final correction (13 stages), so that it equals the integer
+The pool word is registered as it arrives, and the second and third levels
+register their inputs, so the combine takes 15 cycles. The degree reciprocal
+is formed from a table, two Newton-Raphson steps and a final correction (13
+stages), so that it equals the integer
 definition exactly. Every multiplier of this unit takes two stages: the
 partial products are compressed to a sum and a carry word in the first and
 added by a prefix adder in the second. One such multiplier forms each node's
@@ -983,6 +984,19 @@ of a shared entry is scaled by its own reciprocal in the same cycle. The
 table read starts two cycles before the entry's value reaches the scalers,
 and its factors are ready when the scalers take them. The reciprocal unit and
 its queue serve the other mean nodes.
+
+The unit reads job contexts only from registered copies, so no path runs from
+the job-context input to a port. The reader copies the fields it needs
+(operation, input format, row shape and descriptor status) as it takes a
+node. The scaling and output stages read a copy of every context that is
+registered one cycle late, and the job scale behind it is registered once
+more. A context is written before its job starts and does not change until
+the job completes, and the first read of these copies comes at least two
+cycles after the reader takes the job's first node, so every copy is current
+when it is read. An assertion checks that the copy matches the input from
+the cycle after that node is taken until the job's end leaves the unit. The
+reader also takes an abort one cycle after it is raised, and the pool read
+address leaves from a register that steps with the partial and chunk counts.
 
 An entry of several rows is cut at line ends, so that each of its pieces
 holds whole rows of one line. The piece names its first node and gives the
@@ -1053,10 +1067,16 @@ first node is the piece's first node. Rows written and the failing node of
 a write error therefore follow the same rules as for pieces of one row.
 After a job's end and its last row
 response it writes the completion record and reports the record response on
-``cpl_done``. On a row error it starts no further burst of that job. The 24
-counters of 64 bits sit here, incremented from the ORed event strobes and
-read by index with one cycle of latency. The strobes are registered on entry,
-so a counter grows one cycle after the strobe, and a strobe that meets a
+``cpl_done``. The record takes the job's fields (``job_id``, ``ring``,
+``ring_index``, ``cpl_index``, the check bits and the descriptor status) from a
+copy of the job contexts that is registered every cycle, so the W channel has
+no path from the job-context input. A record follows its job's start by far
+more than one cycle, and the tag is not reused before ``cpl_done``, so the
+copy is current, which assertions check at the record's address and beat.
+On a row error it starts no further burst of that job. The 24 counters of
+64 bits sit here, incremented from the ORed event strobes and read by index
+with one cycle of latency. The strobes are registered on entry, so a counter
+grows one cycle after the strobe, and a strobe that meets a
 counter clear is dropped. Each counter is kept in two halves of 32 bits. The
 upper half steps when the lower one wraps, which a flop of the lower half's
 bits 31:4 predicts, so a read always sees the whole count.

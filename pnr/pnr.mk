@@ -30,6 +30,7 @@ PNR_CLOCK_LATENCY_feature_cache_core ?= 450
 PNR_CLOCK_LATENCY_csr_walker ?= 360
 PNR_CLOCK_LATENCY_gather_issue ?= 340
 PNR_CLOCK_LATENCY_index_streamer ?= 300
+PNR_CLOCK_LATENCY_writeback ?= 150
 
 # copies of each unit in the default top, one unless given
 PNR_COPIES_feature_cache_bank := 8
