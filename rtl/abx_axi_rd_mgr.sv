@@ -55,9 +55,6 @@ module abx_axi_rd_mgr
   localparam int unsigned CountW = $clog2(NumIds + 1);
   localparam int unsigned TableW = ClientW + DestW;
   localparam int unsigned ArW = IdW + AddrW;
-  localparam int unsigned HeldW = AddrW + DestW;
-  localparam int unsigned HeldDepth = 2;
-  localparam int unsigned HeldCountW = $clog2(HeldDepth + 1);
 
   // normal non-cacheable bufferable, unprivileged non-secure data access
   localparam logic [3:0] ArCache = 4'b0011;
@@ -79,11 +76,11 @@ module abx_axi_rd_mgr
   logic [IdW-1:0] new_id;
 
   logic [CountW-1:0] free_count;
+  logic [CountW-1:0] in_use_q;
   logic [1:0] ar_count;
-  logic [NumClients-1:0][HeldCountW-1:0] held_count;
-  logic unused_counts;
+  logic unused_count;
 
-  assign unused_counts = ^{free_count, ar_count, held_count};
+  assign unused_count = ^free_count;
   assign fresh_left = fresh_q < CountW'(NumIds);
   assign id_avail = fresh_left || free_pop_valid;
   assign new_id = fresh_left ? IdW'(fresh_q) : free_pop_id;
@@ -103,86 +100,74 @@ module abx_axi_rd_mgr
       .count_o     (free_count)
   );
 
-  // Each client's request waits in a two-entry queue, so that req_ready_o
-  // comes from registers only. A path from req_valid_i to req_ready_o would
-  // join two units' port budgets in one cycle. Two entries keep one request
-  // per cycle from each client.
-  logic [NumClients-1:0] held_valid;
-  logic [NumClients-1:0] held_pop;
-  logic [NumClients-1:0][HeldW-1:0] held_req;
-  addr_t [NumClients-1:0] held_addr;
-  logic [NumClients-1:0][DestW-1:0] held_dest;
-
-  for (genvar c = 0; c < NumClients; c++) begin : g_held
-    abx_fifo #(
-        .Width(HeldW),
-        .Depth(HeldDepth)
-    ) u_held (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(req_valid_i[c]),
-        .push_ready_o(req_ready_o[c]),
-        .push_data_i ({req_addr_i[c], req_dest_i[c]}),
-        .pop_valid_o (held_valid[c]),
-        .pop_ready_i (held_pop[c]),
-        .pop_data_o  (held_req[c]),
-        .count_o     (held_count[c])
-    );
-
-    assign held_addr[c] = held_req[c][HeldW-1-:AddrW];
-    assign held_dest[c] = held_req[c][DestW-1:0];
-  end
-
-  // high from the first cycle out of reset
-  logic rready_q;
-
-  // round-robin client choice
-  logic [ClientW-1:0] rr_q;
-  logic [ClientW-1:0] grant;
-  logic grant_valid;
+  // req_ready_o comes from flops, because a path from req_valid_i would join
+  // two units' port budgets in one cycle. One client is offered ready per
+  // cycle, picked from the valid inputs of the cycle before, and only when
+  // the address queue stays within two entries with the request that may
+  // arrive. The port-1 change bound counts on those two.
+  logic [NumClients-1:0] ready_q;
+  logic [NumClients-1:0] ready_d;
+  logic [ClientW-1:0] grant_q;
+  logic [ClientW-1:0] grant_d;
+  logic grant_found;
   logic accept;
   logic ar_push_ready;
+  logic ar_pop;
+  logic room_next;
+  logic in_use_below;
+  logic in_use_last;
+  logic id_next;
 
+  assign accept = |(ready_q & req_valid_i);
+  assign free_pop = accept && !fresh_left;
+  assign ar_pop = m_axi_arvalid_o && m_axi_arready_i;
+
+  // next grant, round robin after the current one
   always_comb begin
-    grant = rr_q;
-    grant_valid = 1'b0;
-    for (int unsigned k = 0; k < NumClients; k++) begin
+    grant_d = grant_q;
+    grant_found = req_valid_i[grant_q] && !accept;
+    for (int unsigned k = 1; k <= NumClients; k++) begin
       logic [ClientW-1:0] c;
-      c = ClientW'((int'(rr_q) + k) % NumClients);
-      if (!grant_valid && held_valid[c]) begin
-        grant = ClientW'(c);
-        grant_valid = 1'b1;
+      c = ClientW'((int'(grant_q) + k) % NumClients);
+      if (!grant_found && req_valid_i[c]) begin
+        grant_d = c;
+        grant_found = 1'b1;
       end
     end
   end
 
-  assign accept   = rready_q && grant_valid && id_avail && ar_push_ready;
-  assign free_pop = accept && !fresh_left;
+  // room and a free id in the next cycle
+  assign room_next = ar_count == 2'd0 || ar_pop || (ar_count == 2'd1 && !accept);
+  assign in_use_below = in_use_q < CountW'(NumIds - 1);
+  assign in_use_last = in_use_q == CountW'(NumIds - 1);
+  assign id_next = in_use_below || (in_use_last && !accept) || free_push;
 
   always_comb begin
-    held_pop = '0;
-    held_pop[grant] = accept;
+    ready_d = '0;
+    ready_d[grant_d] = room_next && id_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q    <= '0;
+      ready_q <= '0;
+      grant_q <= '0;
       fresh_q <= '0;
     end else begin
-      if (accept) begin
-        rr_q <= (int'(grant) == NumClients - 1) ? '0 : grant + 1'b1;
-      end
+      ready_q <= ready_d;
+      grant_q <= grant_d;
       if (accept && fresh_left) begin
         fresh_q <= fresh_q + 1'b1;
       end
     end
   end
 
-  // address channel queue keeps ready off the arready path
+  assign req_ready_o = ready_q;
+
+  // address channel queue
   logic [ArW-1:0] ar_push_data;
   logic [ArW-1:0] ar_pop_data;
 
-  assign ar_push_data = {new_id, held_addr[grant]};
+  assign ar_push_data = {new_id, req_addr_i[grant_q]};
 
   abx_fifo #(
       .Width(ArW),
@@ -219,13 +204,14 @@ module abx_axi_rd_mgr
       .clk_i    (clk_i),
       .wr_en_i  (accept),
       .wr_addr_i(new_id),
-      .wr_data_i({grant, held_dest[grant]}),
+      .wr_data_i({grant_q, req_dest_i[grant_q]}),
       .rd_en_i  (m_axi_rvalid_i),
       .rd_addr_i(m_axi_rid_i),
       .rd_data_o(table_rd_data)
   );
 
   // read data stage
+  logic rready_q;
   logic beat_q;
   logic [IdW-1:0] rid_q;
   logic [DataW-1:0] rdata_q;
@@ -290,8 +276,6 @@ module abx_axi_rd_mgr
   assign free_push    = beat_q && rlast_q;
   assign free_push_id = rid_q;
 
-  logic [CountW-1:0] in_use_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_use_q <= '0;
@@ -300,8 +284,11 @@ module abx_axi_rd_mgr
     end
   end
 
-  assign idle_o = in_use_q == '0 && held_valid == '0;
+  assign idle_o = in_use_q == '0;
 
+  `ABX_ASSERT_IMPLIES(IdForEveryTake, accept, id_avail)
+  `ABX_ASSERT_IMPLIES(RoomForEveryTake, accept, ar_push_ready)
+  `ABX_ASSERT_NEVER(TwoClientsReady, !$onehot0(req_ready_o))
   `ABX_ASSERT_NEVER(FreeListOverflow, free_push && !free_push_ready)
   `ABX_ASSERT_NEVER(TooManyInUse, in_use_q > CountW'(NumIds))
   `ABX_ASSERT_NEVER(ReleaseWhenIdle, free_push && in_use_q == '0)
@@ -365,7 +352,7 @@ module abx_axi_rd_mgr
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      reserved_dest_q[new_id] <= {grant, held_dest[grant]};
+      reserved_dest_q[new_id] <= {grant_q, req_dest_i[grant_q]};
     end
   end
 

@@ -222,7 +222,6 @@ module abx_axi_rd_mgr_formal
   // request's destination while it is in flight
   localparam int unsigned TableW = 1 + DestW;
   localparam int unsigned ArW = IdW + AddrW;
-  localparam int unsigned HeldW = AddrW + DestW;
 
   logic [IdW-1:0] free_id[NumIds];
   logic [$clog2(NumIds+1)-1:0] free_count;
@@ -255,21 +254,6 @@ module abx_axi_rd_mgr_formal
     assign ar_entry[i] = u_dut.u_ar_queue.g_flops.mem_q[i];
   end
 
-  // each client's request queue
-  logic [HeldW-1:0] held_entry[2][2];
-  logic [1:0] held_count[2];
-  logic held_rd_ptr[2];
-  logic held_wr_ptr[2];
-
-  for (genvar c = 0; c < 2; c++) begin : g_held_entry
-    assign held_count[c]  = u_dut.g_held[c].u_held.count_q;
-    assign held_rd_ptr[c] = u_dut.g_held[c].u_held.g_flops.rd_ptr_q;
-    assign held_wr_ptr[c] = u_dut.g_held[c].u_held.g_flops.wr_ptr_q;
-    for (genvar i = 0; i < 2; i++) begin : g_slot
-      assign held_entry[c][i] = u_dut.g_held[c].u_held.g_flops.mem_q[i];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     first_q <= !rst_ni;
   end
@@ -278,7 +262,6 @@ module abx_axi_rd_mgr_formal
     if (rst_ni) begin
       logic track_in_queue;
       logic [IdW-1:0] track_queue_id;
-      logic track_in_held;
 
       assert (32'(fresh) <= NumIds);
       assert (32'(free_count) <= NumIds);
@@ -341,33 +324,16 @@ module abx_axi_rd_mgr_formal
         end
       end
 
-      // a held request carries the tracked address exactly when it is the
-      // tracked request
-      track_in_held = 1'b0;
-      for (int c = 0; c < 2; c++) begin
-        assert (held_count[c] <= 2'd2);
-        assert (held_wr_ptr[c] == (held_rd_ptr[c] ^ held_count[c][0]));
-        for (int i = 0; i < 2; i++) begin
-          logic [HeldW-1:0] word;
-          logic [AddrBits-1:0] addr;
-          word = held_entry[c][held_rd_ptr[c]^1'(i)];
-          addr = word[DestW+AddrBits-1:DestW];
-          if (i < int'(held_count[c])) begin
-            assert (word[HeldW-1:DestW+AddrBits] == '0);
-            if (addr == track_addr) begin
-              assert (!track_in_held && 1'(c) == track_client && word[DestW-1:0] == track_dest);
-              track_in_held = 1'b1;
-            end
-            if (1'(c) == track_client && word[DestW-1:0] == track_dest) begin
-              assert (addr == track_addr);
-            end
-          end
-        end
+      // ready is offered to the granted client alone, and only with room
+      // and a free id for the request it may take
+      assert (u_dut.ready_q == '0 || u_dut.ready_q == 2'(1 << u_dut.grant_q));
+      if (u_dut.ready_q != '0) begin
+        assert (ar_count <= 2'd1);
+        assert (32'(in_use) < NumIds);
       end
 
       // the tracked request between take and answer
-      assert (!(track_in_held && track_in_queue));
-      assert ((track_in_held || track_in_queue) == (track_taken_q && !track_issued_q));
+      assert (track_in_queue == (track_taken_q && !track_issued_q));
       if (track_in_queue) begin
         assert (table_entry[track_queue_id] == {track_client, track_dest});
       end
@@ -439,6 +405,13 @@ module abx_axi_rd_mgr_formal
   // proof obligations
   always_comb begin
     if (rst_ni) begin
+      // a taken request finds a free id and a place in the address queue,
+      // which never holds more than two reads not yet on AR
+      if (|(req_valid_i & req_ready)) begin
+        assert (u_dut.id_avail && ar_count < 2'd2);
+      end
+      assert (ar_count <= 2'd2);
+
       // an id is never issued while outstanding, and stays in range
       if (ar_fire) begin
         assert (32'(arid) < NumIds && !out_q[arid]);

@@ -23,11 +23,13 @@ class Bench:
         self.cycle = 0
 
         self.held = [None] * self.clients
-        self.accepted = [deque() for _ in range(self.clients)]
+        self.accepted = deque()
         self.bursts = {}
         self.expected = deque()
         self.delivered = 0
         self.requested = 0
+        self.taken_by = [0] * self.clients
+        self.requesters = set(range(self.clients))
         self.ar_count = 0
 
         self.req_rate = 0.7
@@ -42,7 +44,8 @@ class Bench:
         addr = 0
         dest = 0
         for client in range(self.clients):
-            if self.held[client] is None and rng.random() < self.req_rate:
+            if (self.held[client] is None and client in self.requesters
+                    and rng.random() < self.req_rate):
                 line = rng.getrandbits(ADDR_W) & ~0x3F
                 self.held[client] = (line, rng.getrandbits(self.dest_w))
             if self.held[client] is not None:
@@ -79,13 +82,16 @@ class Bench:
     def sample(self):
         dut = self.dut
         cycle = self.cycle
-        busy = bool(self.bursts or any(self.accepted))
-        taken = int(dut.req_ready_o.value) & int(dut.req_valid_i.value)
+        busy = bool(self.bursts or self.accepted)
+        ready = int(dut.req_ready_o.value)
+        assert bin(ready).count("1") <= 1, f"cycle {cycle}: two clients ready"
+        taken = ready & int(dut.req_valid_i.value)
         for client in range(self.clients):
             if taken >> client & 1:
-                self.accepted[client].append(self.held[client])
+                self.accepted.append((client, *self.held[client]))
                 self.held[client] = None
                 self.requested += 1
+                self.taken_by[client] += 1
 
         assert int(dut.m_axi_rready_o.value) == 1, f"cycle {cycle}: RREADY low"
 
@@ -94,19 +100,20 @@ class Bench:
             ident = int(dut.m_axi_arid_o.value)
             assert ident < self.ids, f"cycle {cycle}: ARID {ident} out of range"
             assert ident not in self.bursts, f"cycle {cycle}: ARID {ident} already outstanding"
-            # each client's requests leave in the order they were taken
-            addr = int(dut.m_axi_araddr_o.value)
-            heads = [client for client in range(self.clients)
-                     if self.accepted[client] and self.accepted[client][0][0] == addr]
-            assert heads, f"cycle {cycle}: AR to {addr:#x} is no client's oldest request"
-            client = heads[0]
-            line, dest = self.accepted[client].popleft()
+            # requests leave in the order they were taken
+            assert self.accepted, f"cycle {cycle}: AR without a request"
+            client, line, dest = self.accepted.popleft()
+            assert int(dut.m_axi_araddr_o.value) == line, f"cycle {cycle}: ARADDR"
             assert int(dut.m_axi_arlen_o.value) == self.beats - 1, "ARLEN"
             assert 1 << int(dut.m_axi_arsize_o.value) == self.data_w // 8, "ARSIZE"
             assert int(dut.m_axi_arburst_o.value) == 1, "ARBURST not INCR"
             assert int(dut.m_axi_arlock_o.value) == 0, "ARLOCK"
             self.bursts[ident] = {"client": client, "dest": dest, "sent": 0, "err": False}
             self.ar_count += 1
+
+        # reads taken and not yet on AR, counted at the end of the cycle
+        assert len(self.accepted) <= 2, \
+            f"cycle {cycle}: {len(self.accepted)} requests taken and not yet on AR"
 
         # the response of last cycle's beat
         rsp_valid = int(dut.rsp_valid_o.value)
@@ -146,12 +153,12 @@ class Bench:
     async def drain(self):
         self.req_rate = 0.0
         for _ in range(5000):
-            if not (self.bursts or any(self.accepted) or self.expected or any(self.held)):
+            if not (self.bursts or self.accepted or self.expected or any(self.held)):
                 break
             await self.step()
         for _ in range(3):
             await self.step()
-        assert not self.bursts and not any(self.accepted) and not self.expected
+        assert not self.bursts and not self.accepted and not self.expected
         assert int(self.dut.idle_o.value), "not idle after every read returned"
 
 
@@ -205,6 +212,39 @@ async def issue_rate(dut):
     dut._log.info(f"{rate:.3f} AR per cycle")
     # with single-beat reads the ids recycle at the R rate, with two beats at half of it
     assert rate >= (0.95 if bench.beats == 1 else 0.47), f"{rate:.3f} AR per cycle"
+    await bench.drain()
+
+
+@cocotb.test()
+async def lone_and_shared_rate(dut):
+    """A lone client takes one request per cycle, two clients share that rate."""
+    await reset(dut)
+    bench = Bench(dut, seed=5)
+    bench.req_rate = bench.ar_ready_rate = bench.r_rate = 1.0
+    bench.err_rate = 0.0
+    floor = 0.95 if bench.beats == 1 else 0.47
+    pairs = sorted({tuple(sorted((client, (client + 1) % bench.clients)))
+                    for client in range(bench.clients)})
+    for requesters in [{client} for client in range(bench.clients)] + [set(p) for p in pairs]:
+        bench.requesters = requesters
+        for _ in range(50):
+            await bench.step()
+        before = list(bench.taken_by)
+        start = bench.cycle
+        for _ in range(1000):
+            await bench.step()
+        cycles = bench.cycle - start
+        rates = [(bench.taken_by[c] - before[c]) / cycles for c in range(bench.clients)]
+        dut._log.info(f"clients {sorted(requesters)}: {[f'{r:.3f}' for r in rates]} per cycle")
+        total = sum(rates)
+        assert total >= floor, f"clients {sorted(requesters)}: {total:.3f} requests per cycle"
+        for client in range(bench.clients):
+            if client not in requesters:
+                assert rates[client] == 0, f"client {client} taken without a request"
+            elif len(requesters) == 2:
+                share = rates[client] / total
+                assert abs(share - 0.5) <= 0.05, \
+                    f"client {client}: {share:.3f} of the requests with {sorted(requesters)}"
     await bench.drain()
 
 
@@ -301,25 +341,37 @@ async def id_reissued_at_once(dut):
         owner[ident] = n
     assert sorted(owner) == list(range(bench.ids))
 
-    # every ID is in use, so the next request is held without an AR
+    # every ID is in use, so the next request waits
     fresh_dest = bench.ids
-    await bench.request(0x9000, fresh_dest)
-    dut.m_axi_arready_i.value = 1
+    dut.req_valid_i.value = 1
+    dut.req_addr_i.value = 0x9000
+    dut.req_dest_i.value = fresh_dest
     for _ in range(5):
         await ReadOnly()
-        assert not int(dut.m_axi_arvalid_o.value), "AR issued with no ID free"
+        assert not int(dut.req_ready_o.value), "request taken with no ID free"
         await bench.tick()
-    dut.m_axi_arready_i.value = 0
 
     victim = bench.ids // 2
     last_beat = await bench.return_burst(victim, owner[victim])
 
-    # the held request takes the returned ID within a few cycles of RLAST
+    # the waiting request takes the returned ID within a few cycles of RLAST
+    dut.m_axi_arready_i.value = 1
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.req_ready_o.value) & 1:
+            break
+        await bench.tick()
+    else:
+        raise AssertionError("waiting request not taken after the ID returned")
+    taken = bench.cycle
+    await bench.tick()
+    dut.req_valid_i.value = 0
     ar_cycle, ident, addr = await bench.next_ar()
     assert ident == victim, f"reissued ID {ident}, want {victim}"
     assert addr == 0x9000
-    assert ar_cycle - last_beat <= 4, f"ID reissued {ar_cycle - last_beat} cycles after RLAST"
-    dut._log.info("ID %d returned at cycle %d, AR again at %d", victim, last_beat, ar_cycle)
+    assert taken - last_beat <= 3, f"ID reissued {taken - last_beat} cycles after RLAST"
+    dut._log.info("ID %d returned at cycle %d, taken again at %d, AR at %d", victim, last_beat,
+                  taken, ar_cycle)
 
     # the second return on the ID goes to the new destination
     await bench.return_burst(victim, fresh_dest)
@@ -341,12 +393,11 @@ async def ready_before_valid(dut):
     await reset(dut)
     bench = Directed(dut)
     await ReadOnly()
-    every = (1 << bench.clients) - 1
-    assert int(dut.req_ready_o.value) == every, "ready low with every queue empty"
+    assert int(dut.req_ready_o.value) == 1, "client 0 not offered ready with nothing requested"
     await bench.tick()
 
-    # with AR stalled, client 0 fills the address queue and then its own,
-    # presenting a request only once ready is seen high
+    # with AR stalled, client 0 fills the address queue, presenting a request
+    # only once ready is seen high
     sent = 0
     while sent < 8:
         await ReadOnly()
@@ -361,12 +412,11 @@ async def ready_before_valid(dut):
         await bench.tick()
         dut.req_valid_i.value = 0
         sent += 1
-    assert 2 <= sent < 8, f"{sent} requests taken with AR stalled"
+    assert sent == 2, f"{sent} requests taken with AR stalled"
     await bench.tick()
     for _ in range(3):
         await ReadOnly()
-        assert not int(dut.req_ready_o.value) & 1, "ready with client 0's queue full"
-        assert int(dut.req_ready_o.value) >> 1 == every >> 1, "other clients held off"
+        assert not int(dut.req_ready_o.value), "ready with the address queue full"
         await bench.tick()
 
     # one AR makes room again, with valid still low
