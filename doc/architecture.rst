@@ -623,8 +623,24 @@ already reserved when the AR is sent. Returns are routed and written the
 cycle they arrive, and RREADY stays high. RLAST returns the ID to the free
 list at the end of its cycle, and the ID can be issued again from the next
 cycle. ``idle`` reports that no ID is in use and ``beat`` strobes the
-counters. The descriptor instance arbitrates its four clients round robin,
-one AR per cycle.
+counters.
+
+``req_ready`` is driven from flops, so no path runs from an input port of the
+manager to an output port. In each cycle ready is offered to one client at
+most, chosen round robin from the clients that were valid in the previous
+cycle, starting after the client that holds the grant. A client whose request
+waits keeps the grant until the request is taken. A client that keeps
+requesting alone therefore has a request taken in every cycle, and clients
+that keep requesting together share that rate. The descriptor instance has
+four clients and each feature instance two.
+
+Ready is raised only when an ID will be free and the two-entry AR queue will
+still hold no more than two reads with the request that may arrive, counting
+the AR transfer of the current cycle. A request that is taken goes straight
+into the AR queue with its ID, so at most two reads are taken and not yet
+transferred on AR. The port-1 bound (see Port-1 change) counts on this. With
+ARREADY held high the queue holds one read and the manager sends one AR per
+cycle.
 
 The ID table is written when a request is taken and read when a beat
 arrives, so an ID that returns and is taken again at once routes its next
