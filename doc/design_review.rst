@@ -264,9 +264,11 @@ Findings
        add one transfer.
      - low
      - The architecture (Port-1 change) requires the hold at gather issue
-       and stage 3 by the write's first BVALID cycle and counts 4 + 2 + 8 =
-       14 committed reads (6 without a cache). In the RTL the hold is formed
-       without a register, one cycle ahead of that bound.
+       and the cache's read slots by the write's first BVALID cycle and
+       counts 4 + 2 + 8 = 14 committed reads (6 without a cache). In the RTL
+       both holds start in that cycle, gather's from its registered copy of
+       the CTRL bit and the cache core's from its own comparison of the CTRL
+       bit with the active port, so the bound holds with no cycle to spare.
      - top_review_port1_bound ``test_port1_disable_bound_sweep`` (the write
        at 14 phases of a port-1 ARREADY release and in 6 free-running
        rounds, at most 10 seen) and top_review_port1_bound_nocache (bound 6,
@@ -303,14 +305,17 @@ Findings
        (r - 2^l, r], r included, and a row split across retire beats must
        keep its row. The documents were loose on both.
      - low
-     - None yet in the documents.
+     - Specified in the architecture (Reduction): a row takes row
+       r - 2^l only when no node starts between them.
      - unit_reduce_norm ``max_min_filled_groups``; top_short_rows
    * - R3-9
      - BF16 output rows that are not line-aligned (out_stride 130) make a
        64-byte entry span two lines, which the normalization's one piece
        per entry does not describe.
      - low
-     - None yet. No use case has unaligned output rows.
+     - Specified in the architecture (Normalization and pack): an entry is cut at
+       line ends, so each piece holds whole rows of one line, and an entry
+       whose first row starts mid-line leaves one piece more.
      - top_unaligned_rows ``test_unaligned_rows``, top_unaligned_write_error
        ``test_unaligned_write_error`` and top_unaligned_abort
        ``test_unaligned_abort``

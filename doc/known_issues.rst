@@ -187,8 +187,9 @@ Weaknesses
    * - port-1 bound not reached
      - The architecture (Port-1 change) counts 14 reads committed to port 1
        after a disabling write, 8 of them presented by the banks, and the
-       RTL forms the hold in the cycle the write takes effect (design review
-       R3-5). ``top_review_port1_bound`` saw at most 10 transfers and
+       RTL forms the hold in the first BVALID cycle of the write, the last
+       cycle that the bound allows (design review R3-5).
+       ``top_review_port1_bound`` saw at most 10 transfers and
        ``top_review_port1_bound_nocache`` exactly the 6 allowed, so the case
        of all eight banks presenting at once was not reached.
    * - aborted job's index reads
