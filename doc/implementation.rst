@@ -382,54 +382,61 @@ Units synthesized alone under the port budgets
 ----------------------------------------------
 
 ``make pnr-syn-UNIT`` synthesizes a unit alone against ``syn/abx_unit.sdc``.
-One run of each unit on the RTL of the final main gave the worst slacks
-below, with ideal clocks. Most units still have paths that run from an input
-straight to an output, which have no budget. Where one path misses by far,
-synthesis relaxes the clock for the whole unit, so the internal paths of a
-failing unit are not measured by these runs. The job-context inputs
-(``job_ctx_i``) change only when a job is dispatched, and a timing exception
-with that reason may suit them, but none has been written.
+Every path that ran from an input straight to an output has been registered
+on one side, and every job-context input reaches registers only, so no unit
+needs a timing exception. One run of each unit on the RTL of this main gave
+the slacks below, with ideal clocks. The worst endpoint is given where no
+path fails. The two reduction units miss on internal paths.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 14 64
 
    * - Unit
-     - Worst slack (ps)
+     - Slack (ps)
      - Worst path
-   * - command processor
-     - 0.0
-     - none failing
-   * - CSR walker
-     - -449.2
-     - ``job_abort_i`` to ``slot_info_o``, straight through
-   * - index streamer
-     - -402.7
-     - ``item_i`` to ``item_ready_o``, straight through
-   * - gather issue
-     - -311.6
-     - ``edge_i`` to ``events_o``, straight through
-   * - neighbor reorder
-     - -383.0
-     - ``port_wr_i`` to ``cache_wr_ready_o``, straight through
-   * - unpack
-     - 0.0
-     - none failing
-   * - reduction
-     - -537.9
-     - skid register to ``events_o`` (tree busy), past the output budget
-   * - normalization
-     - -775.0
-     - ``job_ctx_i`` to ``pool_rd_addr_o``, straight through
-   * - writeback
-     - -321.1
-     - ``job_ctx_i`` to ``m_axi_wdata_o``, straight through
-   * - feature-cache bank
-     - -316.9
-     - ``rd_ready_i`` to ``ev_merge_o``, straight through
-
-The read managers and the cache outside its banks were not synthesized
-alone.
+   * - ``cmd``
+     - +62.3
+     - internal
+   * - ``csr_walker``
+     - +26.6
+     - ``cons_ptr_q`` to the item queue
+   * - ``index_streamer``
+     - +53.9
+     - ``item_i`` to the beat generator's edge register
+   * - ``gather_issue``
+     - +32.4
+     - walk cursor to the allocation metadata register
+   * - ``rd_mgr_desc``
+     - +311.8
+     - ``rid_q`` to ``rsp_beat_o``
+   * - ``rd_mgr_feat``
+     - +136.9
+     - ``m_axi_rid_i`` to the ID table read register
+   * - ``feature_cache_bank``
+     - +324
+     - ``push_i`` to the request queue
+   * - ``feature_cache_core``
+     - +78.1
+     - read slot register to ``fill_req_o``
+   * - ``neighbor_reorder``
+     - +179.1
+     - internal
+   * - ``unpack``
+     - +162.8
+     - ``queue_rd_q`` to ``out_q``, the group logic after the queue
+   * - ``reduce_core``
+     - -27.0
+     - skid register through result forming to the node-queue push register
+   * - ``reduce_tree``
+     - -70.5
+     - ``block_weight_q`` to the first multiplier stage, a fanout of eight
+   * - ``norm_pack``
+     - +48.4
+     - level-2 pairing register to the aligned-sum register
+   * - ``writeback``
+     - +24.9
+     - ``m_axi_wready_i`` to the line RAM count
 
 Pass criteria
 -------------

@@ -119,6 +119,24 @@ Weaknesses
        its placement at all eight free rows took unpack alone from 20,234
        to 26,443 flops and from 23,388 to 26,010 um2
        (``make pnr-syn-unpack``).
+   * - use case 2 after the cache's boundary registers
+     - Every port between the cache core and its banks is registered, so a
+       hit takes two cycles more, a non-allocating read two and a fill
+       delivery three, and the core counts each bank queue from the bank's
+       count of the cycle before, which leaves one of a queue's four entries
+       unused for a cycle after each pop. Use case 2 fell from 3.90 to 3.70
+       edges per cycle (``make test-top_usecase_2``), above its requirement
+       of 3.5. Eight-entry bank queues (about 1,920 more flops) would likely
+       restore it and were not tried.
+   * - read manager grant
+     - A read manager offers ready to one client per cycle, chosen from the
+       clients' valid inputs of the cycle before, so a request waits one
+       cycle more when its client was not valid then or the grant is with
+       another client. A lone client gets 1.00 requests per cycle and two
+       clients 0.50 each (``make test-unit_rd_mgr_feat192``).
+   * - slot table write registered twice
+     - The walker registers its slot table write, and the reorder registers
+       it again at its border. One of the two registers could go.
    * - synthesis timing models
      - The synthesis tool's layout estimate and its ideal-clock timing of one
        netlist differed by up to 250 ps until a 5% derate was added, and
@@ -128,16 +146,12 @@ Weaknesses
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
    * - unit port paths
-     - Synthesized alone against the earlier 600 ps port budget, unpack
-       and the reduction now meet it (+41.6 ps, ``make pnr-syn-unpack``, and
-       +52.1 ps, ``make pnr-syn-reduce``), and their readies toward the
-       units before them are registers. Against the composed budgets of the
-       implementation document (Layout constraints) only the command
-       processor and unpack meet. The walker, index streamer, gather issue,
-       reorder, normalization, writeback and the cache bank miss by 311 to
-       775 ps on paths that run from an input straight to an output, and
-       the reduction by 538 ps on its tree-busy event output
-       (``make pnr-syn-UNIT``, one run each).
+     - Synthesized alone (``make pnr-syn-UNIT``), every unit meets its port
+       budgets, and no path runs from an input straight to an output. The
+       reduction's two units miss on internal paths, the core by 27.0 ps
+       from its skid register through result forming into the node-queue
+       push register and the tree by 70.5 ps from ``block_weight_q`` to the
+       first multiplier stage, which fans out to eight multipliers.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (normalization's multipliers, gather's row address, writeback's
@@ -152,7 +166,10 @@ Weaknesses
        end is looked up. The walker's copy of a started job's pointer fields
        assumes that a context does not change while its job runs. The
        counter halves assume that the lower-half wrap flag agrees with the
-       count. All are checked by assertions in simulation and are not
+       count. The registered copies of the job context in writeback and
+       normalization assume that a context is written at least one cycle
+       before its job starts and does not change while the job is in the
+       unit. All are checked by assertions in simulation and are not
        proved. The counter carry is tested by setting
        the counter flops from the testbench.
    * - normalization area
@@ -252,7 +269,10 @@ Weaknesses
        examined.
    * - cover search run time
      - ``make formal-cover`` does not finish in practice. Its searches were
-       stopped after 20 to 40 minutes each.
+       stopped after 20 to 40 minutes each. On the RTL with registered unit
+       boundaries the reorder's search was stopped after 68 minutes at step
+       11 of 16 with no cover reached, and the bank's after an hour with 3
+       of 4 covers reached (eviction still open).
    * - coverage of the reduction
      - 83% of the reduction tree's branches and 91% of the reduction's are
        hit, because Verilator counts no hits in their identity-value
@@ -281,21 +301,24 @@ Weaknesses
        passed in a later one, so the row is waived rather than counted as
        killed or equivalent.
    * - layout constraints and models
-     - Unit ports are timed from a virtual clock whose latency is a figure
-       set per unit from an earlier run (``PNR_CLOCK_LATENCY``), not the
-       tree that the run itself builds. The bank's tree came out at 189 to
-       382 ps against the 400 ps used in its run, so hold repair still
-       padded its outputs (10,292 hold buffers, 11.9% of its cells). The
-       fakeram7 and fakeregfile macros have one Liberty model, used at both
-       corners (a 50 ps hold time at the fakeregfile write pins). The flow
-       repairs hold after global routing but not after detailed routing.
-       Units are laid out alone, so paths between units are checked only
-       through the port budgets. The neighbor reorder keeps its own hold
-       setting until it is laid out under the new constraints.
-   * - layout flow dependence
-     - The reorder's hold-buffer setting wraps a procedure of the stock flow
-       scripts, so it depends on that procedure's name. The reorder's 12,137
-       ports fill about 90% of the pin slots of its die at 2-track spacing.
+     - Unit ports are timed from the clock's arrival at one flop of the
+       unit, which stands for every neighbour on the same tree. Skew between
+       that flop and the rest of the unit is not budgeted. Before the clock
+       tree is built, input delays count from the clock edge rather than the
+       ideal latency, so placement times input paths more loosely by
+       ``PNR_CLOCK_LATENCY``, and only the timing after the tree counts.
+       The fakeram7 and fakeregfile macros have one Liberty model, used at
+       both corners (a 50 ps hold time at the fakeregfile write pins). The
+       flow repairs hold after global routing but not after detailed
+       routing. Units are laid out alone, so paths between units are checked
+       only through the port budgets.
+   * - layout flow settings
+     - The reorder keeps its clock pin, tree settings, macro fence and macro
+       pin access, and its 12,137 ports fill about 90% of the pin slots of
+       its die at 2-track spacing. Unpack (12,051 ports) is laid out at 30%
+       utilization and the cache core (16,003 ports) at 20% with a pin on
+       every track, because their ports do not fit the edges of a die at
+       45%.
    * - equivalence scope
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.

@@ -147,35 +147,36 @@ feature ports).
 
 ## Place and route
 
-`make pnr` lays out units one by one at full size: each is synthesized on its
-own, taken through the stock OpenROAD flow scripts on ASAP7 by the router at
-the WC and BC corners with its SRAM macros, and its routed netlist is proved
-equal to its RTL by the equivalence checker. `make pnr-UNIT` runs one unit.
-Settings, constraints and pass criteria are in
-[doc/implementation.rst](doc/implementation.rst). The list holds the neighbor
-reorder buffer, a feature-cache bank, the reduction tree and normalization.
+`make pnr` lays out every unit of the default build one by one at full size:
+each is synthesized on its own, taken through the stock OpenROAD flow scripts
+on ASAP7 by the router at the WC and BC corners with its SRAM macros, and its
+routed netlist is proved equal to its RTL by the equivalence checker.
+`make pnr-UNIT` runs one unit and `make pnr-report` prints the table below
+from the runs already made. Units, settings, port budgets and pass criteria
+are in [doc/implementation.rst](doc/implementation.rst). Every port is timed
+from the clock's arrival at one of the unit's own flops, so hold repair no
+longer pads the ports.
 
-| Unit | Cells | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | Make target |
+Each row below comes from one `make pnr-UNIT` run on the RTL of this main,
+under these constraints. Slacks are in ps, WC then BC.
+
+| Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| feature-cache bank | 82,518 | 16,689 um2 | 741.6 / 62.3 ps | 1,029.9 / 13.5 ps | 0 | 0 | proved | `make pnr-feature_cache_bank` |
-| neighbor reorder | 293,145 | 62,424 um2 | 386.9 / 51.4 ps | 965.0 / 29.7 ps | 0 | 0 | proved | `make pnr-neighbor_reorder` |
-| reduction tree | 465,995 | 57,031 um2 | **-48.3** / 21.5 ps | 805.3 / 8.2 ps | 0 | 0 | proved | `make pnr-reduce_tree` |
-| normalization | 564,216 | 77,572 um2 | 32.1 / 34.1 ps | 790.3 / 0.9 ps | 0 | 0 | proved | `make pnr-norm_pack` |
+| `cmd` | 60,454 | 2 (0.0%) | 8,676 um2 | 350.5 / 12.7 | 725.2 / 14.0 | 0 | 0 | proved |
+| `csr_walker` | 49,494 | 7 (0.0%) | 6,933 um2 | 390.6 / 37.6 | 654.1 / 23.3 | 0 | 0 | proved |
+| `index_streamer` | 33,945 | 19 (0.1%) | 8,439 um2 | 280.1 / 17.5 | 630.5 / 14.3 | 0 | 0 | proved |
+| `gather_issue` | 38,305 | 273 (0.7%) | 5,990 um2 | 444.6 / 12.9 | 690.3 / 12.3 | 0 | 0 | proved |
+| `rd_mgr_desc` | 7,563 | 0 (0.0%) | 978 um2 | 467.4 / 27.2 | 688.8 / 17.0 | 0 | 0 | proved |
+| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved |
+| `feature_cache_bank` | 76,428 | 63 (0.1%) | 16,206 um2 | 321.8 / 20.2 | 615.9 / 16.1 | 0 | 0 | proved |
+| `writeback` | 50,542 | 462 (0.9%) | 9,054 um2 | 271.1 / 19.9 | 598.8 / 14.9 | 0 | 0 | proved |
 
-The rows above come from `make pnr-UNIT` on the RTL of the previous main,
-under the earlier constraints, which timed every port from the ideal clock
-with 600 ps budgets. The constraints now time the ports from a virtual clock
-at the unit's own clock insertion delay, with port budgets that add up to
-one period (900 ps for the driving unit, 200 ps of wire, 1,400 ps for the
-receiving unit). Under them the feature-cache bank, the one unit run so far,
-misses setup by 294.5 ps at WC on paths that run straight from an input to
-an output, and hold by 23.9 ps at BC, with 10,292 hold buffers (11.9% of its
-cells), every net routed, no DRC violation and the netlist proved equal
-(`make pnr-feature_cache_bank`). The other units have not been laid out
-under the new constraints, and the command processor, walker, index
-streamer, gather issue, read managers, the rest of the cache, unpack, the
-rest of the reduction and writeback have not been laid out at all. See the
-known issues.
+Unpack, the feature-cache core, the neighbor reorder, the reduction tree,
+the rest of the reduction and normalization have no complete run on this
+main. Their
+runs under the earlier port constraints were ended by the kernel for lack of
+memory, or stopped unfinished, while many runs shared the machine. Their
+last figures are in the known issues.
 
 ## Netlist checks
 
