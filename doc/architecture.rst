@@ -1113,12 +1113,15 @@ cycle after the read. A flop array or queue whose depth is not a power of two
 (the ID tables and ID free lists at 192 entries) reads 0 for an address past
 its end, so synthesis and simulation agree on every read.
 
-Arrays that take or give several words in one cycle are flop arrays of their
-unit, whatever their size: the job contexts, the row-pointer window, the
-MSHRs, the slot table, the reorder byte counts and output buffer, unpack's
-input queue, the reduction's node-result queue and the counters.
+Arrays that take or give several words in one cycle, or hold only a few
+words, are flop arrays of their unit whatever their size. These are the job
+contexts and their copy in normalization, the row-pointer window, the cache
+bank's request queue and MSHRs, the cache core's read slots, the slot table,
+the reorder byte counts and output buffer, unpack's input queue, the
+node-result queues of the reduction and normalization, and the counters. The
+reduction's block delays are shift registers in flops.
 
-The default build places these arrays in macros. ``make synth-default``
+The default build places the arrays below in macros. ``make synth-default``
 lists the same 324 macros: 64 fakeregfile_128x64, 155 fakeregfile_32x46, 89
 fakeregfile_64x64 and 16 fakeram7_256x256.
 
@@ -1131,6 +1134,16 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - Words x bits
      - Ports
      - Macros per array
+   * - index buffer, per stream (2) and beat half (2)
+     - index streamer
+     - 64 x 256
+     - 1 read, 1 write
+     - 4 fakeregfile_64x64
+   * - cache data, per bank (8)
+     - feature cache bank
+     - 256 x 512
+     - 1
+     - 2 fakeram7_256x256
    * - reorder data, per bank (8)
      - neighbor reorder
      - 128 x 512
@@ -1141,18 +1154,8 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - 128 x 142
      - 1 read, 1 write
      - 16 fakeregfile_32x46
-   * - cache data, per bank (8)
-     - feature cache
-     - 256 x 512
-     - 1
-     - 2 fakeram7_256x256
-   * - index buffer, per stream (2) and beat half (2)
-     - index streamer
-     - 64 x 256
-     - 1 read, 1 write
-     - 4 fakeregfile_64x64
    * - accumulator pool, two copies
-     - reduction
+     - reduction core
      - 64 x 2,048
      - 1 read, 1 write
      - 32 fakeregfile_64x64
@@ -1167,9 +1170,10 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - 1 read, 1 write
      - 9 fakeregfile_64x64
 
-The flop arrays of about 1,000 bits or more at the default build are listed
-below, each built in a RAM wrapper, as a queue (``abx_fifo``) or directly in
-its unit. Pipeline and holding registers are not listed.
+Every other RAM wrapper and queue of the default build keeps its words in
+flops. They are listed below with the arrays of about 1,000 bits or more
+that a unit writes directly. Pipeline and holding registers are not listed,
+apart from the block delays.
 
 .. list-table::
    :header-rows: 1
@@ -1190,11 +1194,41 @@ its unit. Pipeline and holding registers are not listed.
      - 4 x 536
      - 1 write, every word read
      - unit
+   * - completion record queue
+     - command processor
+     - 4 x 113
+     - 1 read, 1 write
+     - queue
    * - row-pointer window
      - CSR walker
      - 16 x 512
      - 1 write of 256 bits, two 32-bit reads, one line read
      - unit
+   * - job queue
+     - CSR walker
+     - 4 x 18
+     - 1 read, 1 write
+     - queue
+   * - walk job queue
+     - CSR walker
+     - 4 x 2
+     - 1 read, 1 write
+     - queue
+   * - pointer read count queue
+     - CSR walker
+     - 4 x 32
+     - 1 read, 1 write
+     - queue
+   * - slot item queue
+     - CSR walker
+     - 2 x 213
+     - 1 read, 1 write
+     - queue
+   * - descriptor request queue, per stream (2)
+     - index streamer
+     - 4 x 56
+     - 1 read, 1 write
+     - queue
    * - edge-beat queue
      - index streamer
      - 4 x 386
@@ -1203,6 +1237,36 @@ its unit. Pipeline and holding registers are not listed.
    * - request queue
      - gather issue
      - 8 x 453
+     - 1 read, 1 write
+     - queue
+   * - cache lane queue, per lane (4)
+     - gather issue
+     - 2 x 60
+     - 1 read, 1 write
+     - queue
+   * - port queue, per feature port (2)
+     - gather issue
+     - 4 x 59
+     - 1 read, 1 write
+     - queue
+   * - AR queue, descriptor port
+     - AXI read manager
+     - 2 x 54
+     - 1 read, 1 write
+     - queue
+   * - ID table, descriptor port
+     - AXI read manager
+     - 64 x 10
+     - 1 read, 1 write
+     - wrapper
+   * - ID free list, descriptor port
+     - AXI read manager
+     - 64 x 6
+     - 1 read, 1 write
+     - queue
+   * - AR queue, per feature port (2)
+     - AXI read manager
+     - 2 x 56
      - 1 read, 1 write
      - queue
    * - ID table, per feature port (2)
@@ -1216,45 +1280,56 @@ its unit. Pipeline and holding registers are not listed.
      - 1 read, 1 write
      - queue
    * - tags, per bank (8) and way (8)
-     - feature cache
+     - feature cache bank
      - 32 x 34
      - 1
      - wrapper
+   * - request queue, per bank (8)
+     - feature cache bank
+     - 4 x 60
+     - up to 4 writes, 1 read
+     - unit
+   * - hit queue, per bank (8)
+     - feature cache bank
+     - 4 x 523
+     - 1 read, 1 write
+     - queue
    * - MSHR line data, per bank (8)
-     - feature cache
+     - feature cache bank
      - 8 x 512
-     - 2 writes (one per port), 2 reads
+     - 2 writes (one per port), 2 reads (fill and delivery, never in one
+       cycle)
      - unit
    * - MSHR targets, per bank (8)
-     - feature cache
+     - feature cache bank
      - 64 x 10
      - 1 read, 1 write
      - unit
    * - lane buffer, per lane (4)
-     - feature cache
+     - feature cache core
      - 2 x 60
      - 1 read, 1 write
      - queue
-   * - hit queue, per bank (8)
-     - feature cache
-     - 4 x 523
-     - 1 read, 1 write
-     - queue
-   * - read slot, per bank (8)
-     - feature cache
-     - 1 x 59
-     - 1 read, 1 write
-     - unit
    * - source buffer, per hit queue and fill delivery (16)
-     - feature cache
+     - feature cache core
      - 2 x 523
      - 1 read, 1 write
      - queue
    * - reorder write queue, per bank (8)
-     - feature cache
+     - feature cache core
      - 2 x 523
      - 1 read, 1 write
      - queue
+   * - read slots
+     - feature cache core
+     - 8 x 59
+     - 1 write per bank, 2 reads (one per port)
+     - unit
+   * - error bits, per bank (8)
+     - neighbor reorder
+     - 128 x 1
+     - 1 read, 1 write
+     - wrapper
    * - slot table, per slot bank (8)
      - neighbor reorder
      - 8 x 110
@@ -1272,22 +1347,57 @@ its unit. Pipeline and holding registers are not listed.
      - unit
    * - input queue
      - unpack
-     - 2 x 6,336 (8 pieces)
+     - 2 x 6,360 (8 pieces)
      - 1 read, 1 write
      - unit
+   * - pair-sum delay
+     - reduction core
+     - 8 x 1,024
+     - 1 write, 1 read 4 or 8 cycles later
+     - unit
+   * - quad-sum delay
+     - reduction core
+     - 4 x 512
+     - 1 write, 1 read 4 cycles later
+     - unit
    * - node-result queue
-     - reduction
+     - reduction core
      - 32 x 173
-     - 1 read, up to 9 writes
+     - up to 9 writes, up to 4 reads
      - unit
    * - node queue
      - normalization
-     - 8 x 173
-     - 1 read, 1 write
-     - queue
+     - 8 x 174
+     - up to 4 writes, up to 4 reads
+     - unit
+   * - job context copy
+     - normalization
+     - 4 x 536
+     - every word written, every word read
+     - unit
    * - factor queue
      - normalization
      - 32 x 68
+     - 1 read, 1 write
+     - queue
+   * - burst queue
+     - writeback
+     - 8 x 92
+     - 1 read, 1 write
+     - queue
+   * - write schedule
+     - writeback
+     - 8 x 8
+     - 1 read, 1 write
+     - queue
+   * - response queue
+     - writeback
+     - 16 x 46
+     - 1 read, 1 write
+     - queue
+   * - job end queue
+     - writeback
+     - 4 x 2
      - 1 read, 1 write
      - queue
    * - event counters
@@ -1299,8 +1409,8 @@ its unit. Pipeline and holding registers are not listed.
 The MSHR targets, the reorder byte counts and the slot table are smaller
 than 1,000 bits per array, but take 5,120, 7,168 and 7,040 bits in all. The
 cache valid bits (256 per bank), the pseudo-LRU state (32 x 7 per bank), the
-reorder valid bits (128 per bank) and error bits (128 x 1 per bank, in the
-wrapper) are flops as well.
+MSHR line addresses (8 x 42 per bank) and the reorder valid bits (128 per
+bank) are flops as well.
 
 .. list-table:: Flop arrays of more than 4,096 bits, or at that size with several ports
    :header-rows: 1
@@ -1311,21 +1421,39 @@ wrapper) are flops as well.
    * - row-pointer window (8,192 bits)
      - Two 32-bit pointers and one whole line are read in the same cycle as a
        256-bit write, which no one-read, one-write macro gives.
+   * - cache tags (8 x 1,088 bits per bank, 69,632 in all)
+     - Each way is a one-port wrapper of its own, below the size up to which
+       the wrappers keep flops, because a fill writes the tag of one way
+       while a lookup reads all eight, and the fakeram7 macros have no write
+       mask. One array of all eight ways (32 x 272) would need a read of the
+       set before every fill write, and on macros a way alone would take two
+       fakeram7_64x21, half used. The tags are 8,704 of the bank's 17,149
+       flops (``make pnr-syn-feature_cache_bank``).
    * - MSHR line data (4,096 bits per bank, 32,768 in all)
-     - Each bank's array takes a returned line from either feature port and
-       gives a line to the fill write and another to delivery in the same
-       cycle, so it needs two writes and two reads. At 4,096 bits a bank's
-       array is also at the size up to which the wrappers keep flops. Moving
-       it behind a one-read, one-write wrapper would make fills and
-       deliveries take turns, so it stays in the MSHR unit (32,768 flops).
+     - Returns from both feature ports can reach one bank in the same cycle,
+       for two different MSHRs, and are never stalled, so the array takes two
+       writes per cycle, which no platform macro gives. The reads are no
+       obstacle. A fill is taken only while no delivery runs, so the fill
+       and delivery reads never fall in one cycle. A bank's array is also
+       exactly at the size up to which the wrappers keep flops, and a
+       two-port macro would hold its 8 lines in 32 words. The line data is
+       4,096 of the bank's 17,149 flops (``make pnr-syn-feature_cache_bank``).
    * - reorder output buffer (12,240 bits)
      - Two retire beats of 6,120 bits, each written and read whole in one
-       cycle. A macro word would be 96 tiles wide for a depth of two.
-   * - unpack input queue (12,672 bits)
-     - Two beats of 6,336 bits, written and read whole, as for the output
-       buffer. A piece that keeps a tail is rewritten in place.
+       cycle. A wrapper would tile it over 134 fakeregfile_32x46 for a depth
+       of two.
+   * - unpack input queue (12,720 bits)
+     - Two beats of 6,360 bits, written and read whole, as for the output
+       buffer (139 fakeregfile_32x46). A piece that closes two chunks stays
+       at the head and is read again for its tail.
+   * - pair-sum delay (8,192 bits)
+     - A shift register that takes 32 pair sums in every cycle and gives
+       those of 4 or 8 cycles before, chosen in the same cycle. A one-read,
+       one-write wrapper would tile its 8 words over 23 fakeregfile_32x46,
+       four times its bits, and its read would have to be addressed a cycle
+       before the delay is chosen.
    * - node-result queue (5,536 bits)
-     - Takes up to 9 results in one cycle.
+     - Takes up to 9 results and gives up to 4 in one cycle.
 
 The sizes follow the build parameters. With a 32 KB cache a data bank is
 64 x 512 (2 fakeram7_64x256) and a tag array 8 x 36 bits in flops. With 256
