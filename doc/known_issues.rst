@@ -109,11 +109,13 @@ Weaknesses
      - Description
    * - area
      - The reorder's output buffer (12,240 bits) and unpack's input queue
-       (12,672 bits) are flops, the filled max and min groups add about
+       (12,720 bits) are flops, the filled max and min groups add about
        14,000 flops in unpack and the reduction, the delay of block sums for
        shared sum groups adds 10,240 flops in the reduction, and the cache
        tags (69,632 bits) and the MSHR line data (32,768 bits) are flop
-       arrays. The reduction's group skid buffer and registered result
+       arrays. In each cache bank the tags are 8,704 and the line data 4,096
+       of its 17,149 flops (``make pnr-syn-feature_cache_bank``). The
+       reasons are given under Storage in Abbeyleix-GNN Architecture. The reduction's group skid buffer and registered result
        pushes add about 9,000 flops (90,168 to 99,199 in
        ``make pnr-syn-reduce``). Unpack's input register (6,257 bits) and
        its placement at all eight free rows took unpack alone from 20,234
