@@ -1422,22 +1422,23 @@ bank) are flops as well.
      - Two 32-bit pointers and one whole line are read in the same cycle as a
        256-bit write, which no one-read, one-write macro gives.
    * - cache tags (8 x 1,088 bits per bank, 69,632 in all)
-     - Each way is a one-port wrapper of its own, below the size up to which
-       the wrappers keep flops, because a fill writes the tag of one way
-       while a lookup reads all eight, and the fakeram7 macros have no write
-       mask. One array of all eight ways (32 x 272) would need a read of the
-       set before every fill write, and on macros a way alone would take two
-       fakeram7_64x21, half used. The tags are 8,704 of the bank's 17,149
+     - A fill writes the tag of one way while a lookup reads all eight, and
+       the fakeram7 macros have no write mask, so each way is a one-port
+       wrapper of its own (32 x 34), below the size up to which the wrappers
+       keep flops. One array of all eight ways (32 x 272) would need a read
+       of the set before every fill write. On macros a way alone would take
+       two fakeram7_64x21, half used. The tags are 8,704 of the bank's 17,149
        flops (``make pnr-syn-feature_cache_bank``).
    * - MSHR line data (4,096 bits per bank, 32,768 in all)
      - Returns from both feature ports can reach one bank in the same cycle,
        for two different MSHRs, and are never stalled, so the array takes two
-       writes per cycle, which no platform macro gives. The reads are no
-       obstacle. A fill is taken only while no delivery runs, so the fill
-       and delivery reads never fall in one cycle. A bank's array is also
-       exactly at the size up to which the wrappers keep flops, and a
-       two-port macro would hold its 8 lines in 32 words. The line data is
-       4,096 of the bank's 17,149 flops (``make pnr-syn-feature_cache_bank``).
+       writes per cycle, which no platform macro gives. Its reads alone would
+       fit one port, because a fill is taken only while no delivery runs, so
+       the fill and delivery reads never fall in one cycle. A bank's array is
+       also exactly at the size up to which the wrappers keep flops, and the
+       shallowest two-port macro is 32 words deep, four times its 8 lines.
+       The line data is 4,096 of the bank's 17,149 flops
+       (``make pnr-syn-feature_cache_bank``).
    * - reorder output buffer (12,240 bits)
      - Two retire beats of 6,120 bits, each written and read whole in one
        cycle. A wrapper would tile it over 134 fakeregfile_32x46 for a depth
