@@ -22,18 +22,20 @@ module abx_reduce_accum
 );
 
   localparam int unsigned PortLatency = 2;
+  localparam int unsigned OperandLatency = 1;
   localparam int unsigned MulLatency = 4;
-  localparam int unsigned MaxPathLatency = PortLatency + MulLatency + 12;
+  localparam int unsigned MaxPathLatency = PortLatency + OperandLatency + MulLatency + 12;
   localparam int unsigned AccLatency = 5;
   localparam int unsigned FillLatency = 3;
   localparam int unsigned SlotLanes = 32;
 
   logic [4:0] path_latency;
 
-  // the tree registers its inputs and the exits are registered here, so even
-  // a full row spends two cycles on the way
+  // the tree registers its inputs and the level-1 operands, and the exits are
+  // registered here, so even a full row spends three cycles on the way
   assign path_latency = 5'(PortLatency) + (path_fill_i ? 5'(FillLatency)
-      : (path_weighted_i ? 5'(MulLatency) : 5'd0) + 5'({path_levels_i, 2'b00}));
+      : 5'(OperandLatency) + (path_weighted_i ? 5'(MulLatency) : 5'd0)
+      + 5'({path_levels_i, 2'b00}));
 
   acc_meta_t [MaxPathLatency-1:0] path_meta_q;
   acc_meta_t acc_in;

@@ -26,9 +26,17 @@ module abx_reduce_blocks
   end
 
   logic [PairLanes-1:0][LaneW-1:0] pairs;
+  logic [PairLanes-1:0][LaneW-1:0] pairs_of_8;
   logic [QuadLanes-1:0][LaneW-1:0] quads;
 
-  assign pairs = (levels_i == 2'd2) ? pairs_q[OpLatency-1] : pairs_q[2*OpLatency-1];
+  // pair sums of 8-lane rows leave the tree with blocks 1 and 2 swapped
+  assign pairs_of_8 = {
+    pairs_q[2*OpLatency-1][31:24],
+    pairs_q[2*OpLatency-1][15:8],
+    pairs_q[2*OpLatency-1][23:16],
+    pairs_q[2*OpLatency-1][7:0]
+  };
+  assign pairs = (levels_i == 2'd2) ? pairs_q[OpLatency-1] : pairs_of_8;
   assign quads = quads_q[OpLatency-1];
 
   `ABX_ASSERT_NORESET(LevelsKnown, !$isunknown(levels_i))

@@ -27,6 +27,9 @@ module abx_reduce_tree
   localparam int unsigned Level1Lanes = Lanes / 2;
   localparam int unsigned Level2Lanes = Lanes / 4;
   localparam int unsigned Level3Lanes = Lanes / 8;
+  localparam int unsigned RowsFull = 0;
+  localparam int unsigned Rows16 = 1;
+  localparam int unsigned Rows8 = 2;
 
   typedef struct packed {
     logic nan;
@@ -67,11 +70,15 @@ module abx_reduce_tree
   logic valid_q;
   logic weighted_q;
   logic [1:0] levels_q;
+  logic [2:0] row_width_q;
   logic scan_q;
   logic [2:0] kind_q;
   logic [Lanes-1:0][LaneW-1:0] lanes_q;
   logic [MaxRowsPerGroup-1:0] row_valid_q;
   logic [MaxRowsPerGroup-1:0][31:0] block_weight_q;
+  // each multiplier loads a weight of its own, kept apart in synthesis,
+  // because one register per block fans out to eight multipliers
+  (* keep *) logic [Lanes-1:0][31:0] lane_weight_q;
   logic [3:0] wfrac_q;
   logic [MaxRowsPerGroup-1:0] row_end_q;
   logic [Lanes-1:0] lane_nan_q;
@@ -81,11 +88,15 @@ module abx_reduce_tree
       valid_q <= 1'b0;
       weighted_q <= 1'b0;
       levels_q <= '0;
+      row_width_q <= '0;
       scan_q <= 1'b0;
     end else begin
       valid_q <= valid_i;
       weighted_q <= weighted_i;
       levels_q <= levels_i;
+      row_width_q[RowsFull] <= levels_i == 2'd0;
+      row_width_q[Rows16] <= levels_i == 2'd2;
+      row_width_q[Rows8] <= levels_i == 2'd3;
       scan_q <= scan_i;
     end
   end
@@ -99,6 +110,9 @@ module abx_reduce_tree
       end
       row_valid_q <= row_valid_i;
       block_weight_q <= block_weight_i;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        lane_weight_q[lane] <= block_weight_i[lane/BlockLanes];
+      end
       wfrac_q <= wfrac_i;
       row_end_q <= row_end_i;
     end
@@ -117,7 +131,7 @@ module abx_reduce_tree
         .rst_ni   (rst_ni),
         .valid_i  (valid_q && weighted_q && !kind_q[2]),
         .a_i      (lanes_q[lane]),
-        .b_i      (block_weight_q[lane/BlockLanes]),
+        .b_i      (lane_weight_q[lane]),
         .valid_o  (product_valid[lane]),
         .product_o(products[lane])
     );
@@ -198,61 +212,95 @@ module abx_reduce_tree
   assign tree_in = !weighted_q ? lanes_q : mul_kind_q[MulLatency-1][2] ? int_products_d : products;
   assign tree_identity = lane_identity_of(tree_kind);
 
-  // level 1 adds row 2i to row 2i+1, an absent row adding the identity
-  logic [Level1Lanes-1:0][31:0] level1_out;
-  logic [Level1Lanes-1:0] level1_valid;
+  // level-1 operands are picked and registered a cycle ahead of the adders, by
+  // a row width decoded at the tree input, which keeps the path setting and its
+  // wide fan-out out of the adder stages. every non-scan path is a cycle longer.
+  logic operand_valid_q;
+  logic [2:0] operand_kind_q;
+  logic [3:0] operand_sides_q;
+  logic [Level1Lanes-1:0][31:0] operand_left_q;
+  logic [Level1Lanes-1:0][31:0] operand_right_q;
   logic [3:0] pairs_present;
-  logic [OpLatency-1:0][3:0] level1_pairs_q;
-  logic [OpLatency-1:0][2:0] level1_kind_q;
-
-  for (genvar m = 0; m < Level1Lanes; m++) begin : g_level1
-    logic [31:0] left;
-    logic [31:0] right;
-    logic left_present;
-    logic right_present;
-
-    always_comb begin
-      unique case (levels_q)
-        2'd1: begin
-          left = tree_in[m];
-          right = tree_in[32+m];
-          left_present = tree_rows[0];
-          right_present = tree_rows[1];
-        end
-        2'd2: begin
-          left = tree_in[2*(m/16)*16+m%16];
-          right = tree_in[(2*(m/16)+1)*16+m%16];
-          left_present = tree_rows[2*(m/16)];
-          right_present = tree_rows[2*(m/16)+1];
-        end
-        default: begin
-          left = tree_in[2*(m/8)*8+m%8];
-          right = tree_in[(2*(m/8)+1)*8+m%8];
-          left_present = tree_rows[2*(m/8)];
-          right_present = tree_rows[2*(m/8)+1];
-        end
-      endcase
-    end
-
-    abx_lane_op u_op (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (pair_valid && levels_q != 2'd0),
-        .kind_i  (tree_kind),
-        .a_i     (left_present ? left : tree_identity),
-        .b_i     (right_present ? right : tree_identity),
-        .valid_o (level1_valid[m]),
-        .result_o(level1_out[m])
-    );
-  end
 
   for (genvar p = 0; p < 4; p++) begin : g_pairs
     assign pairs_present[p] = tree_rows[2*p] || tree_rows[2*p+1];
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= pair_valid && !row_width_q[RowsFull];
+    end
+  end
+
+  for (genvar m = 0; m < Level1Lanes; m++) begin : g_operand
+    // 8-lane rows place pair blocks 1 and 2 swapped, so that level 2 pairs
+    // lanes n and 16+n whatever the row width
+    localparam int unsigned Swapped = (m / 8 == 1) ? m + 8 : (m / 8 == 2) ? m - 8 : m;
+
+    logic [31:0] left;
+    logic [31:0] right;
+    logic left_present;
+    logic right_present;
+
+    // a full row passes unpaired, its halves in the two operands
+    always_comb begin
+      left = tree_in[m];
+      right = tree_in[32+m];
+      left_present = tree_rows[0] || row_width_q[RowsFull];
+      right_present = tree_rows[1] || row_width_q[RowsFull];
+      if (row_width_q[Rows16]) begin
+        left = tree_in[2*(m/16)*16+m%16];
+        right = tree_in[(2*(m/16)+1)*16+m%16];
+        left_present = tree_rows[2*(m/16)];
+        right_present = tree_rows[2*(m/16)+1];
+      end
+      if (row_width_q[Rows8]) begin
+        left = tree_in[2*(Swapped/8)*8+Swapped%8];
+        right = tree_in[(2*(Swapped/8)+1)*8+Swapped%8];
+        left_present = tree_rows[2*(Swapped/8)];
+        right_present = tree_rows[2*(Swapped/8)+1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pair_valid) begin
+        operand_left_q[m]  <= left_present ? left : tree_identity;
+        operand_right_q[m] <= right_present ? right : tree_identity;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    level1_pairs_q <= {level1_pairs_q[OpLatency-2:0], pairs_present};
-    level1_kind_q  <= {level1_kind_q[OpLatency-2:0], tree_kind};
+    if (pair_valid) begin
+      operand_kind_q  <= tree_kind;
+      operand_sides_q <= row_width_q[Rows8] ? pairs_present : {2{pairs_present[1:0]}};
+    end
+  end
+
+  // level 1 adds row 2i to row 2i+1, an absent row adding the identity
+  logic [Level1Lanes-1:0][31:0] level1_out;
+  logic [Level1Lanes-1:0] level1_valid;
+  logic [OpLatency-1:0][3:0] level1_sides_q;
+  logic [OpLatency-1:0][2:0] level1_kind_q;
+
+  for (genvar m = 0; m < Level1Lanes; m++) begin : g_level1
+    abx_lane_op u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (operand_valid_q),
+        .kind_i  (operand_kind_q),
+        .a_i     (operand_left_q[m]),
+        .b_i     (operand_right_q[m]),
+        .valid_o (level1_valid[m]),
+        .result_o(level1_out[m])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    level1_sides_q <= {level1_sides_q[OpLatency-2:0], operand_sides_q};
+    level1_kind_q  <= {level1_kind_q[OpLatency-2:0], operand_kind_q};
   end
 
   // level 2 adds pairs of pairs
@@ -263,36 +311,24 @@ module abx_reduce_tree
   logic [OpLatency-1:0][2:0] level2_kind_q;
   logic [31:0] level2_identity_q;
 
-  assign quads_present[0] = level1_pairs_q[OpLatency-1][0] || level1_pairs_q[OpLatency-1][1];
-  assign quads_present[1] = level1_pairs_q[OpLatency-1][2] || level1_pairs_q[OpLatency-1][3];
+  assign quads_present[0] = level1_sides_q[OpLatency-1][0] || level1_sides_q[OpLatency-1][1];
+  assign quads_present[1] = level1_sides_q[OpLatency-1][2] || level1_sides_q[OpLatency-1][3];
 
+  // presence of each side comes with the sums, decoded for the row width
   for (genvar n = 0; n < Level2Lanes; n++) begin : g_level2
-    logic [31:0] left;
-    logic [31:0] right;
     logic left_present;
     logic right_present;
 
-    always_comb begin
-      if (levels_q == 2'd3) begin
-        left = level1_out[(2*(n/8))*8+n%8];
-        right = level1_out[(2*(n/8)+1)*8+n%8];
-        left_present = level1_pairs_q[OpLatency-1][2*(n/8)];
-        right_present = level1_pairs_q[OpLatency-1][2*(n/8)+1];
-      end else begin
-        left = level1_out[n];
-        right = level1_out[16+n];
-        left_present = level1_pairs_q[OpLatency-1][0];
-        right_present = level1_pairs_q[OpLatency-1][1];
-      end
-    end
+    assign left_present = level1_sides_q[OpLatency-1][2*(n/8)];
+    assign right_present = level1_sides_q[OpLatency-1][2*(n/8)+1];
 
     abx_lane_op u_op (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (level1_valid[0] && levels_q >= 2'd2),
         .kind_i  (level1_kind_q[OpLatency-1]),
-        .a_i     (left_present ? left : level2_identity_q),
-        .b_i     (right_present ? right : level2_identity_q),
+        .a_i     (left_present ? level1_out[n] : level2_identity_q),
+        .b_i     (right_present ? level1_out[16+n] : level2_identity_q),
         .valid_o (level2_valid[n]),
         .result_o(level2_out[n])
     );
@@ -353,7 +389,7 @@ module abx_reduce_tree
       lanes_o = scan_out;
     end else begin
       unique case (levels_q)
-        2'd0: lanes_o = tree_in;
+        2'd0: lanes_o = {operand_right_q, operand_left_q};
         2'd1: lanes_o[Level1Lanes-1:0] = level1_out;
         2'd2: lanes_o[Level2Lanes-1:0] = level2_out;
         default: lanes_o[Level3Lanes-1:0] = level3_out;

@@ -12,8 +12,8 @@ module abx_fp32_mul (
 
   localparam int unsigned SigW = 24;
   localparam int unsigned ProdW = 2 * SigW;
-  localparam int unsigned HalfW = SigW / 2;
-  localparam int unsigned PartW = SigW + HalfW;
+  localparam int unsigned ThirdW = SigW / 3;
+  localparam int unsigned PartW = SigW + ThirdW;
   localparam int unsigned ZerosW = 5;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ExpW = 11;
@@ -74,6 +74,7 @@ module abx_fp32_mul (
   logic s1_right_q;
   logic [ShiftW-1:0] s1_shift_q;
   logic [PartW-1:0] s1_low_q;
+  logic [PartW-1:0] s1_mid_q;
   logic [PartW-1:0] s1_high_q;
 
   always_ff @(posedge clk_i) begin
@@ -89,11 +90,12 @@ module abx_fp32_mul (
     end else begin
       s1_shift_q <= ShiftW'(net_shift);
     end
-    s1_low_q   <= a_sig * b_sig[HalfW-1:0];
-    s1_high_q  <= a_sig * b_sig[SigW-1:HalfW];
+    s1_low_q   <= a_sig * b_sig[ThirdW-1:0];
+    s1_mid_q   <= a_sig * b_sig[2*ThirdW-1:ThirdW];
+    s1_high_q  <= a_sig * b_sig[SigW-1:2*ThirdW];
   end
 
-  // stage 2: sum the halves
+  // stage 2: sum the thirds
   logic s2_valid_q;
   logic s2_sign_q;
   logic s2_nan_q;
@@ -112,7 +114,8 @@ module abx_fp32_mul (
     s2_exp_q   <= s1_exp_q;
     s2_right_q <= s1_right_q;
     s2_shift_q <= s1_shift_q;
-    s2_prod_q  <= ProdW'(s1_low_q) + (ProdW'(s1_high_q) << HalfW);
+    s2_prod_q  <= ProdW'(s1_low_q) + (ProdW'(s1_mid_q) << ThirdW)
+        + (ProdW'(s1_high_q) << (2 * ThirdW));
   end
 
   // stage 3: normalize or denormalize, pick the cut by the top product bit
