@@ -835,7 +835,10 @@ the adders. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
 INT8 lanes are multiplied by it exactly in INT32 in the multiplier's four
 stages. The weight of each block of eight lanes is picked from the group's
-row weights when the op is issued, so the multipliers need no row select.
+row weights when the op is issued, so the multipliers need no row select,
+and the tree loads a copy of it for each multiplier, because one register
+cannot drive eight. The first multiplier stage forms the significand product
+in three parts of 8 weight bits, and the second adds them.
 
 A packed group of a sum takes the same path. Its node on row 0 is handled
 as in a group of its own, and every node that ends after it is a
@@ -879,9 +882,16 @@ spends one cycle more in the unit and the rate is unchanged.
 
 The tree registers every op and path input as it enters, and the rest of the
 unit registers the tree's results as they return, so that each side of the
-boundary meets its own port budget. Every path through the tree, the
-full-row path included, is two cycles longer, and the ops in flight are
-delayed alike because they share one path setting. The tree busy event is registered before it leaves the unit
+boundary meets its own port budget. The row width is decoded as the path
+setting enters, and the level-1 operands, with the identity in place of an
+absent row, are picked into a register of their own a cycle before the
+adders, so that the path setting and its fan-out to every lane stay out of
+the adder stages. A full row passes through the same register as two
+halves. The scan is therefore two cycles longer than its own levels and
+every other path three, and the ops in flight are delayed alike because they
+share one path setting. On 8-lane rows the operands place pair blocks 1 and 2
+swapped, so that level 2 always adds lane n to lane 16 + n and needs no
+select, and the block delays undo the swap. The tree busy event is registered before it leaves the unit
 and is counted one cycle late.
 
 Node results wait in a queue of 32 that takes up to nine results per cycle
@@ -903,7 +913,7 @@ when a word is free. The free count drops when results are pushed at issue,
 registered pushes included, and rises only when normalization takes results.
 A group that does not fit waits at the input whole, so no result is pushed in
 part or lost. Every result in the queue belongs to an ended node or a
-marker whose ops are issued and land at most 24 cycles after issue, so the
+marker whose ops are issued and land at most 25 cycles after issue, so the
 queue drains whenever normalization takes results, whatever waits behind it. A burst of degree-1
 max or min nodes on 8-lane rows (eight results per group) fills the queue
 with four groups while they are in the scan, and then holds unpack back until

@@ -76,9 +76,6 @@ module abx_reduce_tree
   logic [Lanes-1:0][LaneW-1:0] lanes_q;
   logic [MaxRowsPerGroup-1:0] row_valid_q;
   logic [MaxRowsPerGroup-1:0][31:0] block_weight_q;
-  // each multiplier loads a weight of its own, kept apart in synthesis,
-  // because one register per block fans out to eight multipliers
-  (* keep *) logic [Lanes-1:0][31:0] lane_weight_q;
   logic [3:0] wfrac_q;
   logic [MaxRowsPerGroup-1:0] row_end_q;
   logic [Lanes-1:0] lane_nan_q;
@@ -110,9 +107,6 @@ module abx_reduce_tree
       end
       row_valid_q <= row_valid_i;
       block_weight_q <= block_weight_i;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        lane_weight_q[lane] <= block_weight_i[lane/BlockLanes];
-      end
       wfrac_q <= wfrac_i;
       row_end_q <= row_end_i;
     end
@@ -131,7 +125,7 @@ module abx_reduce_tree
         .rst_ni   (rst_ni),
         .valid_i  (valid_q && weighted_q && !kind_q[2]),
         .a_i      (lanes_q[lane]),
-        .b_i      (lane_weight_q[lane]),
+        .b_i      (block_weight_q[lane/BlockLanes]),
         .valid_o  (product_valid[lane]),
         .product_o(products[lane])
     );

@@ -12,8 +12,6 @@ module abx_fp32_mul (
 
   localparam int unsigned SigW = 24;
   localparam int unsigned ProdW = 2 * SigW;
-  localparam int unsigned ThirdW = SigW / 3;
-  localparam int unsigned PartW = SigW + ThirdW;
   localparam int unsigned ZerosW = 5;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ExpW = 11;
@@ -31,7 +29,7 @@ module abx_fp32_mul (
     return count;
   endfunction
 
-  // stage 1: classify, partial products, exponent and shift
+  // stage 1: classify, exponent and shift
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -73,9 +71,6 @@ module abx_fp32_mul (
   logic [ExpW-2:0] s1_exp_q;
   logic s1_right_q;
   logic [ShiftW-1:0] s1_shift_q;
-  logic [PartW-1:0] s1_low_q;
-  logic [PartW-1:0] s1_mid_q;
-  logic [PartW-1:0] s1_high_q;
 
   always_ff @(posedge clk_i) begin
     s1_sign_q  <= a_i[31] ^ b_i[31];
@@ -90,12 +85,23 @@ module abx_fp32_mul (
     end else begin
       s1_shift_q <= ShiftW'(net_shift);
     end
-    s1_low_q   <= a_sig * b_sig[ThirdW-1:0];
-    s1_mid_q   <= a_sig * b_sig[2*ThirdW-1:ThirdW];
-    s1_high_q  <= a_sig * b_sig[SigW-1:2*ThirdW];
   end
 
-  // stage 2: sum the thirds
+  // significand product over stages 1 and 2, kept as sum and carry words
+  // between them, because a product added up in stage 1 missed the clock
+  logic [ProdW-1:0] s2_prod_q;
+
+  abx_mul_split #(
+      .AWidth(SigW),
+      .BWidth(SigW)
+  ) u_sig_mul (
+      .clk_i    (clk_i),
+      .a_i      (b_sig),
+      .b_i      (a_sig),
+      .product_o(s2_prod_q)
+  );
+
+  // stage 2: carry the rest along
   logic s2_valid_q;
   logic s2_sign_q;
   logic s2_nan_q;
@@ -104,7 +110,6 @@ module abx_fp32_mul (
   logic [ExpW-2:0] s2_exp_q;
   logic s2_right_q;
   logic [ShiftW-1:0] s2_shift_q;
-  logic [ProdW-1:0] s2_prod_q;
 
   always_ff @(posedge clk_i) begin
     s2_sign_q  <= s1_sign_q;
@@ -114,8 +119,6 @@ module abx_fp32_mul (
     s2_exp_q   <= s1_exp_q;
     s2_right_q <= s1_right_q;
     s2_shift_q <= s1_shift_q;
-    s2_prod_q  <= ProdW'(s1_low_q) + (ProdW'(s1_mid_q) << ThirdW)
-        + (ProdW'(s1_high_q) << (2 * ThirdW));
   end
 
   // stage 3: normalize or denormalize, pick the cut by the top product bit
