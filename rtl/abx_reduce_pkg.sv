@@ -112,17 +112,58 @@ package abx_reduce_pkg;
       input err_e [MaxRowsPerGroup-1:0] row_err,
       input edge_idx_t [MaxRowsPerGroup-1:0] row_err_edge, input first_err_t carried);
     first_err_t [MaxRowsPerGroup-1:0] seen;
-    first_err_t err;
-    err = carried;
+    logic [MaxRowsPerGroup-1:0] failed;
+    logic [MaxRowsPerGroup-1:0] closed;
+    logic [MaxRowsPerGroup-1:0] first_failed;
+
+    // each row is picked by flags over the whole group, so no error word
+    // passes from row to row
     for (int row = 0; row < MaxRowsPerGroup; row++) begin
-      if (rows[row] && err.err == ERR_NONE && row_err[row] != ERR_NONE) begin
-        err.err = row_err[row];
-        err.edge_num = row_err_edge[row];
+      failed[row] = rows[row] && row_err[row] != ERR_NONE;
+      closed[row] = rows[row] && ends[row];
+    end
+
+    // first failed row of its node within the group
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      logic open;
+      open = 1'b1;
+      first_failed[row] = failed[row];
+      for (int earlier = row - 1; earlier >= 0; earlier--) begin
+        open = open && !closed[earlier];
+        if (open && failed[earlier]) begin
+          first_failed[row] = 1'b0;
+        end
       end
-      seen[row] = err;
-      if (rows[row] && ends[row]) begin
-        err.err = ERR_NONE;
-        err.edge_num = '0;
+    end
+
+    for (int row = 0; row < MaxRowsPerGroup; row++) begin
+      logic from_start;
+      logic found;
+      logic [$bits(err_e)-1:0] err;
+      edge_idx_t edge_num;
+      from_start = 1'b1;
+      for (int earlier = 0; earlier < row; earlier++) begin
+        from_start = from_start && !closed[earlier];
+      end
+
+      found = 1'b0;
+      err = '0;
+      edge_num = '0;
+      for (int pick = 0; pick <= row; pick++) begin
+        logic reaches;
+        reaches = first_failed[pick];
+        for (int between = pick; between < row; between++) begin
+          reaches = reaches && !closed[between];
+        end
+        found = found || reaches;
+        err = err | ({$bits(err_e){reaches}} & row_err[pick]);
+        edge_num = edge_num | ({$bits(edge_idx_t){reaches}} & row_err_edge[pick]);
+      end
+
+      if (from_start && (carried.err != ERR_NONE || !found)) begin
+        seen[row] = carried;
+      end else begin
+        seen[row] = '{err: err_e'(err), edge_num: edge_num};
       end
     end
     return seen;

@@ -51,10 +51,12 @@ module abx_fp32_add (
   logic [SigW-1:0] a_sig;
   logic [SigW-1:0] b_sig;
   logic a_exp_first;
-  logic [7:0] exp_diff;
+  logic [7:0] a_lead;
+  logic [7:0] b_lead;
+  logic [ShiftW-1:0] a_shift;
+  logic [ShiftW-1:0] b_shift;
   logic [ShiftW-1:0] shift;
   logic [SigW-1:0] near_sig;
-  logic [ExtW-1:0] far_ext;
   logic [ShiftW-1:0] far_zeros;
   logic [ExtW-1:0] aligned;
 
@@ -69,13 +71,16 @@ module abx_fp32_add (
   assign b_sig = {b_i[30:23] != '0, b_i[22:0]};
 
   // the shift comes from the exponents alone, so the alignment runs beside
-  // the magnitude compare rather than after it
+  // the magnitude compare rather than after it. both orders are aligned at
+  // once, and the exponent compare only picks one of them.
   assign a_exp_first = a_exp >= b_exp;
-  assign exp_diff = a_exp_first ? a_exp - b_exp : b_exp - a_exp;
-  assign shift = (exp_diff > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(exp_diff);
+  assign a_lead = a_exp - b_exp;
+  assign b_lead = b_exp - a_exp;
+  assign a_shift = (a_lead > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(a_lead);
+  assign b_shift = (b_lead > 8'(ExtW)) ? ShiftW'(ExtW) : ShiftW'(b_lead);
+  assign shift = a_exp_first ? a_shift : b_shift;
   assign near_sig = a_exp_first ? a_sig : b_sig;
-  assign far_ext = {a_exp_first ? b_sig : a_sig, 3'b000};
-  assign aligned = far_ext >> shift;
+  assign aligned = a_exp_first ? {b_sig, 3'b000} >> a_shift : {a_sig, 3'b000} >> b_shift;
 
   // the sticky bit is left to stage 2, as the trailing zeros of the shifted
   // operand against the shift
