@@ -426,11 +426,13 @@ path fails. The two reduction units miss on internal paths.
      - +162.8
      - ``queue_rd_q`` to ``out_q``, the group logic after the queue
    * - ``reduce_core``
-     - -27.0
-     - skid register through result forming to the node-queue push register
+     - -26.3
+     - ``acc_meta_q[0].first`` through the identity select into the first
+       stage of an accumulate adder
    * - ``reduce_tree``
-     - -70.5
-     - ``block_weight_q`` to the first multiplier stage, a fanout of eight
+     - -13.1
+     - sum and carry words of a multiplier to its product register, the
+       final add built as a ripple chain
    * - ``norm_pack``
      - +48.4
      - level-2 pairing register to the aligned-sum register

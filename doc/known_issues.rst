@@ -148,10 +148,10 @@ Weaknesses
    * - unit port paths
      - Synthesized alone (``make pnr-syn-UNIT``), every unit meets its port
        budgets, and no path runs from an input straight to an output. The
-       reduction's two units miss on internal paths, the core by 27.0 ps
-       from its skid register through result forming into the node-queue
-       push register and the tree by 70.5 ps from ``block_weight_q`` to the
-       first multiplier stage, which fans out to eight multipliers.
+       reduction's two units miss on internal paths, the core by 26.3 ps
+       from ``acc_meta_q[0].first`` through the identity select into an
+       accumulate adder, and the tree by 13.1 ps in a multiplier's final
+       significand add, which synthesis builds as a ripple chain.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (normalization's multipliers, gather's row address, writeback's
