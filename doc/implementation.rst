@@ -426,9 +426,9 @@ path fails. The two reduction units miss on internal paths.
      - +162.8
      - ``queue_rd_q`` to ``out_q``, the group logic after the queue
    * - ``reduce_core``
-     - -26.3
-     - ``acc_meta_q[0].first`` through the identity select into the first
-       stage of an accumulate adder
+     - -9.7
+     - ``acc_first_q`` through the identity select into the first stage of
+       an accumulate adder
    * - ``reduce_tree``
      - -13.1
      - sum and carry words of a multiplier to its product register, the

@@ -148,9 +148,9 @@ Weaknesses
    * - unit port paths
      - Synthesized alone (``make pnr-syn-UNIT``), every unit meets its port
        budgets, and no path runs from an input straight to an output. The
-       reduction's two units miss on internal paths, the core by 26.3 ps
-       from ``acc_meta_q[0].first`` through the identity select into an
-       accumulate adder, and the tree by 13.1 ps in a multiplier's final
+       reduction's two units miss on internal paths, the core by 9.7 ps
+       from ``acc_first_q`` through the identity select into an accumulate
+       adder, and the tree by 13.1 ps in a multiplier's final
        significand add, which synthesis builds as a ripple chain.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL

@@ -129,11 +129,17 @@ module abx_reduce_accum
       .rd_data_o(pool_rd_data_o)
   );
 
+  // the first-write select reaches 2,048 operand bits, so each block of eight
+  // lanes has a copy of its own, kept apart in synthesis
+  (* keep *) logic [Lanes/8-1:0] acc_first_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_meta_q <= '0;
+      acc_first_q <= '0;
     end else begin
       acc_meta_q <= {acc_meta_q[AccLatency-2:0], acc_in.fill ? acc_meta_t'('0) : acc_in};
+      acc_first_q <= {(Lanes / 8) {acc_in.first && !acc_in.fill}};
     end
   end
 
@@ -156,7 +162,7 @@ module abx_reduce_accum
         .rst_ni  (rst_ni),
         .valid_i (acc_meta_q[0].has_data),
         .kind_i  (acc_meta_q[0].kind),
-        .a_i     (acc_meta_q[0].first ? acc_identity_q : acc_rd_data[lane]),
+        .a_i     (acc_first_q[lane/8] ? acc_identity_q : acc_rd_data[lane]),
         .b_i     (acc_lanes_q[lane]),
         .valid_o (acc_sum_valid[lane]),
         .result_o(acc_sum[lane])
