@@ -19,6 +19,7 @@ TARGETS = 8
 FILL_LATENCY = 600
 ABORT_WINDOW = 64
 REG_EDGES = REG_COUNTER + 8 * COUNTERS.index("EDGES")
+REG_LOOKUP = REG_COUNTER + 8 * COUNTERS.index("CACHE_LOOKUP")
 
 
 def timed(dut, started, what):
@@ -319,11 +320,14 @@ async def test_rmat_cold_cache(dut):
         if env.cycles.now > 20_000:
             raise TestFailure("feature reads did not start")
     first = sum(p.r_bursts for p in ports)
+    lookups = await env.read(REG_LOOKUP)
     await ClockCycles(dut.clk, RMAT_WINDOW)
     beats = sum(p.r_bursts for p in ports) - first
-    dut._log.info("rmat_cold_cache: %.4f feature beats per cycle over %d cycles (reported only)",
-                  beats / RMAT_WINDOW, RMAT_WINDOW)
-    print(f"MEASURE rmat_cold_cache beats_per_cycle={beats / RMAT_WINDOW:.4f} window={RMAT_WINDOW}")
+    lookups = ((await env.read(REG_LOOKUP)) - lookups) % (1 << 32)
+    dut._log.info("rmat_cold_cache: %.4f feature beats and %.4f line requests per cycle over %d "
+                  "cycles (reported only)", beats / RMAT_WINDOW, lookups / RMAT_WINDOW, RMAT_WINDOW)
+    print(f"MEASURE rmat_cold_cache beats_per_cycle={beats / RMAT_WINDOW:.4f} "
+          f"lines_per_cycle={lookups / RMAT_WINDOW:.4f} window={RMAT_WINDOW}")
 
     for record in await env.wait_records(len(jobs)):
         env.check_record(env.match(record))
