@@ -11,8 +11,9 @@ the RTL. A second review of the revised plan added the cases R2-1 to R2-6.
 A third review, of later changes to the architecture (the walker's early
 edge ranges, the port-1 hold of the cache, filled max and min groups,
 normalization sized to the write port and edge beats spanning two slots),
-added R3-1 to R3-11. The last column names the test or run that covers each
-case, or says that none does yet.
+added R3-1 to R3-11. The last column names the run that covers each case,
+followed by its tests, or says why none does. A run named NAME is started
+with ``make test-NAME``, and the other runs by the make target given.
 
 Findings
 ========
@@ -33,14 +34,21 @@ Findings
      - high
      - Every job ends with a job-end marker. On abort the walker issues one
        closing marker that ends any open node and the job.
-     - top_control_slots16 ``test_abort_hub_100k_segments`` (16 slots); top_errors ``test_abort_split_hub`` (64 slots)
+     - top_control_slots16 ``test_abort_hub_100k_segments`` (16 slots);
+       top_review_abort_hub ``test_abort_hub_past_slot_count`` (64 slots, a
+       hub of 94 segments aborted after its 17th, then a job posted on
+       another ring); top_errors ``test_abort_split_hub`` (64 slots, accepts
+       either status)
    * - DR-2
      - A fill answered SLVERR wrote data and tag. A later job on another ring
        hit the line and completed OK with wrong rows.
      - high
      - An errored fill poisons its targets, releases the MSHR and never
        writes the tag.
-     - top_control ``test_fill_error_not_installed``; unit_feature_cache ``test_c2_errored_fill_not_installed`` and ``test_c3_request_after_errored_fill``; the protocol models
+     - top_control ``test_fill_error_not_installed``; unit_feature_cache
+       ``test_c2_errored_fill_not_installed`` and
+       ``test_c3_request_after_errored_fill``; the protocol models
+       (``make model``)
    * - DR-3
      - Disabling port 1 with 150 odd-entry reads outstanding sent odd entries
        to port 0, and both ports returned into bank 1 in one cycle, losing a
@@ -59,8 +67,11 @@ Findings
        A request stalled on a full target list is replayed.
      - the protocol models (``make model``); unit_feature_cache
        ``test_c1_back_to_back_misses`` and ``test_c5_c6_full_target_list``;
-       top_main ``test_repeated_neighbor``; the cache bank's proofs of
-       ``make formal`` (bounded at 12 and 11 cycles)
+       top_review_repeated_in_flight ``test_repeated_line_in_flight`` (one
+       line named 8 and 11 times within a node and 5 times across two
+       nodes while its fill is in flight, the cache counters and reads per
+       line against the fetch rules of the specification); the cache bank's
+       proofs of ``make formal`` (bounded at 12 and 11 cycles)
    * - DR-5
      - A write burst answered SLVERR arrives after later bursts of the job
        were issued, and the failing burst covers several nodes, so the
@@ -69,7 +80,9 @@ Findings
      - Burst boundaries depend only on addresses and job boundaries. After
        an error response no new burst of the job starts. The record names
        the first node in CSR order in a failing burst.
-     - top_errors ``test_write_error``; unit_writeback ``write_error`` and
+     - top_errors ``test_write_error`` (record and later bursts);
+       top_unaligned_write_error ``test_unaligned_write_error`` (also the
+       landed rows); unit_writeback ``write_error`` and
        ``write_error_short_bursts``
    * - DR-6
      - Each miss held an MSHR for the round trip, so a cold cache job
@@ -78,16 +91,25 @@ Findings
      - A miss without a free MSHR, or a ninth merge, becomes a
        non-allocating read into its own reorder entry. Use case 1 runs with
        bypass set and is also measured with the cache on.
-     - top_usecase_1_cached ``test_use_case_1_bf16_cached`` (1.990 beats
-       per cycle with the cache on, cold) and top_usecase_1_bypass; the
-       cold-cache R-MAT run not yet written
+     - top_usecase_1_cached ``test_use_case_1_bf16_cached`` (with the cache
+       on, cold) and top_usecase_1_bypass; top_review_rmat_cold
+       ``test_rmat_cold_cache`` (R-MAT through a cold cache, 2.02 line
+       requests and 0.66 beats per cycle, reported without a target, and
+       fails if no miss reads around the cache)
    * - DR-7
      - Slots were freed only at writeback, which a non-last segment never
        reaches, so 16 segments of one hub held all 16 slots.
      - high
      - A slot is freed when its last entry retires, and the partials belong
        to the node.
-     - top_control_slots16 ``test_hub_100k_split_same_bits`` (8-element rows, 16 slots, threshold 64); top_ops ``test_split_hub_same_bits``; unit_csr_walker ``split_hubs``; the 1,024-element variant not yet written
+     - top_control_slots16 ``test_hub_100k_split_same_bits`` (8-element
+       rows, 16 slots, threshold 64); top_review_long_row_hub_slots16
+       ``test_long_row_hub_more_segments_than_slots`` (a 1,100-edge hub on
+       1,024-element rows in 18 segments at 16 slots, against the model,
+       which does not split); top_ops ``test_split_hub_same_bits``;
+       unit_csr_walker ``split_hubs``. A 100,000-edge hub on 1,024-element
+       rows is not run, because its 1.6 million chunks take as many cycles
+       in the tree.
    * - DR-8
      - Only the first use of a prefetched line prefetched further, so lines
        1 to D-1 of every stream were demand misses in turn (about 600 stall
@@ -98,8 +120,11 @@ Findings
        cycles. The next job's streams open early.
      - unit_index_streamer ``sequential_stall`` (0.75% of cycles over 24
        back-to-back jobs) and its counter identities; top_ops
-       ``test_counters``; top_usecase_6 (0.76% stall cycles over back-to-back
-       200-node jobs, with the walker sending each job's edge range ahead)
+       ``test_counters``; top_usecase_6 (stall cycles under 1% over
+       back-to-back 200-node jobs, with the walker sending each job's edge
+       range ahead). N is compared with the model. P, A, alpha, B, beta, D
+       and delta are timing counts in the specification (Counters), so they
+       are checked only through its identities and not against the model.
    * - DR-9
      - A degree-1 node holding BF16 0xFFC0 passed every stage and was
        written as is, and FP32 0x7F800001 rounded to BF16 +Inf.
@@ -119,16 +144,14 @@ Findings
        unchanged. For sums, weighted sums and means on 8 and 16-lane rows,
        small nodes share a group after a node's last partial group in
        aligned blocks, each node taking the tree level that closes its block,
-       so their bits are unchanged too. The index streamer still hands out
-       edges of one slot per beat, which holds use case 2 below 3.5.
+       so their bits are unchanged too.
      - top_main ``test_mixed_short_rows`` (bit-exact, degrees 1 to 9);
        unit_unpack ``max_min_fill_groups`` and ``max_fill_full_rate``
        (3.89 rows per cycle), ``packed_sum_groups`` and
        ``packed_sum_full_rate``; unit_reduce_norm ``max_min_filled_groups``,
        ``max_filled_groups_at_full_rate``, ``packed_sums_low_degrees`` and
-       ``packed_sums_at_full_rate``; top_usecase_2 is bit-exact and
-       measures 3.25 edges per cycle with groups 99% full, and fails (see
-       Known Issues)
+       ``packed_sums_at_full_rate``; top_usecase_2 (bit-exact against NumPy
+       reduceat, 3.70 edges per cycle on Poisson degree 16)
    * - DR-11
      - With hits queued behind misses, 512 reorder entries held
        3.2 lookups per cycle, and 64 slots held until writeback passed
@@ -157,7 +180,12 @@ Findings
        the cache idle.
      - low
      - An invalidate holds dispatch until it completes.
-     - top_control ``test_invalidate_sees_bypass_writes``; unit_feature_cache ``test_c8_invalidate``
+     - top_review_invalidate_queued
+       ``test_invalidate_with_cache_jobs_queued`` (CTRL.invalidate written
+       with cache jobs in flight and 12 queued on three rings, no dispatch
+       while it reads 1, later jobs read every line again); top_control
+       ``test_invalidate_sees_bypass_writes``; unit_feature_cache
+       ``test_c8_invalidate``
    * - R2-1
      - FP32 sum with 1,024-element rows, the output row starting 2 KB into a
        4 KB page. The last line of the node's last edge is delayed, then

@@ -281,7 +281,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
 ``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
-``test_abx_counters_at_completion`` and ``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_review_cases``, ``test_abx_counters_at_completion`` and
+``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -291,7 +292,8 @@ figure alone. The use-case module ``test_abx_usecases`` is registered in
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
 lines starting with ``MEASURE``. The use-case runs, the other rate runs
-(``top_node_rate``, ``top_short_row_rate`` and ``top_short_row_rates``),
+(``top_node_rate``, ``top_short_row_rate``, ``top_short_row_rates`` and
+``top_review_rmat_cold``),
 every run of a build other than the default, ``top_random_start`` (the
 simulator's random start) and the runs ``top_review_partial_row`` and
 ``top_review_next_stream`` go on the simulator only. Every other run goes
