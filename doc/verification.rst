@@ -828,6 +828,15 @@ Main path
      - ``test_repeated_neighbor``
      - 12 consecutive edges on one line
      - written
+   * - one line named again while its fill is in flight
+     - ``test_repeated_line_in_flight``
+       (``make test-top_review_repeated_in_flight``)
+     - cold cache, fills answered 600 cycles after their read, a line named
+       8 and 11 times in one node and across two nodes. Every count of
+       CACHE_LOOKUP, HIT, MISS, MERGE and BYPASS and the reads per line
+       must follow the fetch rules of the specification (Concurrent
+       requests): one miss, up to seven merges, then reads around the cache
+     - written
    * - random graphs on fixed seeds
      - ``test_random_graphs``
      - short and long rows, 60 nodes
@@ -943,7 +952,14 @@ Operations and formats
      - ``test_hub_100k_split_same_bits`` and ``test_abort_hub_100k_segments``
        (8-element rows, threshold 64)
      - segments over 16 slots, split against unsplit bits, abort in flight
-     - written (the 1,024-element variant is not yet written)
+     - written
+   * - a hub of 1,024-element rows in more segments than slots
+     - ``test_long_row_hub_more_segments_than_slots``
+       (``make test-top_review_long_row_hub_slots16``)
+     - 1,100 edges of BF16 rows in 18 segments at 16 slots, rows against
+       the model. A 100,000-edge hub on such rows would take 1.6 million
+       cycles in the tree and is not run
+     - written
    * - build parameters at their ends (slots 16 and 128, cache none, 32 KB and
        128 KB, outstanding 32 and 256, one port)
      - ``test_abx_main`` as top_main_slots16, top_main_slots128,
@@ -985,6 +1001,18 @@ Operations and formats
        ``test_invalidate_sees_bypass_writes``, ``test_fill_error_not_installed``
      - SLVERR on a fill, invalidate behind a bypass job's writes
      - written
+   * - register invalidate with cache jobs queued on three rings
+     - ``test_invalidate_with_cache_jobs_queued``
+       (``make test-top_review_invalidate_queued``)
+     - RING_HEAD still while CTRL.invalidate reads 1, every line of the jobs
+       dispatched after the clear read again after the earlier jobs' records
+     - written
+   * - R-MAT through a cold cache
+     - ``test_rmat_cold_cache`` (``make test-top_review_rmat_cold``)
+     - 128-element BF16 rows over a 256 KB table at a 150-cycle fixed
+       latency, beats and line requests per cycle printed on a ``MEASURE``
+       line, reads around the cache required
+     - written, 0.66 beats and 2.02 line requests per cycle
 
 Errors and abort
 ----------------
@@ -1029,6 +1057,12 @@ Errors and abort
    * - abort
      - ``test_abort``
      - no burst later than 64 cycles after the abort, prefix of rows
+     - written
+   * - abort inside a hub of more segments than slots, at 64 slots
+     - ``test_abort_hub_past_slot_count`` (``make test-top_review_abort_hub``)
+     - a 6,000-edge hub split at 64, the abort once 1,091 edges are handed
+       on and before the hub ends, status ABORTED required, a job posted on
+       another ring after the abort
      - written
    * - abort while a hub's segments are in flight
      - ``test_abort_split_hub``
