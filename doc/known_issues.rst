@@ -59,6 +59,17 @@ Checks not run
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
        about 1.5 to 2 cycles a second.
+   * - 100,000-edge hub on 1,024-element rows
+     - Design review DR-7 asks for this hub at 16 slots. Its 1.6 million
+       chunks take as many cycles in the reduction tree, hours in the
+       simulator, so ``top_review_long_row_hub_slots16`` runs a 1,100-edge
+       hub in 18 segments instead, and ``top_control_slots16`` the
+       100,000-edge hub on 8-element rows.
+   * - prefetch counters against the model
+     - Design review DR-8 asks for P, A, alpha, B, beta, D and delta equal to
+       the model's. The specification (Counters) makes them timing counts,
+       so the model does not predict them, and the tests compare only N with
+       the model and check the others through the identities.
 
 Targets missed
 ==============
