@@ -120,7 +120,7 @@ Findings
        cycles. The next job's streams open early.
      - unit_index_streamer ``sequential_stall`` (0.75% of cycles over 24
        back-to-back jobs) and its counter identities; top_ops
-       ``test_counters``; top_usecase_6 (stall cycles under 1% over
+       ``test_counters``; top_usecase_6 (0.78% stall cycles over
        back-to-back 200-node jobs, with the walker sending each job's edge
        range ahead). N is compared with the model. P, A, alpha, B, beta, D
        and delta are timing counts in the specification (Counters), so they
@@ -159,7 +159,8 @@ Findings
      - high
      - 1,024 reorder entries by default, slots freed at retire, and a run of
        degree-0 nodes shares one slot and one marker.
-     - top_main ``test_long_degree_zero_run`` (10,000 degree-0 nodes); top_usecase_3 (tree busy 94.1%)
+     - top_main ``test_long_degree_zero_run`` (10,000 degree-0
+       nodes, rows checked, no rate measured); top_usecase_3 (tree busy 94.8%)
    * - DR-12
      - A descriptor fetch answered SLVERR has no job ID to report.
      - low
