@@ -91,8 +91,8 @@ Findings
      - A miss without a free MSHR, or a ninth merge, becomes a
        non-allocating read into its own reorder entry. Use case 1 runs with
        bypass set and is also measured with the cache on.
-     - top_usecase_1_cached ``test_use_case_1_bf16_cached`` (with the cache
-       on, cold) and top_usecase_1_bypass; top_review_rmat_cold
+     - top_usecase_1_cached ``test_use_case_1_bf16_cached`` (1.998 beats
+       per cycle with the cache on, cold) and top_usecase_1_bypass; top_review_rmat_cold
        ``test_rmat_cold_cache`` (R-MAT through a cold cache, 2.02 line
        requests and 0.66 beats per cycle, reported without a target, and
        fails if no miss reads around the cache)
