@@ -25,6 +25,10 @@ VERILATOR_BUILDS :=
 comma := ,
 empty :=
 space := $(empty) $(empty)
+define newline
+
+
+endef
 
 # $(call cocotb_env,name)
 cocotb_env = COCOTB_TOPLEVEL=$($(1).top) \
@@ -75,7 +79,7 @@ cocotb_run_verilator = $(abspath $($(1).build))/Vtop +verilator+rand+reset+2 +ve
   $(if $($(1).expect),+verilator+error+limit+100)
 cocotb_run_$(SIM_MAIN) = $(call sim_cocotb,$($(1).top),$($(1).params),$($(1).lists),$(SEED))
 
-define cocotb_test
+define cocotb_one
 TEST_NAMES += $(1)
 $(1).top := $(2)
 $(1).lists := $(3) $(SIM_MACROS)
@@ -91,6 +95,37 @@ TEST_RUNS += $$($(1).runs)
 $$(foreach sim,$$($(1).sims),$$(eval $$(call cocotb_run_rule,$(1),$$(sim))))
 $$(if $$(filter $$($(1).build),$$(VERILATOR_BUILDS)),,$$(eval $$(call verilator_build_rule,$(1))))
 
+.PHONY: test-$(1)
+test-$(1): $$($(1).runs)
+	@$$(PYTHON) dv/check_results.py $$^
+endef
+
+# $(call cocotb_test,NAME,TOPLEVEL,FILE LISTS,TEST MODULES,PYTHON PATH,PARAMETERS[,SIMULATORS[,ASSERTION[,FILTER[,GROUPS]]]])
+# FILTER is a regular expression that picks the run's tests by name. GROUPS splits
+# a long run into runs that go side by side on one build: NAME_part1 and on take
+# one group each (test names joined by |, groups separated by spaces), and a last
+# part takes every other test, so a test added later still runs. make test-NAME
+# runs every part.
+cocotb_test = $(if $(10),$(call cocotb_parts,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9),$(10)),$(call \
+  cocotb_one,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8))$(if $(9),$(call cocotb_filter,$(1),$(9))))
+
+# a filter holds no $ or comma, and \b ends a test name in place of $
+cocotb_filter = $(newline)$$(foreach sim,$$($(1).sims),$$(eval build/test/$(1)/$$(sim): export COCOTB_TEST_FILTER := $(2)))$(newline)
+
+# $(call cocotb_parts,NAME,...,FILTER,GROUPS): part K takes group K, and the part after
+# the last group every test in none
+cocotb_numbers := 1 2 3 4 5 6 7 8 9
+cocotb_count = $(if $(word 9,$(1)),$(error more than 8 groups: $(1)),$(wordlist 1,$(words $(1)),$(cocotb_numbers)))
+cocotb_parts = $(foreach part,$(call cocotb_count,$(10)),$(call \
+  cocotb_one,$(1)_part$(part),$(2),$(3),$(4),$(5),$(6),$(7),$(8))$(call \
+  cocotb_filter,$(1)_part$(part),$(if $(9),^(?=.*($(9))).*)\.($(word $(part),$(10)))\b))$(call \
+  cocotb_one,$(1)_part$(words x $(10)),$(2),$(3),$(4),$(5),$(6),$(7),$(8))$(call \
+  cocotb_filter,$(1)_part$(words x $(10)),^(?!.*\.($(subst $(space),|,$(strip $(10))))\b)$(if $(9),.*($(9))))$(call \
+  cocotb_aggregate,$(1),$(addprefix $(1)_part,$(call cocotb_count,x $(10))))
+
+define cocotb_aggregate
+
+$(1).runs = $$(foreach part,$(2),$$($$(part).runs))
 .PHONY: test-$(1)
 test-$(1): $$($(1).runs)
 	@$$(PYTHON) dv/check_results.py $$^
