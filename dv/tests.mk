@@ -41,21 +41,24 @@ $(eval $(call cocotb_test,unit_norm,abx_norm_harness,dv/unit/norm/norm.f,test_ab
 
 # top level: every module on the default build on both simulators, the cache-less
 # build and the parameter ends on the simulator, which builds in seconds
-$(eval $(call cocotb_test,top_main,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,))
+# the main path and operator runs are split in parts that go side by side
+MAIN_GROUPS := test_long_degree_zero_run test_rmat_graph|test_mixed_short_rows
+OPS_GROUPS := test_split_hub_same_bits
+$(eval $(call cocotb_test,top_main,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,,,,,$(MAIN_GROUPS)))
 $(eval $(call cocotb_test,top_rings,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_rings,dv/tests dv/tb dv/model,))
 $(eval $(call cocotb_test,top_errors,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_errors,dv/tests dv/tb dv/model,))
-$(eval $(call cocotb_test,top_ops,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,))
+$(eval $(call cocotb_test,top_ops,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,,,,,$(OPS_GROUPS)))
 $(eval $(call cocotb_test,top_int8,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_int8,dv/tests dv/tb dv/model,))
 $(eval $(call cocotb_test,top_perf,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,))
-$(eval $(call cocotb_test,top_main_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_ops_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN)))
+$(eval $(call cocotb_test,top_main_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_ops_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN),,,$(OPS_GROUPS)))
 $(eval $(call cocotb_test,top_perf_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_slots128,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=128,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_out32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=32,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_out256,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=256,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_one_port,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_PORTS=1,$(SIM_MAIN)))
-$(eval $(call cocotb_test,top_main_cache32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=32,$(SIM_MAIN)))
+$(eval $(call cocotb_test,top_main_slots16,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=16,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_main_slots128,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GDEST_SLOTS=128,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_main_out32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=32,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_main_out256,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_OUTSTANDING=256,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_main_one_port,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GFEAT_PORTS=1,$(SIM_MAIN),,,$(MAIN_GROUPS)))
+$(eval $(call cocotb_test,top_main_cache32,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=32,$(SIM_MAIN),,,$(MAIN_GROUPS)))
 # the simulator starts every flop unknown, so the random start has a run of its own
 # there; the Verilator run of top_main starts from random values already
 $(eval $(call cocotb_test,top_random_start,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,$(call sim_random_start,abx_top),$(SIM_MAIN)))

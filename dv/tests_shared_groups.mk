@@ -8,4 +8,5 @@ $(call shared_run,top_shared_blocks_slot16,test_shared_blocks_slot16)
 $(call shared_run,top_shared_blocks_slot32,test_shared_blocks_slot32)
 $(call shared_run,top_shared_group_errors,test_(index_range|feature_slverr)_in_shared_group|test_abort_during_small_node_run)
 $(call shared_run,top_rows_per_line,test_(rows_per_line_strides|jobs_meet_inside_output_lines|write_error_on_shared_line))
-$(call shared_run,top_short_row_rates,test_rate_,$(SIM_MAIN))
+# the two rate tests, of about nine minutes each, in parts of their own
+$(eval $(call cocotb_test,top_short_row_rates,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_shared_groups,dv/tests dv/tb dv/model,,$(SIM_MAIN),,test_rate_,test_rate_degree_one_fp32_rows))
