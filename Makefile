@@ -20,9 +20,19 @@ include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
 include dv/formal/formal.mk
 
-# top-level runs first, since they and the top's Verilator build take longest
-TOP_VERILATOR_RUNS := $(filter build/test/top_%/verilator,$(TEST_RUNS))
-TEST_ORDER := $(TOP_VERILATOR_RUNS) $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS)
+# runs of over about four minutes on the simulator, longest first, so that none is
+# left to run alone at the end; their Verilator runs take about a fifth as long
+LONG_RUNS := top_control_slots16_part1 top_perf top_usecase_1_bypass top_usecase_3 \
+  top_short_row_rates_part1 top_short_row_rates_part2 top_usecase_2 top_perf_nocache \
+  top_usecase_1_cached top_usecase_6 top_ops_part2 top_review_long_row_hub_slots16 \
+  top_counters_at_completion_nocache top_control_part1 top_review_rmat_cold \
+  top_short_row_rate_part1 top_main_one_port_part3 top_ops_part1 top_short_row_rate_part2
+$(foreach name,$(LONG_RUNS),$(if $(filter $(name),$(TEST_NAMES)),,$(error LONG_RUNS names $(name), which is no run)))
+
+# top-level runs next, since they and the top's Verilator build take longest
+TEST_ORDER := $(foreach name,$(LONG_RUNS),$(filter build/test/$(name)/%,$(TEST_RUNS))) \
+  $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS)
+TOP_VERILATOR_RUNS := $(filter build/test/top_%/verilator,$(TEST_ORDER))
 VERILATOR_RUNS := $(filter %/verilator,$(TEST_RUNS))
 
 .PHONY: all ci lint test elab coverage coverage-target model synth clean
