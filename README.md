@@ -223,10 +223,12 @@ manager's ReturnWasOutstanding and AnswerToReserved fire and no other HDL
 error is logged.
 
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
-in `tools/tools.mk`) limits it to one simulator. `make mutants`, also part of
-`make ci`, applies the deliberate test bugs of `dv/mutants/mutants.csv` to
-copies and runs their tests. `make model` runs the protocol models (outside
-CI; needs the Debian package rumur).
+in `tools/tools.mk`) limits it to one simulator. The longest entries are split
+into runs `NAME_part1` and on, each taking some of the entry's tests, which
+`make test-NAME` runs together and `make test-NAME_part1` alone.
+`make mutants`, also part of `make ci`, applies the deliberate test bugs of
+`dv/mutants/mutants.csv` to copies and runs their tests. `make model` runs the
+protocol models (outside CI; needs the Debian package rumur).
 
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
