@@ -56,6 +56,11 @@ def failure_text(element):
     return "\n".join(part for part in (element.get("type"), element.get("message"), element.text) if part)
 
 
+def entry_of(run_name):
+    """the entry of dv/tests*.mk that a run belongs to, which a split run names in NAME_partK"""
+    return re.sub(r"_part\d+$", "", run_name)
+
+
 def read_run(folder, known=None):
     """Return (passed, failed, skipped, problems, known failures) of one run folder."""
     folder = Path(folder)
@@ -108,7 +113,7 @@ def read_run(folder, known=None):
             if problem is None:
                 problem = case.find("error")
             if problem is not None:
-                listed = known.get((run_name, name))
+                listed = known.get((run_name, name)) or known.get((entry_of(run_name), name))
                 if listed and listed[0] in failure_text(problem):
                     expected.append(f"{name}: {listed[1]}")
                     continue
