@@ -115,8 +115,8 @@ cocotb_filter = $(newline)$$(foreach sim,$$($(1).sims),$$(eval build/test/$(1)/$
 # $(call cocotb_parts,NAME,...,FILTER,GROUPS): part K takes group K, and the part after
 # the last group every test in none
 cocotb_numbers := 1 2 3 4 5 6 7 8 9
-cocotb_count = $(if $(word 9,$(1)),$(error more than 8 groups: $(1)),$(wordlist 1,$(words $(1)),$(cocotb_numbers)))
-cocotb_parts = $(foreach part,$(call cocotb_count,$(10)),$(call \
+cocotb_count = $(wordlist 1,$(words $(1)),$(cocotb_numbers))
+cocotb_parts = $(if $(word 9,$(10)),$(error $(1) has more than 8 groups))$(foreach part,$(call cocotb_count,$(10)),$(call \
   cocotb_one,$(1)_part$(part),$(2),$(3),$(4),$(5),$(6),$(7),$(8))$(call \
   cocotb_filter,$(1)_part$(part),$(if $(9),^(?=.*($(9))).*)\.($(word $(part),$(10)))\b))$(call \
   cocotb_one,$(1)_part$(words x $(10)),$(2),$(3),$(4),$(5),$(6),$(7),$(8))$(call \

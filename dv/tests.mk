@@ -1,8 +1,9 @@
 # cocotb test runs, one call each:
-# $(eval $(call cocotb_test,NAME,TOPLEVEL,FILE LISTS,TEST MODULES,PYTHON PATH,PARAMETERS[,SIMULATORS[,ASSERTION]]))
+# $(eval $(call cocotb_test,NAME,TOPLEVEL,FILE LISTS,TEST MODULES,PYTHON PATH,PARAMETERS[,SIMULATORS[,ASSERTION[,FILTER[,GROUPS]]]]))
 # The macro models are added to every file list. Without SIMULATORS a run
 # goes on both simulators. A run given an ASSERTION passes only if that
-# assertion fires and no other HDL error is logged.
+# assertion fires and no other HDL error is logged. FILTER and GROUPS pick
+# tests by name and split the run, as dv/cocotb.mk describes.
 
 $(eval $(call cocotb_test,prim_rst_sync,abx_rst_sync,rtl/abx_prim.f,test_abx_rst_sync,dv/unit/prim,))
 $(eval $(call cocotb_test,prim_fifo_flops,abx_fifo,rtl/abx_prim.f,test_abx_fifo,dv/unit/prim,-GWidth=8 -GDepth=5))
