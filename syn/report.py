@@ -141,6 +141,9 @@ def parse_violations(folder, wns):
         text = line.strip()
         if not text or text.startswith("# generated-by:"):
             continue
+        # the timer's line when no endpoint fails
+        if text == "no path is found" and wns >= 0:
+            continue
         match = re.fullmatch(rf"Endpoint (\S+), slack ({NUMBER}), from (\S+)", text)
         if not match:
             raise ReportError(f"violations.rpt: unparsed line: {text}")
