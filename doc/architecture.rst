@@ -835,10 +835,10 @@ the adders. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
 INT8 lanes are multiplied by it exactly in INT32 in the multiplier's four
 stages. The weight of each block of eight lanes is picked from the group's
-row weights when the op is issued, so the multipliers need no row select,
-and the tree loads a copy of it for each multiplier, because one register
-cannot drive eight. The first multiplier stage forms the significand product
-in three parts of 8 weight bits, and the second adds them.
+row weights when the op is issued, so the multipliers need no row select.
+The first multiplier stage compresses the significand partial products to a
+sum and a carry word, and the second adds them as a carry-select adder of
+two halves.
 
 A packed group of a sum takes the same path. Its node on row 0 is handled
 as in a group of its own, and every node that ends after it is a
@@ -993,7 +993,7 @@ is formed from a table, two Newton-Raphson steps and a final correction (13
 stages), so that it equals the integer
 definition exactly. Every multiplier of this unit takes two stages: the
 partial products are compressed to a sum and a carry word in the first and
-added by a prefix adder in the second. One such multiplier forms each node's
+added by a carry-select adder of two halves in the second. One such multiplier forms each node's
 factor, the job's INT8 scale (1.0 for FP jobs) times the reciprocal, which
 therefore waits in its queue for two cycles at least. Thirty-two seven-stage
 scalers multiply the FP32 or INT32 lanes of an entry by it exactly and round
