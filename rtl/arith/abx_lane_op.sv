@@ -51,18 +51,32 @@ module abx_lane_op (
       .result_o(compare_result)
   );
 
-  // integer lanes wrap around
+  // integer lanes wrap around. sum and compare are split into halves, the
+  // upper sum formed for both carries, because synthesis builds each as one
+  // ripple chain when left whole and that chain nearly fills the cycle
+  localparam int unsigned HalfW = 16;
+
+  logic [HalfW:0] low_sum;
+  logic [HalfW-1:0] high_sum;
+  logic [HalfW-1:0] high_sum_carried;
+  logic [31:0] int_sum;
   logic a_above;
   logic [31:0] int_result;
   logic [31:0] int_result_q;
 
-  assign a_above = $signed(a_i) > $signed(b_i);
+  assign low_sum = {1'b0, a_i[HalfW-1:0]} + {1'b0, b_i[HalfW-1:0]};
+  assign high_sum = a_i[31:HalfW] + b_i[31:HalfW];
+  assign high_sum_carried = a_i[31:HalfW] + b_i[31:HalfW] + HalfW'(1);
+  assign int_sum = {low_sum[HalfW] ? high_sum_carried : high_sum, low_sum[HalfW-1:0]};
+
+  assign a_above = ($signed(a_i[31:HalfW]) > $signed(b_i[31:HalfW]))
+                || ((a_i[31:HalfW] == b_i[31:HalfW]) && (a_i[HalfW-1:0] > b_i[HalfW-1:0]));
 
   always_comb begin
     unique case (kind_i)
       KindIntMax: int_result = a_above ? a_i : b_i;
       KindIntMin: int_result = a_above ? b_i : a_i;
-      default: int_result = a_i + b_i;
+      default: int_result = int_sum;
     endcase
   end
 
