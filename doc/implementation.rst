@@ -386,7 +386,7 @@ Every path that ran from an input straight to an output has been registered
 on one side, and every job-context input reaches registers only, so no unit
 needs a timing exception. One run of each unit on the RTL of this main gave
 the slacks below, with ideal clocks. The worst endpoint is given where no
-path fails. The two reduction units miss on internal paths.
+path fails. The reduction core misses on an internal path.
 
 .. list-table::
    :header-rows: 1
@@ -426,13 +426,13 @@ path fails. The two reduction units miss on internal paths.
      - +162.8
      - ``queue_rd_q`` to ``out_q``, the group logic after the queue
    * - ``reduce_core``
-     - -9.7
-     - ``acc_first_q`` through the identity select into the first stage of
-       an accumulate adder
+     - -16.1
+     - skid register through the issue stage's result forming to the node
+       queue's push register
    * - ``reduce_tree``
-     - -13.1
-     - sum and carry words of a multiplier to its product register, the
-       final add built as a ripple chain
+     - +156.0
+     - sum and carry words of a multiplier through its carry-select add to
+       the product register
    * - ``norm_pack``
      - +48.4
      - level-2 pairing register to the aligned-sum register

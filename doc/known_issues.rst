@@ -150,16 +150,21 @@ Weaknesses
    * - unit port paths
      - Synthesized alone (``make pnr-syn-UNIT``), every unit meets its port
        budgets, and no path runs from an input straight to an output. The
-       reduction's two units miss on internal paths, the core by 9.7 ps
-       from ``acc_first_q`` through the identity select into an accumulate
-       adder, and the tree by 13.1 ps in a multiplier's final
-       significand add, which synthesis builds as a ripple chain.
+       reduction core misses by 16.1 ps on an internal path from its skid
+       register through the issue stage's result forming to the node
+       queue's push register. The identity select ahead of the accumulate
+       adders (``acc_first_q``) is still in the adders' first stage and is
+       no longer among the ten worst paths. A copy of that select for every
+       lane, in place of one for every eight lanes, made the unit miss by
+       214.9 ps, so it was not kept.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
-       (normalization's multipliers, gather's row address, writeback's
+       (the split multipliers of normalization and the reduction tree, the
+       lanes' integer sum and compare, gather's row address, writeback's
        counters), because synthesis otherwise builds ripple chains once its
-       own estimate is met. Small equivalent rewrites of gather issue moved
-       one path by 145 ps.
+       own estimate is met. A prefix adder written out as gates was rebuilt
+       as a ripple chain as well. Small equivalent rewrites of gather issue
+       moved one path by 145 ps.
    * - simulation-only invariants of the timing changes
      - The index streamer compares a looked-up line, the prefetch target and
        the run-ahead limit with the allocation frontier on 8 bits, which
