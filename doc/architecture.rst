@@ -993,7 +993,7 @@ is formed from a table, two Newton-Raphson steps and a final correction (13
 stages), so that it equals the integer
 definition exactly. Every multiplier of this unit takes two stages: the
 partial products are compressed to a sum and a carry word in the first and
-added by a carry-select adder of two halves in the second. One such multiplier forms each node's
+added by a prefix adder in the second. One such multiplier forms each node's
 factor, the job's INT8 scale (1.0 for FP jobs) times the reciprocal, which
 therefore waits in its queue for two cycles at least. Thirty-two seven-stage
 scalers multiply the FP32 or INT32 lanes of an entry by it exactly and round

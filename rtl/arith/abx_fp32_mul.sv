@@ -92,8 +92,9 @@ module abx_fp32_mul (
   logic [ProdW-1:0] s2_prod_q;
 
   abx_mul_split #(
-      .AWidth(SigW),
-      .BWidth(SigW)
+      .AWidth     (SigW),
+      .BWidth     (SigW),
+      .CarrySelect(1'b1)
   ) u_sig_mul (
       .clk_i    (clk_i),
       .a_i      (b_sig),

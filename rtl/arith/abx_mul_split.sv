@@ -6,7 +6,11 @@ module abx_mul_split #(
     // the product is Offset + a * b, or Offset - a * b, modulo 2^PWidth
     parameter int unsigned PWidth = AWidth + BWidth,
     parameter bit Negate = 1'b0,
-    parameter logic [PWidth-1:0] Offset = '0
+    parameter logic [PWidth-1:0] Offset = '0,
+    // final add as a carry-select of two halves, for products of up to about
+    // 48 bits; wider products keep the prefix adder, whose halves would be
+    // too long
+    parameter bit CarrySelect = 1'b0
 ) (
     input  logic              clk_i,
     input  logic [AWidth-1:0] a_i,
@@ -92,22 +96,40 @@ module abx_mul_split #(
     carry_q <= level[Rounds][1];
   end
 
-  // stage 2: final add in two halves, the upper one formed for both carries
-  // and picked by the lower carry-out. synthesis may build each half as a
-  // ripple chain, so no chain spans the whole product width.
-  localparam int unsigned LowW = PWidth / 2;
-  localparam int unsigned HighW = PWidth - LowW;
+  // stage 2: final add
+  if (CarrySelect) begin : g_select
+    // the upper half is formed for both carries and picked by the lower
+    // carry-out, because synthesis builds each half as a ripple chain
+    localparam int unsigned LowW = PWidth / 2;
+    localparam int unsigned HighW = PWidth - LowW;
 
-  logic [LowW:0] low_sum;
-  logic [HighW-1:0] high_sum;
-  logic [HighW-1:0] high_sum_carried;
+    logic [LowW:0] low_sum;
+    logic [HighW-1:0] high_sum;
+    logic [HighW-1:0] high_sum_carried;
 
-  assign low_sum = {1'b0, sum_q[LowW-1:0]} + {1'b0, carry_q[LowW-1:0]};
-  assign high_sum = sum_q[PWidth-1:LowW] + carry_q[PWidth-1:LowW];
-  assign high_sum_carried = sum_q[PWidth-1:LowW] + carry_q[PWidth-1:LowW] + HighW'(1);
+    assign low_sum = {1'b0, sum_q[LowW-1:0]} + {1'b0, carry_q[LowW-1:0]};
+    assign high_sum = sum_q[PWidth-1:LowW] + carry_q[PWidth-1:LowW];
+    assign high_sum_carried = sum_q[PWidth-1:LowW] + carry_q[PWidth-1:LowW] + HighW'(1);
 
-  always_ff @(posedge clk_i) begin
-    product_o <= {low_sum[LowW] ? high_sum_carried : high_sum, low_sum[LowW-1:0]};
+    always_ff @(posedge clk_i) begin
+      product_o <= {low_sum[LowW] ? high_sum_carried : high_sum, low_sum[LowW-1:0]};
+    end
+  end else begin : g_prefix
+    // a parallel prefix adder written out, because the ripple adder that
+    // synthesis builds for a plus of this width misses the clock
+    always_ff @(posedge clk_i) begin
+      logic [PWidth-1:0] generated;
+      logic [PWidth-1:0] propagated;
+      generated  = sum_q & carry_q;
+      propagated = sum_q ^ carry_q;
+      for (int distance = 1; distance < PWidth; distance *= 2) begin
+        for (int position = PWidth - 1; position >= distance; position--) begin
+          generated[position] = generated[position] | (propagated[position] & generated[position-distance]);
+          propagated[position] = propagated[position] & propagated[position-distance];
+        end
+      end
+      product_o <= sum_q ^ carry_q ^ {generated[PWidth-2:0], 1'b0};
+    end
   end
 
 endmodule
