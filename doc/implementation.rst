@@ -386,7 +386,7 @@ Every path that ran from an input straight to an output has been registered
 on one side, and every job-context input reaches registers only, so no unit
 needs a timing exception. One run of each unit on the RTL of this main gave
 the slacks below, with ideal clocks. The worst endpoint is given where no
-path fails. The reduction core misses on an internal path.
+path fails. The reduction core and normalization miss on internal paths.
 
 .. list-table::
    :header-rows: 1
@@ -434,8 +434,9 @@ path fails. The reduction core misses on an internal path.
      - sum and carry words of a multiplier through its carry-select add to
        the product register
    * - ``norm_pack``
-     - +48.4
-     - level-2 pairing register to the aligned-sum register
+     - -11.6
+     - level-2 pairing index (``in_index_q``) through the operand select into
+       the first stage of a combine adder
    * - ``writeback``
      - +24.9
      - ``m_axi_wready_i`` to the line RAM count

@@ -156,7 +156,11 @@ Weaknesses
        adders (``acc_first_q``) is still in the adders' first stage and is
        no longer among the ten worst paths. A copy of that select for every
        lane, in place of one for every eight lanes, made the unit miss by
-       214.9 ps, so it was not kept.
+       214.9 ps, so it was not kept. Normalization misses by 11.6 ps on the
+       same kind of path, from the level-2 pairing index through the operand
+       select into a combine adder's first stage. It met by 48.4 ps before
+       the lanes' integer adders were split and the multipliers' final add
+       was made selectable, changes that leave this path's logic as it was.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (the split multipliers of normalization and the reduction tree, the
