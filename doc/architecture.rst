@@ -835,10 +835,10 @@ the adders. For INT8 weighted sums each FP32 weight is converted here to a
 saturating 16-bit fixed-point value with the job's fraction bits, and the
 INT8 lanes are multiplied by it exactly in INT32 in the multiplier's four
 stages. The weight of each block of eight lanes is picked from the group's
-row weights when the op is issued, so the multipliers need no row select,
-and the tree loads a copy of it for each multiplier, because one register
-cannot drive eight. The first multiplier stage forms the significand product
-in three parts of 8 weight bits, and the second adds them.
+row weights when the op is issued, so the multipliers need no row select.
+The first multiplier stage compresses the significand partial products to a
+sum and a carry word, and the second adds them as a carry-select adder of
+two halves.
 
 A packed group of a sum takes the same path. Its node on row 0 is handled
 as in a group of its own, and every node that ends after it is a
