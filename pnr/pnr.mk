@@ -19,9 +19,11 @@ PNR_PARAMETERS_rd_mgr_desc ?= -GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GD
 PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 \
   -GBeatsPerReq=1
 
-# clock insertion delay of each unit at the slow corner, in ps, from its last
-# layout run (6_clock_latency.rpt), which the clock carries until its tree is
-# built
+# clock insertion delay assumed for each unit at the slow corner, in ps, which
+# the clock carries until its tree is built. the figures were set from earlier
+# layout runs and several no longer match the tree (6_clock_latency.rpt); they
+# only shape placement, since every port is timed from a flop once the tree
+# exists
 PNR_CLOCK_LATENCY ?= 400
 PNR_CLOCK_LATENCY_neighbor_reorder ?= 380
 PNR_CLOCK_LATENCY_reduce_tree ?= 420
