@@ -8,6 +8,7 @@ from abx_model.desc import IN_BF16, OP_MAX, OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32
 from abx_tb import Latency, TestFailure, bring_up, graphs
 from abx_tb.env import COUNTERS, REG_COUNTER, REG_CTRL, REG_SPLIT, REG_STATUS
 from abx_tb.jobs import degrees, make_job
+from test_abx_random_mix import independent_check
 
 WINDOW = 20_000
 LATENCY = 150
@@ -87,15 +88,34 @@ async def finish_checks(env, jobs):
     env.check_desc_reads()
 
 
+def scipy_checks(env, jobs, graphs_of, name):
+    """Every written row against SciPy float64 sums within the FP32 summation bound."""
+    problems = []
+    rows = 0
+    for job in jobs:
+        found, how = independent_check(env, job, graphs_of[job.desc.job_id])
+        problems += [f"job {job.desc.job_id} against SciPy: {p}" for p in found]
+        rows += job.desc.node_count
+        env.dut._log.info("%s: job %d, %d rows against SciPy, %s", name, job.desc.job_id,
+                          job.desc.node_count, how)
+    if problems:
+        raise TestFailure(f"{name}: " + "; ".join(problems))
+    env.dut._log.info("%s: %d rows of %d jobs within the SciPy bound", name, rows, len(jobs))
+
+
 async def use_case_1(dut, bypass):
     name = "use_case_1_" + ("bypass" if bypass else "cached")
     env = await start(dut, budget=400_000)
 
     # uniform graph, BF16 rows of 128 elements (four lines per edge), a fresh table per job
+    graphs_of = {}
+
     def make(_):
         indptr, indices = graphs.uniform(160, 16, 16_384, env.rng)
-        return make_job(env, indptr, 128, indices=indices, rows=16_384, in_fmt=IN_BF16,
+        desc = make_job(env, indptr, 128, indices=indices, rows=16_384, in_fmt=IN_BF16,
                         out_fmt=OUT_BF16, bypass=bypass)
+        graphs_of[desc.job_id] = dict(indptr=indptr, indices=indices, weights=None)
+        return desc
 
     feeder = Feeder(env, make, depth=2)
     ports = env.feat_mem
@@ -110,6 +130,7 @@ async def use_case_1(dut, bypass):
 
     jobs = await feeder.finish()
     await finish_checks(env, jobs)
+    scipy_checks(env, jobs, graphs_of, name)
     got = await env.counters()
     lines = sum(len(j.result.feature_lines) for j in jobs)
     total = got["FEAT_BEATS0"] + got["FEAT_BEATS1"]
