@@ -1141,7 +1141,9 @@ Counters and performance
        lines per edge of 128 BF16 elements), ``test_use_case_1_bf16_bypass``
        and ``test_use_case_1_bf16_cached`` (BF16 rows of 128 elements,
        bypass and cold cache)
-     - 20,000-cycle window at a 150-cycle fixed latency
+     - 20,000-cycle window at a 150-cycle fixed latency. The BF16 tests
+       check every output row against the model bit for bit and against
+       SciPy float64 sums within the bound of the Independent checks.
      - written, 2.000 (``make test-top_perf``), 2.000
        (``make test-top_usecase_1_bypass``) and 1.996
        (``make test-top_usecase_1_cached``)
