@@ -254,32 +254,27 @@ extracted parasitics, at two corners.
 The fakeram7 and fakeregfile macros have one Liberty model only, which is
 used at both corners.
 
+Unpack and the feature-cache core keep the common settings except the core
+utilization, 30% and 20%, and the cache core places its pins one track apart.
+Their 12,051 and 16,003 ports do not fit the edges of a die at 45%.
+
 Neighbor reorder settings
 -------------------------
 
 The neighbor reorder takes the settings below in place of the common ones,
 from a block of ``pnr/config.mk`` that applies when ``PNR_UNIT`` is
-``neighbor_reorder``. Its ports are timed from one virtual clock at the
-unit's insertion delay (see `Layout constraints`_), so the clock tree must
-reach its 30,057 registers and 192 macros at nearly the same latency. A first
-run used the common settings on an earlier version of the unit (266,754
-cells after synthesis). Its clock pin sat at a corner of the die and the tree
-came out unbalanced, with 428 to 784 ps of latency over 10 to 21 levels.
-Hold repair has no setting of its own in this unit. It runs with the
-common margin and buffer limit.
+``neighbor_reorder``. The clock tree must reach its 30,057 registers and 192
+macros at nearly the same latency. A first run used the common settings on
+an earlier version of the unit (266,754 cells after synthesis). Its clock pin
+sat at a corner of the die and the tree came out unbalanced, with 428 to
+784 ps of latency over 10 to 21 levels. Hold repair has no setting of its
+own in this unit.
 
-With these settings and a port latency of 380 ps, the unit (153,844 cells
-after synthesis) reached global routing with every setup and hold slack
-met (55.1 ps of setup) on 267,803 cells, 43,827 of them hold buffers
-(16.4%). The tree had 362.6 to 407.6 ps of latency at the slow corner.
-The repair after the clock tree added 38,846 of the buffers, and its worst
-ends were output ports. The worst, ``slot_free_o`` straight from a flop,
-failed hold by 105.9 ps, which can only happen at the fast corner, because
-the ports keep their 380 ps of latency at both corners while the tree is
-faster there. The repair after global routing added 4,981 buffers, and its
-last end was a macro write-data pin. Detailed routing did not finish, because the run was stopped twice for
-lack of memory on the shared machine, so no final figures or equivalence
-result exist for it.
+With these settings and the ports timed from a flop (see `Layout
+constraints`_), the unit passes every criterion with 7,439 hold buffers
+(3.2% of its cells) and a tree of 317.0 to 387.9 ps at WC
+(``make pnr-neighbor_reorder``). Under the earlier constraints, which timed
+the ports from the ideal clock, hold repair added 43,827 to 68,185 buffers.
 
 .. list-table::
    :header-rows: 1
@@ -474,20 +469,19 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT``, each unit run on 2 threads beside the others.
-The table's rows were measured under the earlier constraints, which timed
-every port from the ideal clock with 600 ps maximum and 100 ps minimum delays,
-on the RTL of the previous main. Cells are standard cells after routing, tap cells
-included and fill cells left out. Area and utilization include the macros.
-Slacks are in picoseconds. Run times are the flow from floorplan to final
-report, measured on a shared, heavily loaded machine, and vary with its load.
+Figures from ``make pnr-UNIT`` on the RTL of this main, each unit run on 3
+threads, some beside other runs. Cells are standard cells after routing, tap
+cells included and fill cells left out. Area and utilization include the
+macros. Slacks are in picoseconds. Run times are the flow from floorplan to
+final report and the equivalence check, and vary with the machine's load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 8 10 8 8 8 8 8 6 8 10 8
+   :widths: 18 8 10 6 8 8 7 7 7 7 5 7 12 7
 
    * - Unit
      - Cells
+     - Hold buffers
      - Macros
      - Area (um2)
      - Utilization
@@ -498,101 +492,205 @@ report, measured on a shared, heavily loaded machine, and vary with its load.
      - DRC
      - Unrouted nets
      - Equivalence
-     - Run time (s)
+     - Flow (s)
+   * - ``cmd``
+     - 60,454
+     - 2 (0.0%)
+     - 0
+     - 8,676
+     - 48.7%
+     - 350.5
+     - 12.7
+     - 725.2
+     - 14.0
+     - 0
+     - 0
+     - proved (45 s)
+     - 257
+   * - ``csr_walker``
+     - 49,494
+     - 7 (0.0%)
+     - 0
+     - 6,933
+     - 48.4%
+     - 390.6
+     - 37.6
+     - 654.1
+     - 23.3
+     - 0
+     - 0
+     - proved (56 s)
+     - 301
+   * - ``index_streamer``
+     - 33,945
+     - 19 (0.1%)
+     - 16
+     - 8,439
+     - 47.5%
+     - 280.1
+     - 17.5
+     - 630.5
+     - 14.3
+     - 0
+     - 0
+     - proved (19 s)
+     - 169
+   * - ``gather_issue``
+     - 38,305
+     - 273 (0.7%)
+     - 0
+     - 5,990
+     - 48.6%
+     - 444.6
+     - 12.9
+     - 690.3
+     - 12.3
+     - 0
+     - 0
+     - proved (45 s)
+     - 243
+   * - ``rd_mgr_desc``
+     - 7,563
+     - 0 (0.0%)
+     - 0
+     - 978
+     - 50.2%
+     - 467.4
+     - 27.2
+     - 688.8
+     - 17.0
+     - 0
+     - 0
+     - proved (5 s)
+     - 93
+   * - ``rd_mgr_feat``
+     - 19,444
+     - 2 (0.0%)
+     - 0
+     - 2,630
+     - 48.6%
+     - 613.8
+     - 24.2
+     - 758.8
+     - 16.4
+     - 0
+     - 0
+     - proved (14 s)
+     - 140
    * - ``feature_cache_bank``
-     - 82,518
+     - 76,428
+     - 63 (0.1%)
      - 2
-     - 16,689
-     - 48.9%
-     - 741.6
-     - 62.3
-     - 1,029.9
-     - 13.5
+     - 16,206
+     - 46.9%
+     - 321.8
+     - 20.2
+     - 615.9
+     - 16.1
      - 0
      - 0
-     - proved (40 s)
-     - 201
+     - proved (50 s)
+     - 353
+   * - ``feature_cache_core``
+     - 172,763
+     - 4,050 (2.3%)
+     - 0
+     - 21,464
+     - 23.1%
+     - 114.8
+     - 5.9
+     - 515.5
+     - 9.6
+     - 0
+     - 0
+     - proved (111 s)
+     - 861
    * - ``neighbor_reorder``
-     - 293,145
+     - 236,014
+     - 7,439 (3.2%)
      - 192
-     - 62,424
-     - 59.9%
-     - 386.9
-     - 51.4
-     - 965.0
-     - 29.7
+     - 57,157
+     - 54.2%
+     - 244.4
+     - 11.0
+     - 566.6
+     - 8.7
      - 0
      - 0
-     - proved (599 s)
-     - 2,315
+     - proved (206 s)
+     - 1,227
+   * - ``unpack``
+     - 237,423
+     - 1,918 (0.8%)
+     - 0
+     - 28,717
+     - 33.2%
+     - 490.4
+     - 12.4
+     - 745.3
+     - 11.8
+     - 0
+     - 0
+     - proved (314 s)
+     - 1,317
    * - ``reduce_tree``
-     - 465,995
+     - 415,428
+     - 2,018 (0.5%)
      - 0
-     - 57,031
-     - 55.6%
-     - -48.3
-     - 21.5
-     - 805.3
-     - 8.2
-     - 0
-     - 0
-     - proved (500 s)
-     - 3,098
-   * - ``norm_pack``
-     - 564,216
-     - 27
-     - 77,572
-     - 49.9%
-     - 32.1
-     - 34.1
-     - 790.3
-     - 0.9
+     - 53,088
+     - 47.7%
+     - 193.0
+     - 22.9
+     - 534.2
+     - 16.3
      - 0
      - 0
-     - proved (557 s)
-     - 3,056
+     - proved (1,023 s)
+     - 1,966
+   * - ``reduce_core``
+     - 348,694
+     - 11,848 (3.4%)
+     - 64
+     - 60,457
+     - 48.7%
+     - 184.5
+     - 3.4
+     - 535.7
+     - 6.7
+     - 0
+     - 0
+     - proved (504 s)
+     - 1,969
+   * - ``writeback``
+     - 50,542
+     - 462 (0.9%)
+     - 9
+     - 9,054
+     - 48.0%
+     - 271.1
+     - 19.9
+     - 598.8
+     - 14.9
+     - 0
+     - 0
+     - proved (52 s)
+     - 282
 
-The feature-cache bank is bank 0 of the default 128 KB cache, and its two
-macros are fakeram7_256x256. It passes every criterion under the earlier
-constraints. Under the constraints of `Layout constraints`_, with 400 ps of
-port latency, it misses setup by 294.5 ps at WC and 251.1 ps at BC and hold by
-23.9 ps at BC (86,445 cells, 10,292 of them hold buffers, 11.9%, with 0 DRC
-violations, every net routed and the netlist proved equal). The failing setup
-paths run from ``rd_ready_i`` straight to the event outputs (``ev_hit_o``,
-``ev_merge_o``), which have no budget under the new constraints. The tree
-reached 189 to 382 ps of latency at WC, so the 400 ps port clock was late for
-nearly every register, and the unit's figure is now 290 ps.
 
-The neighbor reorder passes every criterion with the settings of `Neighbor
-reorder settings`_. Its macros are 64 fakeregfile_128x64 and 128
-fakeregfile_32x46. The clock tree has 6 levels and 362.6 to 403.1 ps of
-latency at the slow corner, after which hold failed at 9,453 ends. Hold
-repair adds 68,185 buffers, 55,792 after the clock tree and 12,393 after
-global routing. A first attempt on an earlier version of the reorder
-(266,754 cells), with the common settings, reached 428 to 784 ps of clock
-latency with 356 ps of skew and a worst hold slack of -107.9 ps after global
-routing at the macro write-data pins, and was stopped before detailed
-routing.
+Every unit in the table passes every criterion of `Pass criteria`_. The
+hold buffers are 0 to 3.4% of the cells, against 8 to 23% when the ports
+were timed from the ideal clock. The worst hold slacks of the reduction
+core, the cache core, the reorder and unpack, 3.4 to 11.8 ps, are thin (see
+Abbeyleix-GNN Known Issues).
 
-The reduction tree misses setup at the slow corner by 48.3 ps, on a path
-from ``lanes_i`` through 13 hold buffers (about 530 ps) and the input buffer
-into the max and min scan registers. Its only change since an earlier run
-that passed every criterion (444,408 cells, setup and hold +38.0 and +35.5
-ps at WC, +849.0 and +11.7 ps at BC, proved equal) is two output ports that
-bring the pair and quad sums out to the shared sum groups. The hold buffers
-are there because the input ports are timed from the ideal clock while the
-registers see over 420 ps of clock latency (see Layout constraints). No
-second attempt was made on the final RTL.
+Normalization passed every criterion on an earlier RTL, before its lane
+adders changed (the FP32 adder now aligns both operand orders at once and
+the integer sum is split into halves), with 531,480 cells, 6,545 hold
+buffers (1.2%), 27 macros, 75,472 um2 (47.4%), 286.6 and 16.9 ps at WC,
+610.2 and 14.3 ps at BC, no DRC violation, every net routed and the netlist
+proved equal in 604 s after a flow of 1,865 s. It has not been laid out on
+the RTL of this main.
 
-Normalization passes every criterion with the common settings, by 0.9 ps of
-hold at the fast corner. On an earlier RTL (547,897 cells) the same settings
-missed hold at the fast corner by 4.1 ps at a write-data pin of a
-fakeregfile_32x46 macro, one inverter from a register, because the macro's
-single Liberty model gives a 50 ps hold time at both corners. A second
-attempt on that RTL repaired hold 15 ps past zero and met it, but missed
-setup at WC by 54.6 ps on a path from ``pool_rd_data_i`` through 12 hold
-buffers into a lane adder, so that setting was dropped.
-
-In every unit most hold buffers lie where an input port reaches with no
-register between: 68,316 of 68,633 in the reduction tree and 43,888 of
-44,332 in normalization in the earlier runs.
+The reduction core's first run was ended by the kernel for lack of memory in
+detailed routing while other runs shared the machine. The row is its second
+run, with the same settings.

@@ -40,7 +40,7 @@ to that bound and are not built.
        per cycle on 8-element BF16 rows and 2.00 on FP32 (1.00 before).
    * - short-row rate at the top
      - Degree-1 nodes on 8-element FP32 rows reach 0.96 rows per cycle for
-       sum and 0.97 for mean when the rows hit in the cache
+       sum and for mean when the rows hit in the cache
        (``make test-top_short_row_rates``), the same figure before the mean
        table, because the walker's row-pointer window and the index streamer
        set the rate there.
@@ -59,6 +59,10 @@ Checks not run
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
        about 1.5 to 2 cycles a second.
+   * - netlist of this main
+     - ``make netlist`` passed on the netlist of an earlier main. The netlist
+       of this main has not been simulated, because its 15 GB did not fit
+       beside the other runs in the time given.
    * - 100,000-edge hub on 1,024-element rows
      - Design review DR-7 asks for this hub at 16 slots. Its 1.6 million
        chunks take as many cycles in the reduction tree, hours in the
@@ -82,32 +86,17 @@ Targets missed
      - Figure
      - Requirement
      - Reason
-   * - 400 MHz at the slow corner (``make synth``)
-     - default build on the final main, two runs with the same figures:
-       +15.0 ps on the layout estimate (2,500 ps, 400 MHz), -68.0 ps with
-       ideal clocks, TNS -0.5 ns over 22 endpoints. Cache-less build: +4.0 ps
-       and -21.3 ps over 2 endpoints. The previous main gave +5.0 ps and
-       -58.9 ps.
-     - 2,500 ps, two successive runs and the cache-less build
-     - Every failing endpoint is in unpack's intake, from its new input
-       register through the row placement into its two-beat queue (44 to 51
-       levels). Alone (``make pnr-syn-unpack``) unpack met this path by
-       41.6 ps. The reduction's node-result queue and the walker's hub rest,
-       the previous misses, were restructured and no longer fail. Earlier
-       mains moved by about 50 ps between runs of the synthesis tool.
    * - layout passes at both corners (``make pnr``)
-     - under the composed port budgets, the feature-cache bank misses setup
-       by 294.5 ps at WC and hold by 23.9 ps at BC. Under the earlier
-       constraints the reduction tree missed WC setup by 48.3 ps, and the
-       bank, the reorder and normalization passed.
+     - Thirteen of the fourteen units pass every criterion on the RTL of this
+       main. Normalization passed on an earlier RTL (286.6 and
+       16.9 ps at WC, 610.2 and 14.3 ps at BC, proved equal) and has no run
+       on this main.
      - every unit laid out, no negative slack, every net routed, no DRC
        violation
-     - The bank's setup misses are paths from ``rd_ready_i`` straight to its
-       event outputs, which have no budget under the new constraints, so
-       they must be registered. Only the bank has been laid out under the new
-       constraints (one run). The command processor, walker, index
-       streamer, gather issue, read managers, the rest of the cache, unpack,
-       the rest of the reduction and writeback have no layout run yet.
+     - Normalization's lane adders changed after its run, and a second run
+       did not fit beside the other work on the machine in the time given.
+       The units' cells have not been checked against the top's
+       (``make pnr-cells``).
 
 Weaknesses
 ==========
@@ -127,8 +116,8 @@ Weaknesses
        arrays. In each cache bank the tags are 8,704 and the line data 4,096
        of its 17,149 flops (``make pnr-syn-feature_cache_bank``). The
        reasons are given under Storage in Abbeyleix-GNN Architecture. The reduction's group skid buffer and registered result
-       pushes add about 9,000 flops (90,168 to 99,199 in
-       ``make pnr-syn-reduce``). Unpack's input register (6,257 bits) and
+       pushes added about 9,000 flops (90,168 to 99,199 when the reduction
+       was still synthesized alone as one unit). Unpack's input register (6,257 bits) and
        its placement at all eight free rows took unpack alone from 20,234
        to 26,443 flops and from 23,388 to 26,010 um2
        (``make pnr-syn-unpack``).
@@ -152,8 +141,12 @@ Weaknesses
        it again at its border. One of the two registers could go.
    * - synthesis timing models
      - The synthesis tool's layout estimate and its ideal-clock timing of one
-       netlist differed by up to 250 ps until a 5% derate was added, and
-       results move by about 100 ps between runs.
+       netlist differed by up to 250 ps until a 5% derate was added. Two
+       runs on one RTL give the same figures, but small rewrites of the RTL
+       that keep its logic move paths by up to about 100 ps, so the default
+       build's margins of +57.1 ps with ideal clocks and +93.0 ps on the
+       estimate, and the cache-less build's +12.0 ps, may not survive an
+       unrelated change (``make synth``).
    * - reset timing exception
      - The constraints do not time asynchronous clear pins, because the reset
        net is unbuffered before placement. Layout must drop this exception
@@ -243,7 +236,7 @@ Weaknesses
        each boundary (design review R3-4 gives the earlier 8-line count).
        ``make test-top_max_pooling_low_degrees`` prints the stall share on
        300-node max-pooling jobs: 0.0% of cycles at average degree 8 and
-       1.6% at degree 5, with 3.76 and 3.81 edges per cycle. A 32-line
+       1.6% at degree 5, with 3.56 and 3.67 edges per cycle. A 32-line
        window measured 0.99 degree-1 rows per cycle in a scratch copy, at
        three times the walker's flops, and is not built.
    * - edge beats of short nodes
@@ -341,6 +334,31 @@ Weaknesses
        utilization and the cache core (16,003 ports) at 20% with a pin on
        every track, because their ports do not fit the edges of a die at
        45%.
+   * - pre-tree clock latency of the units
+     - ``PNR_CLOCK_LATENCY`` in ``pnr/pnr.mk`` was set from earlier layout
+       runs and now differs from the built trees by up to about 190 ps (the
+       walker's 360 ps against a tree of 172 to 207 ps at WC). It shapes
+       placement only, and every unit laid out passes, but placement times
+       such a unit's input paths less exactly than it could.
+   * - hold margins at the ports
+     - The worst hold slacks of the larger units are 3.4 to 11.8 ps (the
+       reduction core and the cache core at WC, the reorder and unpack at
+       BC), and those of the cache core, the reorder and unpack are
+       input-port paths.
+       Skew inside a unit reaches 40 to 70 ps, and the ports are timed from
+       one flop of it, so these margins depend on the flop that the timer
+       takes as reference.
+   * - unit synthesis summary
+     - ``syn/report.py`` reads the top's synthesis only. On a unit's
+       synthesis (``make pnr-syn-UNIT``) it stops at the port paths' input
+       delay lines, so unit slacks are read from the timing reports.
+   * - random mixes
+     - Each random-mix run uses one fixed seed per build and ends in 58 to
+       175 s on the simulator, which is shallow against the registered unit
+       boundaries.
+   * - use case 1 rate
+     - The beats-per-cycle figure counts feature read bursts, which equals
+       beats only because every feature read is one beat.
    * - equivalence scope
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.
@@ -382,11 +400,14 @@ Weaknesses
      - ``top_reset_x`` on Verilator starts from random flop values, not
        unknown ones, so it checks only the idle levels out of reset.
    * - CI time
-     - A clean ``.ci/run`` took 42 min 30 s on 8 cores, with a synthesis run
-       beside it for its first 15 minutes, against the aim of half an hour.
-       The mutation step took 515 s, but its table's unit runs finished
-       within the first five minutes while the step started after 31, and
-       ``top_short_row_rates`` alone took 1,104 s on the simulator.
+     - A clean ``.ci/run`` of an earlier main took 42 min 30 s on 8 cores
+       against the aim of half an hour. Splitting the longest runs and
+       starting them first brings the estimate for this main to about 38
+       minutes, because two thirds of the work is top-level runs on the
+       simulator and their sum over 8 cores is near that figure. The
+       longest single run, ``top_control_slots16_part1`` (the 100,000-edge
+       hub), takes about 960 s. This main's CI time on an idle machine has
+       not been measured.
    * - mutation step length
      - The proof of row m015 (the MSHR data array, eight partitions of two to
        five minutes each on a loaded machine) bounds the step. It took

@@ -343,28 +343,28 @@ and held to no target.
      - 3.67
    * - sum, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
-     - 3.39
+     - 3.42
      - 3.40
    * - mean, 16-element BF16 rows, Poisson degree 16
      - edges per cycle
-     - 3.78
-     - 3.68
+     - 3.70
+     - 3.64
    * - mean, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
-     - 3.39
-     - 3.36
+     - 3.40
+     - 3.34
    * - max, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.75
-     - 0.89
+     - 0.74
+     - 0.80
    * - sum, 8-element FP32 rows, degree 1
      - rows per cycle
      - 0.96
-     - 0.96
+     - 0.95
    * - mean, 8-element FP32 rows, degree 1
      - rows per cycle
-     - 0.97
-     - 0.94
+     - 0.96
+     - 0.95
 
 ``test_abx_reset_x`` (run ``top_reset_x``) starts the design on the
 simulator with every flop unknown and ``rst_n`` low from time 0, with the
@@ -1145,13 +1145,13 @@ Counters and performance
        check every output row against the model bit for bit and against
        SciPy float64 sums within the bound of the Independent checks.
      - written, 2.000 (``make test-top_perf``), 2.000
-       (``make test-top_usecase_1_bypass``) and 1.996
+       (``make test-top_usecase_1_bypass``) and 1.998
        (``make test-top_usecase_1_cached``)
    * - use case 2: 3.5 edges per cycle on cached max pooling
      - ``test_use_case_2_max_pooling``
      - hot set in the cache, 16-element BF16 rows, results against the model
        and ``maximum.reduceat``
-     - written, 3.90 (``make test-top_usecase_2``)
+     - written, 3.70 (``make test-top_usecase_2``)
    * - max pooling at average degree 8 and at degree 5
      - ``test_max_pooling_low_degrees`` (``make test-top_max_pooling_low_degrees``)
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle

@@ -89,16 +89,16 @@ make target.
 | Use case | Figure | Requirement | Make target |
 |---|---|---|---|
 | 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 2.000 | at least 1.8 | `make test-top_usecase_1_bypass` |
-| 1, the same with the cache on, cold | 1.996 | at least 1.8 | `make test-top_usecase_1_cached` |
+| 1, the same with the cache on, cold | 1.998 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
-| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.90 | at least 3.5 | `make test-top_usecase_2` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.76 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.81 | none | `make test-top_max_pooling_low_degrees` |
-| sum and mean on 16-element BF16 rows at Poisson degree 8, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.39 | none | `make test-top_short_row_rates` |
-| degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.97 and 0.75 | none | `make test-top_short_row_rates` |
+| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.70 | at least 3.5 | `make test-top_usecase_2` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.56 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.67 | none | `make test-top_max_pooling_low_degrees` |
+| sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.42 and 3.40, 3.69 and 3.70 | none | `make test-top_short_row_rates` |
+| degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
-| 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
+| 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
 
 Coverage of `rtl/` from the Verilator runs of `make test`: 98.5% of lines
 and 96.5% of branches, and all 65 cover points and covergroup bins hit
@@ -111,20 +111,17 @@ slow corner) against a 2,500 ps clock and prints a summary to
 `build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
 synthesis tool's layout estimate with a 5% derate. Two runs of
-`make synth-default` on the RTL of this main gave the same figures, below,
-and `make synth-nocache` gave the second row. The
-layout estimate meets 400 MHz by 15.0 ps. With ideal clocks 22 endpoints
-miss by up to 68.0 ps (TNS -488 ps), all in unpack's intake, from its new
-input register through the row placement into its two-beat queue (44 to 51
-levels). The reduction's node-result queue and the walker's hub rest, which
-failed on the previous main, no longer appear. The cache-less build misses
-by 21.3 ps on the same path (2 endpoints). The miss is listed in the known
-issues.
+`make synth-default` on the RTL of this main gave the same figures, the
+first row, and `make synth-nocache` gave the second row. Both builds meet 400 MHz in both
+timings, with no failing endpoint. The default build's worst paths with ideal
+clocks are the walker's pointer buffer (+57.1 ps) and the reduction tree's
+multiplier final add (+79.2 ps), and the cache-less build's is gather issue's
+port queue (+12.0 ps).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +15.0 ps | 2,500 ps (400 MHz) | -68.0 ps | -0.5 ns | 2,243,798 | 438,971 | 323,422 um2 | 418,248 um2 |
-| nocache | +4.0 ps | 2,500 ps (400 MHz) | -21.3 ps | -0.04 ns | 1,624,453 | 292,184 | 233,088 um2 | 283,884 um2 |
+| default | +93.0 ps | 2,500 ps (400 MHz) | +57.1 ps | 0 | 2,329,440 | 470,872 | 338,003 um2 | 432,829 um2 |
+| nocache | +78.0 ps | 2,500 ps (400 MHz) | +12.0 ps | 0 | 1,672,653 | 306,351 | 240,511 um2 | 291,307 um2 |
 
 Standard-cell area, flops and macros per unit of the default build. The read
 managers' row is the sum of the three copies (descriptor port and two
@@ -132,18 +129,18 @@ feature ports).
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 88,473 um2 | 145,663 | 16 fakeram7_256x256 |
-| reduction | 84,963 um2 | 99,327 | 64 fakeregfile_64x64 |
-| normalization | 66,825 um2 | 80,226 | 27 fakeregfile_32x46 |
-| unpack | 26,202 um2 | 26,191 | none |
-| neighbor reorder | 21,132 um2 | 28,336 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| command processor | 8,026 um2 | 14,650 | none |
-| CSR walker | 6,350 um2 | 10,267 | none |
-| writeback | 6,170 um2 | 9,693 | 9 fakeregfile_64x64 |
-| gather issue | 5,549 um2 | 8,491 | none |
-| AXI read managers (3) | 5,496 um2 | 10,082 | none |
-| index streamer | 4,206 um2 | 6,043 | 16 fakeregfile_64x64 |
-| top-level glue | 32 um2 | 2 | none |
+| feature cache | 96,499 um2 | 163,391 | 16 fakeram7_256x256 |
+| reduction | 89,896 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,309 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,908 um2 | 26,716 | none |
+| neighbor reorder | 21,427 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| command processor | 8,025 um2 | 14,650 | none |
+| CSR walker | 6,356 um2 | 10,386 | none |
+| writeback | 6,272 um2 | 9,949 | 9 fakeregfile_64x64 |
+| gather issue | 5,587 um2 | 8,555 | none |
+| AXI read managers (3) | 5,486 um2 | 10,097 | none |
+| index streamer | 4,202 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 37 um2 | 2 | none |
 
 ## Place and route
 
@@ -158,7 +155,7 @@ from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
 Each row below comes from one `make pnr-UNIT` run on the RTL of this main,
-under these constraints. Slacks are in ps, WC then BC.
+under these constraints, and passes every criterion. Slacks are in ps.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -169,14 +166,22 @@ under these constraints. Slacks are in ps, WC then BC.
 | `rd_mgr_desc` | 7,563 | 0 (0.0%) | 978 um2 | 467.4 / 27.2 | 688.8 / 17.0 | 0 | 0 | proved |
 | `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved |
 | `feature_cache_bank` | 76,428 | 63 (0.1%) | 16,206 um2 | 321.8 / 20.2 | 615.9 / 16.1 | 0 | 0 | proved |
+| `feature_cache_core` | 172,763 | 4,050 (2.3%) | 21,464 um2 | 114.8 / 5.9 | 515.5 / 9.6 | 0 | 0 | proved |
+| `neighbor_reorder` | 236,014 | 7,439 (3.2%) | 57,157 um2 | 244.4 / 11.0 | 566.6 / 8.7 | 0 | 0 | proved |
+| `unpack` | 237,423 | 1,918 (0.8%) | 28,717 um2 | 490.4 / 12.4 | 745.3 / 11.8 | 0 | 0 | proved |
+| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved |
+| `reduce_core` | 348,694 | 11,848 (3.4%) | 60,457 um2 | 184.5 / 3.4 | 535.7 / 6.7 | 0 | 0 | proved |
 | `writeback` | 50,542 | 462 (0.9%) | 9,054 um2 | 271.1 / 19.9 | 598.8 / 14.9 | 0 | 0 | proved |
 
-Unpack, the feature-cache core, the neighbor reorder, the reduction tree,
-the rest of the reduction and normalization have no complete run on this
-main. Their
-runs under the earlier port constraints were ended by the kernel for lack of
-memory, or stopped unfinished, while many runs shared the machine. Their
-last figures are in the known issues.
+Normalization (`make pnr-norm_pack`) passed every criterion on an earlier
+RTL, before its lane adders changed (the FP32 adder now aligns both operand
+orders at once and the integer sum is split into halves): 531,480 cells, 6,545 hold buffers (1.2%), 75,472 um2,
+286.6 / 16.9 ps at WC and 610.2 / 14.3 ps at BC, every net routed, no DRC
+violation, proved equal. It has not been laid out on the RTL of this main.
+The first run of the reduction core was ended by the kernel for lack of
+memory in detailed routing, beside other runs; the row is its second run.
+The units' synthesized cells have not been compared with the top's
+(`make pnr-cells`).
 
 ## Netlist checks
 
@@ -185,8 +190,9 @@ runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
-against the model. On the default build of this main (2.20 million cells)
-all three passed in 583 seconds, in about 15 GB of memory.
+against the model. On the default build of an earlier main (2.20 million
+cells) all three passed in 583 seconds, in about 15 GB of memory. The
+netlist of this main (2.33 million cells) has not been run.
 
 ## Layout
 
@@ -233,8 +239,10 @@ protocol models (outside CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` of this main with an empty HOME took
-42 min 30 s on 8 cores (1,491 tests passed), with a synthesis run of the
-top beside it for its first 15 minutes. The longest single run,
-`top_short_row_rates` on the simulator, took 1,104 s of it.
+with the machine. A clean `.ci/run` of an earlier main with an empty HOME
+took 42 min 30 s on 8 cores, with a synthesis run of the top beside it for
+its first 15 minutes. The longest runs are now split and started first, and
+the runs' times on that machine put this main at about 38 minutes on an idle
+8-core machine. That figure is an estimate: the one `.ci/run` of this main
+shared the machine with synthesis and layout runs and was not timed alone.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
