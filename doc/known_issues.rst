@@ -95,8 +95,6 @@ Targets missed
        violation
      - Normalization's lane adders changed after its run, and a second run
        did not fit beside the other work on the machine in the time given.
-       The units' cells have not been checked against the top's
-       (``make pnr-cells``).
 
 Weaknesses
 ==========
