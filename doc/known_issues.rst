@@ -404,7 +404,8 @@ Weaknesses
        minutes, because two thirds of the work is top-level runs on the
        simulator and their sum over 8 cores is near that figure. The
        longest single run, ``top_control_slots16_part1`` (the 100,000-edge
-       hub), takes about 960 s. This main's CI time on an idle machine has
+       hub), takes about 960 s. This main's one clean run took 67 min 26 s
+       beside synthesis and layout runs, and its time on an idle machine has
        not been measured.
    * - mutation step length
      - The proof of row m015 (the MSHR data array, eight partitions of two to

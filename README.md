@@ -100,8 +100,8 @@ make target.
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
 
-Coverage of `rtl/` from the Verilator runs of `make test`: 98.5% of lines
-and 96.5% of branches, and all 65 cover points and covergroup bins hit
+Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
+and 96.9% of branches, and all 64 cover points and covergroup bins hit
 (`make coverage`).
 
 ## Synthesis
@@ -240,10 +240,11 @@ protocol models (outside CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` of an earlier main with an empty HOME
-took 42 min 30 s on 8 cores, with a synthesis run of the top beside it for
-its first 15 minutes. The longest runs are now split and started first, and
-the runs' times on that machine put this main at about 38 minutes on an idle
-8-core machine. That figure is an estimate: the one `.ci/run` of this main
-shared the machine with synthesis and layout runs and was not timed alone.
+with the machine. A clean `.ci/run` of this main with an empty HOME passed
+(1,526 tests) in 67 min 26 s on 8 cores, beside two synthesis runs and two
+layout runs that kept the machine at two to five times its cores. A clean
+run of an earlier main took 42 min 30 s. The longest runs are now split and
+started first, and the runs' times on that machine put this main at about
+38 minutes on an idle 8-core machine, an estimate that has not been
+measured.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
