@@ -240,8 +240,9 @@ protocol models (outside CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` of this main with an empty HOME passed
-(1,526 tests) in 67 min 26 s on 8 cores, beside two synthesis runs and two
+with the machine. A clean `.ci/run` with an empty HOME of this main, before
+the use case 1 runs gained their SciPy check, passed (1,526 tests) in
+67 min 26 s on 8 cores, beside two synthesis runs and two
 layout runs that kept the machine at two to five times its cores. A clean
 run of an earlier main took 42 min 30 s. The longest runs are now split and
 started first, and the runs' times on that machine put this main at about
