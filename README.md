@@ -112,8 +112,8 @@ slow corner) against a 2,500 ps clock and prints a summary to
 [doc/implementation.rst](doc/implementation.rst). The estimate is the
 synthesis tool's layout estimate with a 5% derate. Two runs of
 `make synth-default` on the RTL of this main gave the same figures, the
-first row, and `make synth-nocache` gave the second row. Both builds meet 400 MHz in both
-timings, with no failing endpoint. The default build's worst paths with ideal
+first row, and `make synth-nocache` gave the second row. Both builds meet
+400 MHz in both timings, with no failing endpoint. The default build's worst paths with ideal
 clocks are the walker's pointer buffer (+57.1 ps) and the reduction tree's
 multiplier final add (+79.2 ps), and the cache-less build's is gather issue's
 port queue (+12.0 ps).
@@ -175,11 +175,11 @@ under these constraints, and passes every criterion. Slacks are in ps.
 
 Normalization (`make pnr-norm_pack`) passed every criterion on an earlier
 RTL, before its lane adders changed (the FP32 adder now aligns both operand
-orders at once and the integer sum is split into halves): 531,480 cells, 6,545 hold buffers (1.2%), 75,472 um2,
-286.6 / 16.9 ps at WC and 610.2 / 14.3 ps at BC, every net routed, no DRC
+orders at once and the integer sum is split into halves): 531,480 cells,
+6,545 hold buffers (1.2%), 75,472 um2, 286.6 / 16.9 ps at WC and 610.2 / 14.3 ps at BC, every net routed, no DRC
 violation, proved equal. It has not been laid out on the RTL of this main.
 The first run of the reduction core was ended by the kernel for lack of
-memory in detailed routing, beside other runs; the row is its second run.
+memory in detailed routing, beside other runs, so its row is the second run.
 The units' synthesized cells over every copy come to 2,391,501, 2.7% above
 the top's 2,329,440, within the 10% that `make pnr-cells` allows for the
 top's optimization across unit borders.
