@@ -60,9 +60,11 @@ Checks not run
        tests were not run on a netlist, because the netlist simulates at
        about 1.5 to 2 cycles a second.
    * - netlist of this main
-     - ``make netlist`` passed on the netlist of an earlier main. The netlist
-       of this main has not been simulated, because its 15 GB did not fit
-       beside the other runs in the time given.
+     - ``make netlist`` passed on the netlist of an earlier main. On the
+       netlist of this main the reset check from unknown values and the
+       register reset values passed, and the FP32 sum over 33 nodes was
+       stopped unfinished for lack of time, so the main path has not been
+       checked on this netlist.
    * - 100,000-edge hub on 1,024-element rows
      - Design review DR-7 asks for this hub at 16 slots. Its 1.6 million
        chunks take as many cycles in the reduction tree, hours in the

@@ -192,8 +192,10 @@ unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
 against the model. On the default build of an earlier main (2.20 million
-cells) all three passed in 583 seconds, in about 15 GB of memory. The
-netlist of this main (2.33 million cells) has not been run.
+cells) all three passed in 583 seconds, in about 15 GB of memory. On the
+netlist of this main (2.33 million cells) the reset check and the register
+reset values passed, and the FP32 sum was stopped unfinished for lack of
+time after 18 minutes on a loaded machine.
 
 ## Layout
 
