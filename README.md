@@ -7,6 +7,10 @@ feature cache, reduces them in a 64-lane tree and writes one output row per
 node and one completion record per job. It runs on one clock, aimed at
 400 MHz on ASAP7.
 
+This is release 1.0. The VERSION register reads 0x00010000 (interface
+version 1.0), the value that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h`
+gives.
+
 ```
                  AXI4-Lite                          irq_o
                      |                                ^
@@ -38,7 +42,9 @@ node and one completion record per job. It runs on one clock, aimed at
             +--------+   +---------------+   +---------------+   +-----------+
 ```
 
-## Features working today
+## Features
+
+Every feature of the specification is built and tested.
 
 - Four descriptor rings with priority and rotation, doorbells, a completion
   ring, fence and invalidate flags, abort, the error record and the interrupt.
@@ -55,6 +61,10 @@ node and one completion record per job. It runs on one clock, aimed at
 - Gather issue with bounds checks, rows at any alignment from 1 to 1,024
   elements, and the port-1 enable drain, which also waits for cache reads
   presented to the giving port.
+- Two 512-bit feature read managers with 192 reads outstanding each and a
+  256-bit read manager for descriptors, pointers, indices and weights. Each
+  read takes its ID and its reorder space before it is issued, so returns
+  are never stalled.
 - Feature cache: 8 banks, 8 ways, 64 MSHRs that merge duplicate lines,
   non-allocating reads, errored fills never installed, per-job bypass and
   invalidate.
@@ -74,10 +84,13 @@ node and one completion record per job. It runs on one clock, aimed at
   (mean too, for nodes of degree 1 to 8).
 - Write combining into 64-byte lines and bursts cut by address, one
   completion record per job, and 64-bit event counters.
+- Build parameters for 16 to 128 destination slots (64 by default), no
+  cache or a 32 KB or 128 KB cache, 32 to 256 reads outstanding per feature
+  port and one or two feature ports, each tested at its ends.
 - Handshake checks on every AXI channel of the top, for the block's channels
   and the environment's, in every simulation.
 
-Features not yet built, failing tests and missed targets are listed in
+Rate limits, weaknesses and checks not run are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -100,32 +113,42 @@ make target.
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
 
+Use cases 4 and 5 set no rate. INT8 weighted sums with FP32 edge weights
+are checked bit for bit against the model in `make test-top_int8`, and in
+the random mixes (`make test-top_random_mix`) also against NumPy INT32 sums
+and one rounding of the exact scaled value. No run uses GCN normalization
+weights as such. The errors of use case 5 (out-of-range index, SLVERR on a
+gather, abort) run in `make test-top_errors`, which checks the error record,
+the rows of the failed job, a job of another ring and that no read is left
+outstanding. Reset under traffic on all four rings runs in
+`make test-top_rings`.
+
 Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
 and 96.9% of branches, and all 64 cover points and covergroup bins hit
 (`make coverage`).
 
 ## Synthesis
 
-`make synth` synthesizes each shipped build at full size on ASAP7 (RVT cells,
-slow corner) against a 2,500 ps clock and prints a summary to
-`build/syn/BUILD/summary.txt`. The constraints and exceptions are described in
-[doc/implementation.rst](doc/implementation.rst). The estimate is the
-synthesis tool's layout estimate with a 5% derate. Two runs of
+`make synth` synthesizes the default and the cache-less build at full size on
+ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
+to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
+described in [doc/implementation.rst](doc/implementation.rst). The estimate
+is the synthesis tool's layout estimate with a 5% derate. Two runs of
 `make synth-default` on the RTL of this main gave the same figures, the
 first row, and `make synth-nocache` gave the second row. Both builds meet
-400 MHz in both timings, with no failing endpoint. The default build's worst paths with ideal
-clocks are the walker's pointer buffer (+57.1 ps) and the reduction tree's
-multiplier final add (+79.2 ps), and the cache-less build's is gather issue's
-port queue (+12.0 ps).
+400 MHz in both timings, with no failing endpoint. The default build's worst
+paths with ideal clocks are the walker's pointer buffer (+57.1 ps) and the
+reduction tree's multiplier final add (+79.2 ps), and the cache-less build's
+is gather issue's port queue (+12.0 ps).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
 | default | +93.0 ps | 2,500 ps (400 MHz) | +57.1 ps | 0 | 2,329,440 | 470,872 | 338,003 um2 | 432,829 um2 |
 | nocache | +78.0 ps | 2,500 ps (400 MHz) | +12.0 ps | 0 | 1,672,653 | 306,351 | 240,511 um2 | 291,307 um2 |
 
-Standard-cell area, flops and macros per unit of the default build. The read
-managers' row is the sum of the three copies (descriptor port and two
-feature ports).
+Standard-cell area, flops and macros per unit of the default build, from the
+summary of `make synth-default`. The read managers' row is the sum of the
+three copies (descriptor port and two feature ports).
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
@@ -190,12 +213,34 @@ top's optimization across unit borders.
 runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
-register reset values (VERSION reads 1.0) and FP32 sum over 33 nodes checked
-against the model. On the default build of an earlier main (2.20 million
-cells) all three passed in 583 seconds, in about 15 GB of memory. On the
-netlist of this main (2.33 million cells) the reset check and the register
-reset values passed, and the FP32 sum was stopped unfinished for lack of
-time after 18 minutes on a loaded machine.
+register reset values (VERSION reads 0x00010000) and an FP32 sum over 33
+nodes (`test_node_first_offset`) checked against the model. On the default
+build's netlist of this main (2.33 million cells) all three passed in
+1,121 s. A run of the default netlist needs about 15 GB of memory, as
+measured on an earlier main.
+
+<!-- cache-less netlist result of this main: make netlist NETLIST_BUILD=nocache -->
+The cache-less build's netlist (`make netlist NETLIST_BUILD=nocache`) has not
+been run on the RTL of this main.
+
+## Checks not run
+
+The following were not run on this release, each for the reason given in
+[doc/known_issues.rst](doc/known_issues.rst):
+
+- the top-level tests other than the reset check and the two main-path
+  tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
+  a second;
+- the cache-less build's netlist on the RTL of this main;
+- layout of normalization on the RTL of this main;
+- a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
+  cycles in the reduction tree (a 1,100-edge hub on such rows and a
+  100,000-edge hub on 8-element rows are run instead);
+- the parameter ends on Verilator, which run on the simulator only;
+- a clean `.ci/run` on an idle machine (see Building and testing);
+- proofs of the reorder buffer and the cache bank beyond their bounded
+  depths, and the cover search of `make formal-cover`, which was stopped
+  unfinished.
 
 ## Layout
 
@@ -242,12 +287,13 @@ protocol models (outside CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine. A clean `.ci/run` with an empty HOME of this main, before
+with the machine.
+
+<!-- release CI time: a clean .ci/run with an empty HOME on an idle 8-core machine -->
+The time of a clean `.ci/run` of this release on an idle 8-core machine has
+not been measured. A clean `.ci/run` with an empty HOME of this main, before
 the use case 1 runs gained their SciPy check, passed (1,526 tests) in
-67 min 26 s on 8 cores, beside two synthesis runs and two
-layout runs that kept the machine at two to five times its cores. A clean
-run of an earlier main took 42 min 30 s. The longest runs are now split and
-started first, and the runs' times on that machine put this main at about
-38 minutes on an idle 8-core machine, an estimate that has not been
-measured.
+67 min 26 s on 8 cores, beside two synthesis runs and two layout runs that
+kept the machine at two to five times its cores. A clean run of an earlier
+main took 42 min 30 s.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
