@@ -115,13 +115,13 @@ make target.
 
 Use cases 4 and 5 set no rate. INT8 weighted sums with FP32 edge weights
 are checked bit for bit against the model in `make test-top_int8`, and in
-the random mixes (`make test-top_random_mix`) also against NumPy INT32 sums
-and one rounding of the exact scaled value. No run uses GCN normalization
-weights as such. The errors of use case 5 (out-of-range index, SLVERR on a
-gather, abort) run in `make test-top_errors`, which checks the error record,
-the rows of the failed job, a job of another ring and that no read is left
-outstanding. Reset under traffic on all four rings runs in
-`make test-top_rings`.
+the random mixes (`make test-top_random_mix`) also against NumPy INT32
+sums, with the scaled output within 1 ulp of the float64 value. No run uses
+GCN normalization weights as such. The errors of use case 5 (out-of-range
+index, SLVERR on a gather, abort) run in `make test-top_errors`, which
+checks the error record, the rows of the failed job, a job of another ring
+and that no read is left outstanding. Reset under traffic on all four rings
+runs in `make test-top_rings`.
 
 Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
 and 96.9% of branches, and all 64 cover points and covergroup bins hit
@@ -236,6 +236,8 @@ The following were not run on this release, each for the reason given in
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
   100,000-edge hub on 8-element rows are run instead);
+- use case 4 with GCN normalization weights (INT8 weighted sums are
+  checked with random FP32 weights);
 - the parameter ends on Verilator, which run on the simulator only;
 - a clean `.ci/run` on an idle machine (see Building and testing);
 - proofs of the reorder buffer and the cache bank beyond their bounded
