@@ -2,17 +2,17 @@
 Known Issues
 ============
 
-Each line names a feature not yet built, a target not yet met or measured, a
-weakness found by review or probing, or a test that fails, with its reason.
-None of them fails CI unless stated.
+Each line names a rate limit, a check not run, a target not met or a
+weakness found by review or probing, with its figure and reason. None of
+them fails CI, and ``dv/known_failures.txt`` lists no test.
 
 Rate limits
 ===========
 
 The write port takes one 64-byte line per cycle, so at most four 16-byte
 output rows (8 BF16 elements) or two 32-byte rows leave per cycle
-(Abbeyleix-GNN Architecture, section Budgets). The two items below are held
-to that bound and are not built.
+(Abbeyleix-GNN Architecture, section Budgets). The first two items below
+already reach that bound.
 
 .. list-table::
    :header-rows: 1
@@ -59,12 +59,16 @@ Checks not run
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
        about 1.5 to 2 cycles a second.
-   * - netlist of this main
-     - ``make netlist`` passed on the netlist of an earlier main. On the
-       netlist of this main the reset check from unknown values and the
-       register reset values passed, and the FP32 sum over 33 nodes was
-       stopped unfinished for lack of time, so the main path has not been
-       checked on this netlist.
+   * - cache-less netlist of this main
+     - ``make netlist`` passed its three runs on the default build's netlist
+       of this main in 1,121 s. The cache-less build's netlist
+       (``NETLIST_BUILD=nocache``) has not been run on the RTL of this main.
+   * - use case 4 with GCN weights
+     - No run draws GCN normalization weights or is named for use case 4.
+       INT8 weighted sums with FP32 edge weights are checked against the
+       model in ``top_int8``, and in the random mixes against NumPy INT32
+       sums, with the scaled output within 1 ulp of the float64 value. The
+       random mixes draw weights as normal values at three spreads.
    * - 100,000-edge hub on 1,024-element rows
      - Design review DR-7 asks for this hub at 16 slots. Its 1.6 million
        chunks take as many cycles in the reduction tree, hours in the
@@ -368,9 +372,7 @@ Weaknesses
    * - register header check
      - ``make test-regs_header`` compares the header with the specification's
        register tables only, not the descriptor, completion-record, error or
-       status encodings. The specification's SPLIT register says bits 31:6
-       hold T, and the check reads T as the unshifted register value, which
-       the reset value 0x800 fits.
+       status encodings.
    * - small-node rate
      - Degree-1 nodes on 8-element FP32 rows reach 0.36 rows per cycle when
        every row misses, because 64 destination slots each live one memory
