@@ -861,11 +861,13 @@ Main path
      - output at out_base + n * out_stride
      - written
    * - random initial state
-     - ``test_random_start`` (``make test-top_main``)
+     - ``test_random_start`` (``make test-top_main`` and
+       ``make test-top_random_start``)
      - reset from random flop contents
-     - written. Random contents come only from the Verilator run, which
-       starts every flop at a random value. The simulator's run starts from
-       unknown values, because no run selects its random two-state start
+     - written. The Verilator run of ``top_main`` starts every flop at a
+       random value, and ``top_random_start`` runs the test on the simulator
+       with the top's flops and memories started from random two-state
+       values
    * - output port held off under rows of 1,024 elements
      - ``test_output_stall_fills_reorder`` (module ``test_abx_backpressure``,
        registered in ``dv/tests_backpressure.mk``)
@@ -936,8 +938,7 @@ Operations and formats
      - BF16 output rounding, canonical NaN
      - written
    * - INT8 ops, INT32 output, scale, weight fixed point
-     - ``test_int8_ops`` (a module of its own, since an unbuilt feature
-       stops the simulation)
+     - ``test_int8_ops`` (module ``test_abx_int8``, run ``top_int8``)
      - wfrac 6, every allowed output format
      - written
    * - canonical NaN on degree-1 and degree-2 nodes
@@ -994,8 +995,7 @@ Operations and formats
        ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
        is a mean over 767-element rows with runs of degree-0 nodes)
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
-     - written, ``top_random_mix_four``, ``_out256`` and ``_nocache`` fail
-       on an assertion of normalization (see Known Issues)
+     - written
    * - cache invalidate, fence, fill errors
      - ``test_fence_orders_behind_ring_writes``,
        ``test_invalidate_sees_bypass_writes``, ``test_fill_error_not_installed``
@@ -1157,7 +1157,7 @@ Counters and performance
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle
        printed on ``MEASURE`` lines and not held to a target, results against
        ``maximum.reduceat``
-     - written, 3.39 and 2.70
+     - written, 3.56 and 3.67
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
@@ -1165,7 +1165,7 @@ Counters and performance
    * - use case 6: index demand stalls under 1%
      - ``test_use_case_6_counters``
      - sequential streams, back-to-back jobs, exact counters against the model
-     - written, 0.77% (``make test-top_usecase_6``)
+     - written, 0.78% (``make test-top_usecase_6``)
 
 Counters that depend on timing (ACTIVE, TREE_BUSY, INDEX_STALL, the cache
 classification and the prefetch accounting other than N) are checked only
