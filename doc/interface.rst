@@ -883,7 +883,7 @@ Register map
      - VERSION
      - RO
      - 0x00010000
-     - interface version 1.0
+     - interface version 1.0 (major in bits 31:16, minor in bits 15:0)
    * - 0x008
      - CTRL
      - fields
