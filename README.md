@@ -238,6 +238,9 @@ The following were not run on this release, each for the reason given in
   100,000-edge hub on 8-element rows are run instead);
 - use case 4 with GCN normalization weights (INT8 weighted sums are
   checked with random FP32 weights);
+- the prefetch counters P, A, alpha, B, beta, D and delta against the
+  model, because the specification makes them timing counts (they are
+  checked through its identities);
 - the parameter ends on Verilator, which run on the simulator only;
 - a clean `.ci/run` on an idle machine (see Building and testing);
 - proofs of the reorder buffer and the cache bank beyond their bounded
