@@ -661,6 +661,20 @@ final report and the equivalence check, and vary with the machine's load.
      - 0
      - proved (504 s)
      - 1,969
+   * - ``norm_pack``
+     - 539,360
+     - 11,528 (2.1%)
+     - 27
+     - 76,182
+     - 47.5%
+     - 304.5
+     - 15.5
+     - 608.4
+     - 10.3
+     - 0
+     - 0
+     - proved (1,342 s)
+     - 1,647
    * - ``writeback``
      - 50,542
      - 462 (0.9%)
@@ -682,14 +696,6 @@ hold buffers are 0 to 3.4% of the cells, against 8 to 23% when the ports
 were timed from the ideal clock. The worst hold slacks of the reduction
 core, the cache core, the reorder and unpack, 3.4 to 11.8 ps, are thin (see
 Abbeyleix-GNN Known Issues).
-
-Normalization passed every criterion on an earlier RTL, before its lane
-adders changed (the FP32 adder now aligns both operand orders at once and
-the integer sum is split into halves), with 531,480 cells, 6,545 hold
-buffers (1.2%), 27 macros, 75,472 um2 (47.4%), 286.6 and 16.9 ps at WC,
-610.2 and 14.3 ps at BC, no DRC violation, every net routed and the netlist
-proved equal in 604 s after a flow of 1,865 s. It has not been laid out on
-the RTL of this main.
 
 The reduction core's first run was ended by the kernel for lack of memory in
 detailed routing while other runs shared the machine. The row is its second

@@ -81,27 +81,6 @@ Checks not run
        so the model does not predict them, and the tests compare only N with
        the model and check the others through the identities.
 
-Targets missed
-==============
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 14 36
-
-   * - Target
-     - Figure
-     - Requirement
-     - Reason
-   * - layout passes at both corners (``make pnr``)
-     - Thirteen of the fourteen units pass every criterion on the RTL of this
-       main. Normalization passed on an earlier RTL (286.6 and
-       16.9 ps at WC, 610.2 and 14.3 ps at BC, proved equal) and has no run
-       on this main.
-     - every unit laid out, no negative slack, every net routed, no DRC
-       violation
-     - Normalization's lane adders changed after its run, and a second run
-       did not fit beside the other work on the machine in the time given.
-
 Weaknesses
 ==========
 

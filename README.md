@@ -194,13 +194,9 @@ under these constraints, and passes every criterion. Slacks are in ps.
 | `unpack` | 237,423 | 1,918 (0.8%) | 28,717 um2 | 490.4 / 12.4 | 745.3 / 11.8 | 0 | 0 | proved |
 | `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved |
 | `reduce_core` | 348,694 | 11,848 (3.4%) | 60,457 um2 | 184.5 / 3.4 | 535.7 / 6.7 | 0 | 0 | proved |
+| `norm_pack` | 539,360 | 11,528 (2.1%) | 76,182 um2 | 304.5 / 15.5 | 608.4 / 10.3 | 0 | 0 | proved |
 | `writeback` | 50,542 | 462 (0.9%) | 9,054 um2 | 271.1 / 19.9 | 598.8 / 14.9 | 0 | 0 | proved |
 
-Normalization (`make pnr-norm_pack`) passed every criterion on an earlier
-RTL, before its lane adders changed (the FP32 adder now aligns both operand
-orders at once and the integer sum is split into halves): 531,480 cells,
-6,545 hold buffers (1.2%), 75,472 um2, 286.6 / 16.9 ps at WC and 610.2 / 14.3 ps at BC, every net routed, no DRC
-violation, proved equal. It has not been laid out on the RTL of this main.
 The first run of the reduction core was ended by the kernel for lack of
 memory in detailed routing, beside other runs, so its row is the second run.
 The units' synthesized cells over every copy come to 2,391,501, 2.7% above
@@ -232,7 +228,6 @@ The following were not run on this release, each for the reason given in
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
 - the cache-less build's netlist on the RTL of this main;
-- layout of normalization on the RTL of this main;
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
   100,000-edge hub on 8-element rows are run instead);
