@@ -59,10 +59,6 @@ Checks not run
        of the main path on the synthesized top. The rest of the top-level
        tests were not run on a netlist, because the netlist simulates at
        about 1.5 to 2 cycles a second.
-   * - cache-less netlist of this main
-     - ``make netlist`` passed its three runs on the default build's netlist
-       of this main in 1,121 s. The cache-less build's netlist
-       (``NETLIST_BUILD=nocache``) has not been run on the RTL of this main.
    * - use case 4 with GCN weights
      - No run draws GCN normalization weights or is named for use case 4.
        INT8 weighted sums with FP32 edge weights are checked against the

@@ -215,9 +215,8 @@ build's netlist of this main (2.33 million cells) all three passed in
 1,121 s. A run of the default netlist needs about 15 GB of memory, as
 measured on an earlier main.
 
-<!-- cache-less netlist result of this main: make netlist NETLIST_BUILD=nocache -->
-The cache-less build's netlist (`make netlist NETLIST_BUILD=nocache`) has not
-been run on the RTL of this main.
+The same three runs passed on the cache-less build's netlist of this main
+(1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 
 ## Checks not run
 
@@ -227,7 +226,6 @@ The following were not run on this release, each for the reason given in
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
-- the cache-less build's netlist on the RTL of this main;
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
   100,000-edge hub on 8-element rows are run instead);
