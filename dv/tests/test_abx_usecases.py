@@ -2,13 +2,15 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from abx_model import predicted_counters
-from abx_model.check import bf16_reference, bf16_to_fp32_reference, reduceat_maxmin
-from abx_model.desc import IN_BF16, OP_MAX, OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32
+from abx_model import fp, predicted_counters
+from abx_model.check import (bf16_reference, bf16_to_fp32_reference, csr, int_sum_reference,
+                             reduceat_maxmin)
+from abx_model.desc import IN_BF16, IN_INT8, OP_MAX, OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32
 from abx_tb import Latency, TestFailure, bring_up, graphs
 from abx_tb.env import COUNTERS, REG_COUNTER, REG_CTRL, REG_SPLIT, REG_STATUS
 from abx_tb.jobs import degrees, make_job
-from test_abx_random_mix import independent_check
+from test_abx_random_mix import (as_values, feature_problems, fixed_weights, independent_check,
+                                 written)
 
 WINDOW = 20_000
 LATENCY = 150
@@ -446,3 +448,164 @@ async def test_use_case_6_counters(dut):
         problems.append(f"index stalls {value:.4f} of cycles, requirement below 0.01")
     if problems or env.deferred:
         raise TestFailure("; ".join(problems + env.deferred))
+
+
+def gcn_graph(scale, edges, rng):
+    """Undirected R-MAT graph with a self loop on every node, as CSR sorted by neighbor, and
+    its FP32 GCN weights 1 / sqrt(d_i d_j) from the degrees with the loops. The last node
+    keeps only its loop, so its weight is exactly 1."""
+    indptr, indices = graphs.rmat(scale, edges, rng)
+    nodes = 1 << scale
+    src = np.repeat(np.arange(nodes), np.diff(indptr))
+    pairs = np.concatenate([np.stack([src, indices], 1), np.stack([indices, src], 1)])
+    pairs = pairs[(pairs[:, 0] != pairs[:, 1]) & (pairs != nodes - 1).all(axis=1)]
+    loops = np.stack([np.arange(nodes), np.arange(nodes)], 1)
+    pairs = np.unique(np.concatenate([pairs, loops]), axis=0)
+    indptr = np.searchsorted(pairs[:, 0], np.arange(nodes + 1)).astype(np.int64)
+    indices = pairs[:, 1].astype(np.int64)
+    degree = np.diff(indptr).astype(np.float64)
+    weights = (1.0 / np.sqrt(degree[pairs[:, 0]] * degree[indices])).astype(np.float32)
+    return indptr, indices, weights
+
+
+def quantized_features(nodes, row_len, rng):
+    """Symmetric per-tensor INT8 quantization of normal features: codes and FP32 scale."""
+    x = rng.standard_normal((nodes, row_len))
+    scale = np.float32(np.abs(x).max() / 127)
+    codes = np.clip(np.rint(x / np.float64(scale)), -127, 127).astype(np.int64)
+    return codes, scale
+
+
+def ulp_error(out, value, out_fmt):
+    """|output - exact| in units in the last place of the exact value in the output format."""
+    precision = 24 if out_fmt == OUT_FP32 else 8
+    magnitude = np.abs(value)
+    exponent = np.floor(np.log2(np.where(magnitude > 0, magnitude, 2.0**-126)))
+    ulp = np.exp2(np.maximum(exponent, -126) - (precision - 1))
+    return np.abs(as_values(out, out_fmt) - value) / ulp
+
+
+class GcnCase:
+    """One graph and feature table, run once per output format."""
+
+    def __init__(self, env, row_len, scale, edges, wfrac, bypass):
+        self.row_len = row_len
+        self.wfrac = wfrac
+        self.indptr, self.indices, self.weights = gcn_graph(scale, edges, env.rng)
+        self.codes, self.scale = quantized_features(1 << scale, row_len, env.rng)
+        self.bypass = bypass
+        self.weight_bits = fp.bits32(self.weights)
+
+    def job(self, env, out_fmt):
+        return make_job(env, self.indptr, self.row_len, indices=self.indices,
+                        rows=len(self.codes), codes=self.codes, weights=self.weight_bits,
+                        op=OP_WSUM, in_fmt=IN_INT8, out_fmt=out_fmt, wfrac=self.wfrac,
+                        int8_scale=int(fp.bits32(self.scale)), bypass=self.bypass)
+
+    def describe(self):
+        degree = np.diff(self.indptr)
+        w16 = fixed_weights(self.weight_bits, self.wfrac)
+        return (f"R={self.row_len}, {len(degree)} nodes, {len(self.indices)} edges with loops, "
+                f"degree {degree.min()} to {degree.max()} (mean {degree.mean():.1f}), wfrac "
+                f"{self.wfrac}, int8_scale {float(self.scale):.6g}, {int(np.sum(w16 == 32767))} "
+                f"weights saturated")
+
+    def check(self, env, job):
+        """NumPy against the written rows: INT32 sums exact, the scaled rows within 1 ulp of
+        the float64 value, and the fixed-point weights within their rounding of the FP32
+        GCN sum. Returns the problems and the worst error in ulps."""
+        desc = job.desc
+        info = dict(indptr=self.indptr, indices=self.indices, weights=self.weight_bits)
+        problems, how = independent_check(env, job, info)
+        out = written(env, desc)
+        w16 = fixed_weights(self.weight_bits, self.wfrac)
+        exact = int_sum_reference(self.indptr, self.indices, self.codes, w16).astype(np.int64)
+        worst = 0.0
+        if desc.out_fmt == OUT_INT32:
+            if not np.array_equal(out.astype(np.int64), exact):
+                node, lane = np.argwhere(out != exact)[0]
+                problems.append(f"node {node} lane {lane}: INT32 {int(out[node, lane])}, NumPy "
+                                f"{int(exact[node, lane])}")
+        else:
+            value = exact * np.float64(self.scale) * 2.0**-self.wfrac
+            error = ulp_error(out, value, desc.out_fmt)
+            worst = float(error.max())
+            if not worst <= 1.0:
+                node, lane = np.unravel_index(int(np.argmax(np.nan_to_num(error, nan=np.inf))),
+                                              error.shape)
+                problems.append(f"node {node} lane {lane}: {as_values(out, desc.out_fmt)[node, lane]!r}, "
+                                f"float64 {value[node, lane]!r}, {error[node, lane]:.3g} ulp")
+
+        # each weight is off by at most 2^-wfrac after rounding and saturation
+        gcn = csr(self.indptr, self.indices, len(self.codes), self.weights) @ self.codes
+        spread = csr(self.indptr, self.indices, len(self.codes)) @ np.abs(self.codes)
+        slack = (spread + np.abs(gcn)) * 2.0**-40
+        drift = np.abs(exact * 2.0**-self.wfrac - gcn) - spread * 2.0**-self.wfrac - slack
+        if (drift > 0).any():
+            node, lane = np.argwhere(drift > 0)[0]
+            problems.append(f"node {node} lane {lane}: fixed-point sum "
+                            f"{exact[node, lane] * 2.0**-self.wfrac!r} is further than the weight "
+                            f"rounding from the FP32 GCN sum {gcn[node, lane]!r}")
+        return problems, how, worst
+
+
+@cocotb.test()
+async def test_use_case_4_gcn_int8(dut):
+    env = await bring_up(dut, budget=300_000)
+    cases = [
+        GcnCase(env, 1024, 6, 160, 14, bypass=1),
+        GcnCase(env, 200, 8, 900, 15, bypass=0),
+        GcnCase(env, 24, 8, 900, 12, bypass=1),
+    ]
+    formats = {1024: (OUT_INT32, OUT_FP32), 200: (OUT_INT32, OUT_FP32),
+               24: (OUT_INT32, OUT_FP32, OUT_BF16)}
+    for case in cases:
+        dut._log.info("use_case_4: %s", case.describe())
+
+    # post every job on ring 0, then one doorbell
+    feat_before = env.feat_mem[0].addresses + env.feat_mem[1].addresses
+    jobs, case_of = [], {}
+    for case in cases:
+        for out_fmt in formats[case.row_len]:
+            job = env.post(0, case.job(env, out_fmt))
+            jobs.append(job)
+            case_of[id(job)] = case
+    start = env.cycles.now
+    await env.doorbell(0)
+
+    problems = []
+    for record in await env.wait_records(len(jobs)):
+        try:
+            env.check_record(env.match(record))
+        except TestFailure as failure:
+            problems.append(str(failure))
+    cycles = env.cycles.now - start
+
+    # model bit for bit, then NumPy
+    names = {OUT_INT32: "INT32", OUT_FP32: "FP32", OUT_BF16: "BF16"}
+    for job in jobs:
+        case = case_of[id(job)]
+        try:
+            env.check_rows(job)
+        except TestFailure as failure:
+            problems.append(str(failure))
+        found, how, worst = case.check(env, job)
+        label = f"R={case.row_len} {names[job.desc.out_fmt]}"
+        problems += [f"{label}: {p}" for p in found]
+        dut._log.info("use_case_4 %s: %d rows, independent check %s, worst %.3f ulp%s", label,
+                      job.desc.node_count, how, worst, ", FAILED" if found else "")
+        if job.desc.out_fmt != OUT_INT32:
+            print(f"USECASE use_case_4 R={case.row_len} {names[job.desc.out_fmt]} "
+                  f"worst_ulp={worst:.4f} target=1")
+
+    await env.drain(max_cycles=40_000)
+    for check in (env.check_bursts, env.check_desc_reads):
+        try:
+            check()
+        except TestFailure as failure:
+            problems.append(str(failure))
+    problems += feature_problems(env, jobs, feat_before, int(dut.CACHE_KB.value))
+    edges = sum(j.result.edges for j in jobs)
+    dut._log.info("use_case_4: %d jobs, %d edges in %d cycles", len(jobs), edges, cycles)
+    if problems:
+        raise TestFailure("use case 4: " + "; ".join(problems[:12]))
