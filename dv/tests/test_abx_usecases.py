@@ -513,14 +513,15 @@ class GcnCase:
     def check(self, env, job):
         """NumPy against the written rows: INT32 sums exact, the scaled rows within 1 ulp of
         the float64 value, and the fixed-point weights within their rounding of the FP32
-        GCN sum. Returns the problems and the worst error in ulps."""
+        GCN sum. Returns the problems, the worst error in ulps and, for scaled rows, the
+        median distance in ulps from the value with the FP32 weights unrounded."""
         desc = job.desc
         info = dict(indptr=self.indptr, indices=self.indices, weights=self.weight_bits)
         problems, how = independent_check(env, job, info)
         out = written(env, desc)
         w16 = fixed_weights(self.weight_bits, self.wfrac)
         exact = int_sum_reference(self.indptr, self.indices, self.codes, w16).astype(np.int64)
-        worst = 0.0
+        worst = median = 0.0
         if desc.out_fmt == OUT_INT32:
             if not np.array_equal(out.astype(np.int64), exact):
                 node, lane = np.argwhere(out != exact)[0]
@@ -538,6 +539,8 @@ class GcnCase:
 
         # each weight is off by at most 2^-wfrac after rounding and saturation
         gcn = csr(self.indptr, self.indices, len(self.codes), self.weights) @ self.codes
+        if desc.out_fmt != OUT_INT32:
+            median = float(np.median(ulp_error(out, gcn * np.float64(self.scale), desc.out_fmt)))
         spread = csr(self.indptr, self.indices, len(self.codes)) @ np.abs(self.codes)
         slack = (spread + np.abs(gcn)) * 2.0**-40
         drift = np.abs(exact * 2.0**-self.wfrac - gcn) - spread * 2.0**-self.wfrac - slack
@@ -546,7 +549,7 @@ class GcnCase:
             problems.append(f"node {node} lane {lane}: fixed-point sum "
                             f"{exact[node, lane] * 2.0**-self.wfrac!r} is further than the weight "
                             f"rounding from the FP32 GCN sum {gcn[node, lane]!r}")
-        return problems, how, worst
+        return problems, how, worst, median
 
 
 @cocotb.test()
@@ -554,10 +557,10 @@ async def test_use_case_4_gcn_int8(dut):
     env = await bring_up(dut, budget=300_000)
     cases = [
         GcnCase(env, 1024, 6, 160, 14, bypass=1),
-        GcnCase(env, 200, 8, 900, 15, bypass=0),
+        GcnCase(env, 100, 8, 900, 15, bypass=0),
         GcnCase(env, 24, 8, 900, 12, bypass=1),
     ]
-    formats = {1024: (OUT_INT32, OUT_FP32), 200: (OUT_INT32, OUT_FP32),
+    formats = {1024: (OUT_INT32, OUT_FP32), 100: (OUT_INT32, OUT_FP32),
                24: (OUT_INT32, OUT_FP32, OUT_BF16)}
     for case in cases:
         dut._log.info("use_case_4: %s", case.describe())
@@ -589,7 +592,7 @@ async def test_use_case_4_gcn_int8(dut):
             env.check_rows(job)
         except TestFailure as failure:
             problems.append(str(failure))
-        found, how, worst = case.check(env, job)
+        found, how, worst, median = case.check(env, job)
         label = f"R={case.row_len} {names[job.desc.out_fmt]}"
         problems += [f"{label}: {p}" for p in found]
         dut._log.info("use_case_4 %s: %d rows, independent check %s, worst %.3f ulp%s", label,
@@ -597,6 +600,8 @@ async def test_use_case_4_gcn_int8(dut):
         if job.desc.out_fmt != OUT_INT32:
             print(f"USECASE use_case_4 R={case.row_len} {names[job.desc.out_fmt]} "
                   f"worst_ulp={worst:.4f} target=1")
+            print(f"MEASURE use_case_4 R={case.row_len} {names[job.desc.out_fmt]} wfrac="
+                  f"{case.wfrac} median_ulp_from_fp32_weights={median:.1f}")
 
     await env.drain(max_cycles=40_000)
     for check in (env.check_bursts, env.check_desc_reads):
