@@ -63,12 +63,14 @@ Checks not run
      - ``make netlist`` passed its three runs on the default build's netlist
        of this main in 1,121 s. The cache-less build's netlist
        (``NETLIST_BUILD=nocache``) has not been run on the RTL of this main.
-   * - use case 4 with GCN weights
-     - No run draws GCN normalization weights or is named for use case 4.
-       INT8 weighted sums with FP32 edge weights are checked against the
-       model in ``top_int8``, and in the random mixes against NumPy INT32
-       sums, with the scaled output within 1 ulp of the float64 value. The
-       random mixes draw weights as normal values at three spreads.
+   * - use case 4 against the FP32 weights
+     - An INT8 weighted sum multiplies by each weight rounded to 16-bit fixed
+       point, so ``top_usecase_4`` holds the scaled output to 1 ulp of the
+       value with the rounded weights. Against the FP32 GCN weights
+       themselves its FP32 outputs lie a median of 447 and 437 ulp away at
+       wfrac 14 and 15 and 2,040 ulp at wfrac 12, within the bound that the
+       weight rounding sets, and its BF16 outputs 0.4 ulp
+       (``make test-top_usecase_4``, ``MEASURE`` lines).
    * - 100,000-edge hub on 1,024-element rows
      - Design review DR-7 asks for this hub at 16 slots. Its 1.6 million
        chunks take as many cycles in the reduction tree, hours in the

@@ -291,7 +291,8 @@ figure alone. The use-case module ``test_abx_usecases`` is registered in
 ``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
-lines starting with ``MEASURE``. The use-case runs, the other rate runs
+lines starting with ``MEASURE``. The use-case runs other than
+``top_usecase_4``, the other rate runs
 (``top_node_rate``, ``top_short_row_rate``, ``top_short_row_rates`` and
 ``top_review_rmat_cold``),
 every run of a build other than the default, ``top_random_start`` (the
@@ -1162,6 +1163,18 @@ Counters and performance
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits
      - written, 94.8% (``make test-top_usecase_3``)
+   * - use case 4: GCN-normalized weighted sum, INT8 features, FP32 weights
+     - ``test_use_case_4_gcn_int8``
+     - R-MAT graphs made undirected with a self loop on every node,
+       weights ``1 / sqrt(d_i d_j)`` in FP32 from the degrees with the loops,
+       symmetric per-tensor INT8 features of 1,024, 100 and 24 elements at
+       wfrac 14, 15 (weight 1 saturates) and 12, INT32, FP32 and BF16
+       outputs, bypassed and cached. Rows and records against the model bit
+       for bit, INT32 rows equal to NumPy INT32 sums with the weights
+       rounded by NumPy, FP32 and BF16 rows within 1 ulp of the float64
+       value, and the fixed-point sum within ``2^-wfrac * sum |x|`` of the
+       SciPy sum with the FP32 weights.
+     - written, worst 0.500 ulp (``make test-top_usecase_4``)
    * - use case 6: index demand stalls under 1%
      - ``test_use_case_6_counters``
      - sequential streams, back-to-back jobs, exact counters against the model

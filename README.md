@@ -113,11 +113,14 @@ make target.
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
 
-Use cases 4 and 5 set no rate. INT8 weighted sums with FP32 edge weights
-are checked bit for bit against the model in `make test-top_int8`, and in
-the random mixes (`make test-top_random_mix`) also against NumPy INT32
-sums, with the scaled output within 1 ulp of the float64 value. No run uses
-GCN normalization weights as such. The errors of use case 5 (out-of-range
+Use cases 4 and 5 set no rate. Use case 4 runs in `make test-top_usecase_4`
+on INT8 rows of 1,024, 100 and 24 elements over R-MAT graphs with self loops,
+each edge weighted 1 / sqrt(d_i d_j) in FP32. Every row and record matches
+the model bit for bit, the INT32 outputs equal the NumPy INT32 sums, and the
+FP32 and BF16 outputs are within 0.5 ulp of the float64 value (requirement
+1 ulp). INT8 weighted sums with random FP32 weights are also checked in
+`make test-top_int8` and in the random mixes (`make test-top_random_mix`).
+The errors of use case 5 (out-of-range
 index, SLVERR on a gather, abort) run in `make test-top_errors`, which
 checks the error record, the rows of the failed job, a job of another ring
 and that no read is left outstanding. Reset under traffic on all four rings
@@ -236,8 +239,10 @@ The following were not run on this release, each for the reason given in
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
   100,000-edge hub on 8-element rows are run instead);
-- use case 4 with GCN normalization weights (INT8 weighted sums are
-  checked with random FP32 weights);
+- use case 4 against the FP32 GCN weights themselves, because the
+  specification rounds every weight of an INT8 weighted sum to 16-bit fixed
+  point (the 1 ulp is checked against the value with the rounded weights,
+  and the FP32 weights only bound that rounding);
 - the prefetch counters P, A, alpha, B, beta, D and delta against the
   model, because the specification makes them timing counts (they are
   checked through its identities);
