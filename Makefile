@@ -33,9 +33,12 @@ LONG_RUNS := top_control_slots16_part1 top_perf top_short_row_rates_part2 top_pe
   top_short_row_rate_part2
 $(foreach name,$(LONG_RUNS),$(if $(filter $(name),$(TEST_NAMES)),,$(error LONG_RUNS names $(name), which is no run)))
 
+# $(call unique,words): each word once, where it first stands
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+
 # top-level runs next, since they and the top's Verilator build take longest
-TEST_ORDER := $(foreach name,$(LONG_RUNS),$(filter build/test/$(name)/%,$(TEST_RUNS))) \
-  $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS)
+TEST_ORDER := $(call unique,$(foreach name,$(LONG_RUNS),$(filter build/test/$(name)/%,$(TEST_RUNS))) \
+  $(filter build/test/top_%,$(TEST_RUNS)) $(TEST_RUNS))
 TOP_VERILATOR_RUNS := $(filter build/test/top_%/verilator,$(TEST_ORDER))
 VERILATOR_RUNS := $(filter %/verilator,$(TEST_RUNS))
 
@@ -74,8 +77,14 @@ ci:
 	  exit $$status
 
 ci-top: $(TOP_VERILATOR_RUNS)
-ci-rest: $(addprefix ci-,$(CI_EARLY)) $(filter-out $(TOP_VERILATOR_RUNS),$(TEST_ORDER))
 ci-late: $(addprefix ci-,$(CI_LATE))
+
+# the mutation step makes the unmutated runs of its tests, so they leave this list
+MUTANT_BASELINES = $(addsuffix /$(MUTANT_SIM),$(addprefix build/test/,$(or \
+  $(shell $(PYTHON) dv/mutants/run.py --list-tests),$(error no tests listed by dv/mutants/run.py))))
+ci-rest:
+	@$(MAKE) --no-print-directory $(addprefix ci-,$(CI_EARLY)) \
+	  $(filter-out $(TOP_VERILATOR_RUNS) $(MUTANT_BASELINES),$(TEST_ORDER))
 
 $(addprefix ci-,$(filter-out formal mutants,$(CI_EARLY))): ci-%:
 	$(call ci_step,$*,$(MAKE) --no-print-directory $*)
@@ -83,12 +92,13 @@ $(addprefix ci-,$(filter-out formal mutants,$(CI_EARLY))): ci-%:
 ci-formal:
 	$(call ci_step,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(words $(FORMAL_RUNS)))
 
-# the step makes its own unmutated runs on a copy. taking them from the test
-# step held it back until make had started every test run, about 30 minutes
-# into the run, because make reached its recipe again only then.
+# the step makes the unmutated runs of its tests in this tree, where the test
+# step takes them as its own, so no test runs twice. waiting for the test
+# step's runs instead held it back until make had started every test run,
+# about 30 minutes into the run, because make reached its recipe again only then.
 MUTANT_SIM := $(or $(SIM),$(SIM_MAIN))
 ci-mutants:
-	$(call ci_step,mutants,$(MUTANTS_RUN))
+	$(call ci_step,mutants,$(MUTANTS_RUN) --in-tree --timeout $(TEST_TIMEOUT))
 
 ci-test:
 	$(call ci_step,test,$(PYTHON) dv/check_results.py $(TEST_RUNS))

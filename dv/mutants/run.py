@@ -8,9 +8,10 @@ judged fail the check. A copy that does not build, or a line that is gone,
 takes the row out of the table, which --update-table records.
 
 Each test must first pass on the unmutated tree. With --baseline that run is
-taken from the test runs already made, otherwise it is made on a copy. A
-mutant run stops at its first failed test or HDL error, and rows whose runs
-take longest start first.
+taken from the test runs already made, with --in-tree it is made in the tree's
+own build/test, where the test step takes it as its own, and otherwise it is
+made on a copy. A mutant run stops at its first failed test or HDL error, and
+rows whose runs take longest start first.
 """
 
 import argparse
@@ -406,14 +407,16 @@ def main():
     parser.add_argument("--seed", default="1", help="seed of the runs, as make's SEED takes it")
     parser.add_argument("--baseline", type=Path, metavar="DIR",
                         help="take each test's unmutated run from DIR/TEST/SIM instead of running it")
+    parser.add_argument("--in-tree", action="store_true",
+                        help="make each test's unmutated run in the tree's own build/test instead of a copy")
+    parser.add_argument("--timeout", type=int, default=3600, help="time limit of an unmutated run, in seconds")
+    parser.add_argument("--list-tests", action="store_true", help="print the tests of the chosen rows and stop")
     parser.add_argument("--update-table", nargs="?", type=Path, const=True, metavar="PATH",
                         help="write each outcome into the status column, of the table or of a copy at PATH")
     args = parser.parse_args()
     root = args.root.resolve()
     build = args.build.resolve()
     venv = args.venv.resolve()
-    if not (venv / "bin" / "python").exists():
-        sys.exit(f"no Python in {venv}; give --venv or VENV")
 
     notes, rows = read_table(args.table)
     chosen = [row for row in rows
@@ -424,6 +427,11 @@ def main():
         failed.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
     if not chosen:
         sys.exit("no row to run")
+    if args.list_tests:
+        print("\n".join(sorted({row["test"] for row in chosen if not row["status"].startswith("removed")})))
+        return 0
+    if not (venv / "bin" / "python").exists():
+        sys.exit(f"no Python in {venv}; give --venv or VENV")
 
     # every test must pass on the unmutated tree first
     base = build / "base"
@@ -437,7 +445,8 @@ def main():
                 return "error", f"no finished run in {folder}", 0.0
             seconds = (folder / "seconds").read_text().strip() if (folder / "seconds").exists() else ""
             return (*judge_run(folder, args.sim, 0), float(seconds) if seconds.isdigit() else 0.0)
-        return run_test(base, test, venv, 3600, args.sim, args.seed, first_failure=False)
+        return run_test(root if args.in_tree else base, test, venv, args.timeout, args.sim, args.seed,
+                        first_failure=False)
 
     def run_baseline(test, _):
         outcome, detail, seconds = baseline(test)
