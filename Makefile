@@ -62,7 +62,7 @@ CI_START := $(shell date +%s)
 
 # $(call ci_step,name,command): runs the command and records its outcome
 ci_step = @rm -rf $(CI_DIR)/$(1) && mkdir -p $(CI_DIR)/$(1) && start=$$(date +%s); \
-  ( $(2) ) > $(CI_DIR)/$(1)/log 2>&1; echo $$? > $(CI_DIR)/$(1)/exit_code; \
+  ( $(2) ) > $(CI_DIR)/$(1)/log 2>&1; echo $$? > $(CI_DIR)/$(1)/exit_code; times > $(CI_DIR)/$(1)/cpu; \
   echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$(1)/seconds; date +%s > $(CI_DIR)/$(1)/finished; \
   $(PYTHON) dv/check_results.py --step $(CI_DIR)/$(1)
 
@@ -71,7 +71,7 @@ ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); status=0; \
 	  $(MAKE) --no-print-directory ci-top VERILATOR_BUILD_JOBS=$(CI_TOP_BUILD_JOBS) & top=$$!; \
 	  $(MAKE) --no-print-directory ci-rest || status=1; wait $$top || status=1; \
-	  $(MAKE) --no-print-directory ci-late || status=1; \
+	  $(MAKE) --no-print-directory ci-late || status=1; times > $(CI_DIR)/cpu; \
 	  $(PYTHON) dv/check_results.py --ci --start $(CI_START) $(addprefix $(CI_DIR)/,$(CI_STEPS)) \
 	    --runs $(TEST_RUNS) || status=1; \
 	  exit $$status

@@ -137,6 +137,25 @@ def seconds_of(folder):
     return f" in {path.read_text().strip()} s" if path.exists() else ""
 
 
+# a line of the shell's times: user and system time, as in 1m2.50s 0m0.31s
+TIMES_LINE = re.compile(r"(\d+)m([\d.]+)s\s+(\d+)m([\d.]+)s")
+
+
+def cpu_of(path):
+    """CPU seconds that the shell's times wrote to a file, its own and its children's; None where missing"""
+    path = Path(path)
+    if not path.exists():
+        return None
+    total = 0.0
+    for line in path.read_text().splitlines():
+        match = TIMES_LINE.fullmatch(line.strip())
+        if not match:
+            return None
+        minutes_user, user, minutes_system, system = match.groups()
+        total += 60 * (int(minutes_user) + int(minutes_system)) + float(user) + float(system)
+    return total
+
+
 def read_step(folder):
     """(exit code, seconds, finish time) of one CI step folder; None where missing"""
     values = []
@@ -186,16 +205,22 @@ def report_ci(steps, runs, start, known):
     """one line per step, the longest jobs, and the count of every test and step"""
     total_passed = total_failed = total_skipped = 0
     notes = []
-    print(f"{'step':18} {'result':7} {'seconds':>8} {'done at':>8}")
+    run_cpu = {}
+    for run in runs:
+        run_cpu.setdefault(Path(run).name, []).append(cpu_of(Path(run) / "cpu"))
+    build_cpu = [cpu_of(path.parent / "cpu") for path in Path("build/verilator").glob("*/seconds")]
+    print(f"{'step':18} {'result':7} {'seconds':>8} {'done at':>8} {'cpu s':>8}")
     for folder in steps:
         name = Path(folder).name
         code, seconds, finished = read_step(folder)
+        cpu = cpu_of(Path(folder) / "cpu")
         if name == "test":
             # the runs overlap other steps, so the test step shows their summed time and the last one's end
             times = [Path(run) / "seconds" for run in runs if (Path(run) / "seconds").exists()]
             builds = list(Path("build/verilator").glob("*/seconds"))
             seconds = sum(int(path.read_text()) for path in times + builds)
             finished = max([int(path.stat().st_mtime) for path in times] + [finished or 0])
+            cpu = cpu_sum([value for values in run_cpu.values() for value in values] + build_cpu)
         done = f"{finished - start}" if finished is not None and start else "?"
         if code is None:
             verdict = "MISSING"
@@ -203,7 +228,8 @@ def report_ci(steps, runs, start, known):
             verdict = "PASS"
         else:
             verdict = "KNOWN" if step_known(folder, known) else "FAIL"
-        print(f"{name:18} {verdict:7} {seconds if seconds is not None else '?':>8} {done:>8}")
+        print(f"{name:18} {verdict:7} {seconds if seconds is not None else '?':>8} {done:>8} "
+              f"{format_cpu(cpu):>8}")
         if name == "test":
             # the test step is counted by its tests
             for run in runs:
@@ -223,7 +249,21 @@ def report_ci(steps, runs, start, known):
     print("longest jobs:")
     for seconds, name in longest_jobs(runs):
         print(f"  {seconds:6} s  {name}")
+    # the mutants step's CPU time holds the unmutated runs that it makes for the test step
+    parts = [f"{format_cpu(cpu_sum(values))} s in {len(values)} {kind} runs" for kind, values in sorted(run_cpu.items())]
+    parts.append(f"{format_cpu(cpu_sum(build_cpu))} s in {len(build_cpu)} Verilator builds")
+    total = cpu_of(Path(steps[0]).parent / "cpu") if steps else None
+    print(f"cpu time: {format_cpu(total)} s in all; {', '.join(parts)}")
     return total_passed, total_failed, total_skipped, notes
+
+
+def cpu_sum(values):
+    """the sum of CPU times, None if any is missing"""
+    return None if any(value is None for value in values) else sum(values)
+
+
+def format_cpu(value):
+    return "?" if value is None else f"{value:.0f}"
 
 
 def main():

@@ -139,7 +139,7 @@ build/test/$(1)/$(2): $(if $(filter verilator,$(2)),$($(1).build)/.built)
 	@cd $$@ && start=$$$$(date +%s) && if [ $(2) != verilator ] || [ -x $(abspath $($(1).build))/Vtop ]; then \
 	  env $$(call cocotb_env,$(1)) timeout $(TEST_TIMEOUT) $$(call cocotb_run_$(2),$(1)) > log 2>&1; \
 	  echo $$$$? > exit_code; else echo build > exit_code; fi; \
-	  echo $$$$(( $$$$(date +%s) - start )) > seconds
+	  times > cpu; echo $$$$(( $$$$(date +%s) - start )) > seconds
 	@$$(PYTHON) dv/check_results.py --run $$@
 endef
 
@@ -153,5 +153,5 @@ $($(1).build)/.built:
 	@start=$$$$(date +%s); \
 	  $$(call verilator_build,$($(1).build),$($(1).top),$($(1).params),$($(1).lists)) \
 	  > $($(1).build)/build.log 2>&1 || { echo "verilator build failed: $($(1).build)/build.log"; rm -f $($(1).build)/Vtop; }; \
-	  echo $$$$(( $$$$(date +%s) - start )) > $($(1).build)/seconds
+	  times > $($(1).build)/cpu; echo $$$$(( $$$$(date +%s) - start )) > $($(1).build)/seconds
 endef

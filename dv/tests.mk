@@ -72,7 +72,7 @@ build/test/model/pytest:
 	@rm -rf $@ && mkdir -p $@
 	@cd $@ && PYTHONPATH=$(CURDIR)/dv/model PYTHONPYCACHEPREFIX=$(CURDIR)/build/pycache \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml $(CURDIR)/dv/model/tests \
-	  > log 2>&1; echo $$? > exit_code
+	  > log 2>&1; echo $$? > exit_code; times > cpu
 	@$(PYTHON) dv/check_results.py --run $@
 test-model: build/test/model/pytest
 	@$(PYTHON) dv/check_results.py $^
