@@ -163,7 +163,9 @@ def run_test(copy, test, venv, timeout, sim, seed, first_failure=True):
         environment["COCOTB_MAX_FAILURES"] = "1"
     start = time.monotonic()
     stopped = None
-    with (copy / f"make-{test}.log").open("w") as log:
+    make_log = copy / "build" / f"make-{test}.log"
+    make_log.parent.mkdir(parents=True, exist_ok=True)
+    with make_log.open("w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=environment)
         while process.poll() is None:
@@ -182,7 +184,7 @@ def run_test(copy, test, venv, timeout, sim, seed, first_failure=True):
     if stopped:
         return (*stopped, seconds)
     if not folder.is_dir():
-        return "error", f"no {sim} run of {test}, see {copy}/make-{test}.log", seconds
+        return "error", f"no {sim} run of {test}, see {make_log}", seconds
     return (*judge_run(folder, sim, timeout), seconds)
 
 
