@@ -24,9 +24,9 @@ include dv/formal/formal.mk
 # left to run alone at the end; their Verilator runs take about a fifth as long. The
 # two unit runs of the reduction tree follow the first few, because their Verilator
 # builds take about as long as the top's.
-LONG_RUNS := top_control_slots16_part1 top_perf top_short_row_rates_part2 top_perf_nocache \
+LONG_RUNS := top_control_slots16_part1 top_short_row_rates_part2 top_perf top_perf_nocache \
   unit_reduce_norm unit_norm top_usecase_1_cached top_usecase_1_bypass \
-  top_short_row_rates_part1 top_usecase_3 top_usecase_2 top_usecase_6 top_usecase_4 \
+  top_short_row_rates_part1 top_usecase_3 top_usecase_6 top_usecase_2 top_usecase_4 \
   top_ops_part2 top_review_long_row_hub_slots16 top_control_part1 \
   top_short_row_rate_part1 top_review_next_stream top_main_one_port_part3 \
   top_counters_at_completion_nocache top_review_rmat_cold top_ops_part1 \
