@@ -8,6 +8,9 @@ TEST_TIMEOUT ?= 3000
 VERILATOR_BUILD_JOBS ?= 2
 # large generated functions are split so that they compile in parallel
 VERILATOR_SPLIT_CFUNCS ?= 2000
+# the reduction tree's harnesses take far longer to compile than to run, so
+# their models are compiled without optimization
+VERILATOR_UNOPTIMIZED ?= abx_reduce_harness abx_norm_harness
 # every Verilator build counts line, branch and cover point hits, so make
 # coverage reads the data of the test runs themselves
 VERILATOR_COVERAGE ?= --coverage-line --coverage-user
@@ -70,7 +73,8 @@ verilator_build = { printf '`verilator_config\npublic_flat_rw -module "%s" -var 
   -LDFLAGS '-Wl,-rpath,$(cocotb_lib_dir) -L$(cocotb_lib_dir) -lcocotbvpi_verilator' \
   $(cocotb_share)/lib/verilator/verilator.cpp && \
   { $(call verilator_runtime,$(1)); } && \
-  MAKEFLAGS= make -C $(1) -f Vtop.mk -j $(VERILATOR_BUILD_JOBS) Vtop; }
+  MAKEFLAGS= make -C $(1) -f Vtop.mk -j $(VERILATOR_BUILD_JOBS) \
+  $(if $(filter $(2),$(VERILATOR_UNOPTIMIZED)),OPT_FAST=-O0) Vtop; }
 
 # $(call cocotb_run,name,simulator): the command, run inside the run folder.
 # Verilator stops at the first failed assertion, so a run that must fire
