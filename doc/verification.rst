@@ -689,16 +689,85 @@ fault, and failed:
      - a lookup that saw an MSHR merges without checking it is still live
      - a merge joins a live MSHR (cycle 9)
 
-``make ci`` runs the steps mutants, lint, elab, formal, test, coverage and
-coverage-target under one make. Each step records its exit code, log and
-time in ``build/ci/STEP``, so a failing step never stops the others. The top's
-Verilator build and its runs go to a second make that shares the job slots,
-because a single make starts a run whose build is still in progress only
-after it has started every other job. The run closes with a table of the
-steps, their times and the longest jobs, and a ``N passed, N failed`` line
-that counts every test and every other step. A step that fails for a reason
-listed in Known Issues can be named in ``dv/known_failures.txt`` as run
-``ci`` with the step's name.
+``make ci`` runs the steps formal, mutants, lint, elab, test, coverage and
+coverage-target. Each step records its exit code, log, wall time and
+processor time in ``build/ci/STEP``, so a failing step never stops the
+others. The top's Verilator build and its runs go to a make of their own that
+shares the job slots, because a single make starts a run whose build is still
+in progress only after it has started every other job. The runs of over about
+four minutes start first, longest first (``LONG_RUNS`` in the ``Makefile``),
+so that none is left to run alone at the end. The mutation step makes the
+unmutated runs of its nine tests on the simulator in ``build/test`` itself,
+and the test step takes them as its own, so each is made once. The models of
+the reduction tree's two unit harnesses are compiled by Verilator without
+optimization, because their builds take far longer than their runs. Their
+coverage data is the same as with the optimized models. The top and every
+other unit keep Verilator's default optimization.
+
+Every run and Verilator build writes its processor time (user and system, as
+the shell's ``times`` gives it) into a file ``cpu`` beside ``seconds``. The run
+closes with a table of the steps, their wall and processor times and the
+longest jobs, a line with the processor time of the whole run, of the runs on
+each simulator and of the Verilator builds, and a ``N passed, N failed`` line
+that counts every test and every other step. The mutation step's processor
+time includes the unmutated runs that it makes for the test step. A step that
+fails for a reason listed in Known Issues can be named in
+``dv/known_failures.txt`` as run ``ci`` with the step's name.
+
+CI is bound by processor time rather than by its longest run. On 8 cores the
+half-hour aim leaves 14,400 s of processor time, and the top-level runs on
+the simulator take most of it. The jobs below were measured one at a time on
+a shared 8-core machine at a load average of 15 to 19, with
+``VERILATOR_BUILD_JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 12 12
+
+   * - Job
+     - Target
+     - Processor s
+     - Wall s
+   * - Verilator build of ``abx_tb_top``, default build
+     - ``make test-top_perf SIM=verilator``
+     - 923
+     - 821
+   * - Verilator run of ``top_perf``
+     - ``make test-top_perf SIM=verilator``
+     - 149
+     - 292
+   * - simulator run of ``top_rings``
+     - ``make test-top_rings``, simulator only
+     - 117
+     - 181
+   * - Verilator build of ``abx_reduce_harness``, optimized
+     - ``make test-unit_reduce_norm SIM=verilator``
+     - 622
+     - 731
+   * - the same build without optimization
+     - the same, as ``make ci`` now builds it
+     - 380
+     - 440
+   * - Verilator run of ``unit_reduce_norm``, optimized and not
+     - ``make test-unit_reduce_norm SIM=verilator``
+     - 31, 77
+     - 47, 93
+   * - Verilator build of ``abx_norm_harness``, optimized and not
+     - ``make test-unit_norm SIM=verilator``
+     - 271, 202
+     - 326, 248
+   * - Verilator run of ``unit_norm``, optimized and not
+     - ``make test-unit_norm SIM=verilator``
+     - 18, 35
+     - 41, 59
+   * - the nine simulator runs that the mutation step makes, together
+     - ``make test-unit_reduce_norm`` and the other eight, simulator only
+     - 342
+     - 642
+   * - ``lint-default``, ``elab-default``
+     - ``make lint-default``, ``make elab-default``
+     - 75, 6
+     - 79, 7
 
 Coverage
 ========
