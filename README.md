@@ -261,15 +261,15 @@ The following were not run on this release, each for the reason given in
 
 ## Building and testing
 
-The test command is `make ci`, which runs its steps side by side under one
-make, prints each step's result and time, and fails if any step fails:
+The test command is `make ci`, which runs its steps side by side, prints each
+step's result, wall time and processor time, and fails if any step fails:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and bounded proofs of the reorder buffer and the cache bank, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
-| `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived |
+| `make mutants` | the mutation table: every row must be killed by its test, proved equivalent or waived; in `make ci` it also makes the unmutated runs of its tests for the test step |
 | `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
 | `make coverage-target` | fails unless lines and branches of `rtl/` reach 90% and every cover point is hit |
@@ -298,5 +298,7 @@ not been measured. A clean `.ci/run` with an empty HOME of this main, before
 the use case 1 runs gained their SciPy check, passed (1,526 tests) in
 67 min 26 s on 8 cores, beside two synthesis runs and two layout runs that
 kept the machine at two to five times its cores. A clean run of an earlier
-main took 42 min 30 s.
+main took 42 min 30 s. CI is bound by processor time, which it records for
+every step, run and build, and doc/verification.rst gives the processor time
+of its longest jobs.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
