@@ -715,10 +715,10 @@ fails for a reason listed in Known Issues can be named in
 ``dv/known_failures.txt`` as run ``ci`` with the step's name.
 
 CI is bound by processor time rather than by its longest run. On 8 cores the
-half-hour aim leaves 14,400 s of processor time, and the top-level runs on
-the simulator take most of it. The jobs below were measured one at a time on
-a shared 8-core machine at a load average of 15 to 19, with
-``VERILATOR_BUILD_JOBS=2``.
+half-hour aim leaves 14,400 s of processor time. By the wall times of the
+last full run, the top-level runs on the simulator take most of it. The jobs
+below were measured by their own commands on a shared 8-core machine at a
+load average of 15 to 19, with ``VERILATOR_BUILD_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
