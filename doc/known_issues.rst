@@ -109,8 +109,12 @@ Weaknesses
        count of the cycle before, which leaves one of a queue's four entries
        unused for a cycle after each pop. Use case 2 fell from 3.90 to 3.70
        edges per cycle (``make test-top_usecase_2``), above its requirement
-       of 3.5. Eight-entry bank queues (about 1,920 more flops) would likely
-       restore it and were not tried.
+       of 3.5. With a fifth entry in each bank queue (496 more flops) the
+       same target gave 3.91 on a copy of the design, and with eight entries
+       3.99, and use cases 1 and 3 and ``top_perf`` kept their figures. The
+       change is not in this release, because the synthesis, the layouts of
+       the cache units and the netlist runs of this release would have to be
+       made again.
    * - read manager grant
      - A read manager offers ready to one client per cycle, chosen from the
        clients' valid inputs of the cycle before, so a request waits one
