@@ -1,16 +1,23 @@
+import bisect
 import os
 from collections import Counter
 
 import cocotb
 import ml_dtypes
 import numpy as np
+from cocotb.triggers import ClockCycles
 
 from abx_model import bursts_of, predicted_counters
 from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
-from abx_model.desc import (DESC_BYTES, IN_BF16, IN_FP32, IN_INT8, OP_MAX, OP_MEAN, OP_MIN, OP_WSUM,
-                            OUT_BF16, OUT_FP32, OUT_INT32)
+from abx_model.desc import (DESC_BYTES, ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_FP32, IN_INT8, LINE,
+                            OP_MAX, OP_MEAN, OP_MIN, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32,
+                            STATUS_ABORTED, STATUS_OK)
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
-from abx_tb.env import REG_CTRL, REG_IRQ_STATUS, REG_SPLIT
+from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
+                        REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_CTRL,
+                        RING_STRIDE)
+from abx_tb.random_faults import (Faults, abort_delay, empty_region, prefix_problems,
+                                  rows_fully_written, tally, truncated)
 from abx_tb.random_job import FORMATS, OPS, Coverage, RandomJobs, describe, split_threshold
 
 SPLIT_VALUES = (0, 64, 128, 192, 320, 2048)
@@ -174,9 +181,9 @@ def check_float(env, desc, info, out, degree):
     return problems, f"worst {ratio.max(initial=0.0):.3f} of the bound"
 
 
-def independent_check(env, job, info):
+def independent_check(env, job, info, desc=None):
     """Written rows against NumPy and SciPy; returns (problems, what was compared)."""
-    desc = job.desc
+    desc = job.desc if desc is None else desc
     if not desc.node_count:
         return [], "no rows"
     out = written(env, desc)
@@ -193,12 +200,21 @@ def independent_check(env, job, info):
 
 # whole-batch checks
 
-def burst_problems(env, jobs, first_entry):
+def region_of(job):
+    d = job.desc
+    start = d.out_base + d.node_first * d.out_stride
+    return start // LINE * LINE, -(-(start + d.node_count * d.out_stride) // LINE) * LINE
+
+
+def burst_problems(env, jobs, first_entry, loose=()):
+    """Bursts of every job against the model's. Jobs in loose stopped early, so their bursts
+    are not predicted and may only touch the lines of their own rows."""
     base, size_log2 = env.cpl
     want = Counter()
     for job in jobs:
-        for burst in bursts_of(job.result):
-            want[(burst.addr, tuple(s for _, s in burst.beats))] += 1
+        if job not in loose:
+            for burst in bursts_of(job.result):
+                want[(burst.addr, tuple(s for _, s in burst.beats))] += 1
     got = Counter()
     for entry in env.out_mem.log[first_entry:]:
         if base <= entry["addr"] < base + (64 << size_log2):
@@ -207,49 +223,91 @@ def burst_problems(env, jobs, first_entry):
     if got == want:
         return []
     extra, missing = got - want, want - got
+    if loose:
+        regions = [region_of(job) for job in loose]
+        extra = Counter({key: n for key, n in extra.items()
+                         if not any(lo <= key[0] < hi for lo, hi in regions)})
+    if not extra and not missing:
+        return []
     return [f"row bursts differ from the model: extra {[(hex(a), len(s)) for a, s in sorted(extra)][:4]}, "
             f"missing {[(hex(a), len(s)) for a, s in sorted(missing)][:4]}"]
 
 
-def desc_problems(env, jobs, before):
+def desc_problems(env, jobs, before, loose=(), required_only=False):
+    """Descriptor-port reads against the model. In a fault batch only the reads of the jobs
+    outside loose are required, because a failed job can read ahead and an abort can cut a
+    descriptor fetch that is then repeated."""
     want = Counter()
     for job in jobs:
+        if job in loose:
+            continue
         info = env.rings[job.ring]
         want[info["base"] + DESC_BYTES * (job.index % (1 << info["size"]))] += 1
         want.update(job.result.desc_lines)
     got = env.desc_mem.addresses - before
     if got == want:
         return []
+    if required_only:
+        missing = want - got
+        if not missing:
+            return []
+        return [f"descriptor-port reads missing: {[hex(a) for a in sorted(missing)][:4]}"]
     return [f"descriptor-port reads differ from the model: extra "
             f"{[hex(a) for a in sorted(got - want)][:4]}, missing "
             f"{[hex(a) for a in sorted(want - got)][:4]}"]
 
 
-def feature_problems(env, jobs, before, cache_kb):
+def stream_read_problems(env, jobs, before, infos):
+    """(problems, count) of the batch's index and weight line reads: each line at most once."""
+    ranges = []
+    for job in jobs:
+        d, info = job.desc, infos[id(job)]
+        if d.node_count and info["edges"]:
+            first, last = info["edge_first"], info["edge_first"] + info["edges"]
+            bases = [d.col_base] + ([d.weight_base] if d.op == OP_WSUM else [])
+            ranges += [((b + 4 * first) // LINE * LINE, b + 4 * last) for b in bases]
+    got = env.desc_mem.addresses - before
+    reads = {a: n for a, n in got.items() if any(lo <= a < hi for lo, hi in ranges)}
+    twice = [hex(a) for a, n in reads.items() if n > 1]
+    problems = [f"index or weight lines read more than once: {twice[:4]}"] if twice else []
+    return problems, sum(reads.values())
+
+
+def feature_problems(env, jobs, before, cache_kb, loose=()):
     """Bypassed line requests are read exactly once each. Any further read is a line that a
-    cached job requested."""
+    cached job requested, or a line of the table of a job in loose, which can read ahead of
+    the edge where it stopped."""
     got = env.feat_mem[0].addresses + env.feat_mem[1].addresses - before
     direct, cached = Counter(), Counter()
     for job in jobs:
-        (direct if job.desc.bypass or not cache_kb else cached).update(job.result.feature_lines)
+        if job not in loose:
+            (direct if job.desc.bypass or not cache_kb else cached).update(job.result.feature_lines)
+    tables = [(j.desc.feat_base, j.desc.feat_base + LINE * j.desc.feat_lines) for j in loose]
     missing = direct - got
     extra = got - direct
     problems = []
     if missing:
         problems.append(f"{sum(missing.values())} bypassed line requests not read, e.g. "
                         f"{[hex(a) for a in list(missing)[:3]]}")
-    stray = [a for a in extra if a not in cached]
+    stray = [a for a in extra if a not in cached and not any(lo <= a < hi for lo, hi in tables)]
     if stray:
         problems.append(f"{len(stray)} feature lines read that no job requested, e.g. "
                         f"{[hex(a) for a in stray[:3]]}")
-    if sum(extra.values()) > sum(cached.values()):
+    if not loose and sum(extra.values()) > sum(cached.values()):
         problems.append(f"{sum(extra.values())} reads for {sum(cached.values())} cached line requests")
     return problems
 
 
-def counter_problems(got, jobs, cache_kb, ports, beats_seen):
+def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_reads=None):
+    """Counters against the model and the identities. Jobs in loose leave EDGES, PF_N, PF_DELTA
+    and the cache's line requests open, ROWS then counts the rows that the records report, and
+    PF_A + PF_B must equal the index and weight line reads seen."""
     want = predicted_counters([j.result for j in jobs])
-    problems = [f"{name} {got[name]}, model {want[name]}" for name in ("EDGES", "ROWS", "PF_N")
+    names = ("EDGES", "ROWS", "PF_N")
+    if loose:
+        want = {"ROWS": sum(j.record.rows_written for j in jobs)}
+        names = ("ROWS",)
+    problems = [f"{name} {got[name]}, model {want[name]}" for name in names
                 if got[name] != want[name]]
     direct = sum(len(j.result.feature_lines) for j in jobs if j.desc.bypass or not cache_kb)
     cached = sum(len(j.result.feature_lines) for j in jobs if not (j.desc.bypass or not cache_kb))
@@ -257,10 +315,6 @@ def counter_problems(got, jobs, cache_kb, ports, beats_seen):
     checks = [
         ("FEAT_BEATS0 + FEAT_BEATS1 = R beats seen", beats == beats_seen),
         ("FEAT_BEATS1 = 0 with one port", ports == 2 or got["FEAT_BEATS1"] == 0),
-        ("CACHE_LOOKUP = cached line requests", got["CACHE_LOOKUP"] == cached),
-        ("CACHE_BYPASS = bypassed line requests" if not cached else
-         "CACHE_BYPASS >= bypassed line requests",
-         got["CACHE_BYPASS"] == direct if not cached else got["CACHE_BYPASS"] >= direct),
         ("hits + misses + merges <= lookups",
          got["CACHE_HIT"] + got["CACHE_MISS"] + got["CACHE_MERGE"] <= got["CACHE_LOOKUP"]),
         ("beats = misses + bypass reads", beats == got["CACHE_MISS"] + got["CACHE_BYPASS"]),
@@ -268,14 +322,24 @@ def counter_problems(got, jobs, cache_kb, ports, beats_seen):
         ("PF_MD = PF_A", got["PF_MD"] == got["PF_A"]),
         ("PF_MF = PF_ALPHA", got["PF_MF"] == got["PF_ALPHA"]),
         ("PF_MP = PF_B", got["PF_MP"] == got["PF_B"]),
-        ("PF_A + PF_B = PF_N", got["PF_A"] + got["PF_B"] == want["PF_N"]),
         ("PF_D + PF_DELTA = PF_B", got["PF_D"] + got["PF_DELTA"] == got["PF_B"]),
-        ("PF_DELTA = 0", got["PF_DELTA"] == 0),
         ("PF_N >= PF_M", got["PF_N"] >= got["PF_M"]),
         ("PF_P >= PF_B + PF_BETA", got["PF_P"] >= got["PF_B"] + got["PF_BETA"]),
         ("TREE_BUSY <= ACTIVE", got["TREE_BUSY"] <= got["ACTIVE"]),
         ("INDEX_STALL <= ACTIVE", got["INDEX_STALL"] <= got["ACTIVE"]),
     ]
+    if loose:
+        checks.append((f"PF_A + PF_B = {stream_reads} index and weight line reads",
+                       got["PF_A"] + got["PF_B"] == stream_reads))
+    else:
+        checks += [
+            ("PF_DELTA = 0", got["PF_DELTA"] == 0),
+            ("CACHE_LOOKUP = cached line requests", got["CACHE_LOOKUP"] == cached),
+            ("CACHE_BYPASS = bypassed line requests" if not cached else
+             "CACHE_BYPASS >= bypassed line requests",
+             got["CACHE_BYPASS"] == direct if not cached else got["CACHE_BYPASS"] >= direct),
+            ("PF_A + PF_B = PF_N", got["PF_A"] + got["PF_B"] == want["PF_N"]),
+        ]
     failed = [name for name, ok in checks if not ok]
     if failed:
         problems.append(f"counter checks fail: {', '.join(failed)} (counters "
@@ -294,7 +358,8 @@ def pick_kinds(rng, count):
             return [chosen[i] for i in rng.permutation(count)]
 
 
-async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, only=None):
+async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, only=None, faults=None,
+                    priorities=None):
     dut = env.dut
     value = int(rng.choice(SPLIT_VALUES)) | int(rng.integers(0, 64))
     await env.write(REG_SPLIT, value)
@@ -311,65 +376,190 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     log_first = len(env.out_mem.log)
 
     jobs, infos = [], {}
+    kinds = {}
     rings_used = set()
     lines = nodes = edges = 0
     for position, (in_fmt, op) in enumerate(pick_kinds(rng, count)):
         desc, info = gen.draw(op=op, in_fmt=in_fmt)
         ring = int(rng.integers(0, 4))
+        kind, fetch_error, note = None, False, ""
+        drawn = desc
+        if faults is not None:
+            kind, desc, fetch_error, note = faults.draw(desc, info)
         if only is not None and (number, position) not in only:
             log(dut, f"batch {number} job {position} drawn and left out: {describe(desc, info)}")
             continue
-        job = env.post(ring, desc)
+        job = env.post(ring, desc, fetch_error=fetch_error)
+        if fetch_error:
+            slot = env.rings[ring]["base"] + DESC_BYTES * (job.index % (1 << env.rings[ring]["size"]))
+            faults.fault_lines.add(slot)
         jobs.append(job)
         infos[id(job)] = info
+        kinds[id(job)] = kind
         rings_used.add(ring)
-        coverage.add(desc, info)
+        coverage.add(drawn, info)
         lines += len(job.result.feature_lines)
         nodes += info["nodes"]
         edges += info["edges"]
-        log(dut, f"batch {number} ring {ring} index {job.index}: {describe(desc, info)}")
+        log(dut, f"batch {number} ring {ring} index {job.index}: {describe(desc, info)}"
+            f"{f' FAULT {kind}: {note}' if kind else ''}")
+
+    abort_ring = None
+    estimate = 12 * lines + 40 * nodes + 4 * edges
+    if faults is not None and rings_used and faults.rng.random() < 0.6:
+        abort_ring = int(faults.rng.choice(sorted(rings_used)))
+        delay = abort_delay(faults.rng, estimate // 16)
     log(dut, f"batch {number}: SPLIT {value:#x} (threshold {gen.threshold}), {len(jobs)} jobs, "
-        f"{nodes} nodes, {edges} edges, {lines} feature line requests, rings {sorted(rings_used)}")
+        f"{nodes} nodes, {edges} edges, {lines} feature line requests, rings {sorted(rings_used)}"
+        f"{'' if faults is None else ', fault batch'}"
+        f"{'' if abort_ring is None else f', abort of ring {abort_ring} {delay} cycles after the doorbells'}")
 
     # the watchdog allows each batch its own share of cycles
-    env.cycle_budget = env.cycles.now + 40_000 + 12 * lines + 40 * nodes + 4 * edges
+    env.cycle_budget = env.cycles.now + 40_000 + estimate
     for ring in rng.permutation(4):
         if int(ring) in rings_used:
             await env.doorbell(int(ring))
 
+    abort_cycle = None
+    if abort_ring is not None:
+        env.cycle_budget += delay
+        await ClockCycles(dut.clk, delay)
+        await env.write(REG_ABORT, 1 << abort_ring)
+        abort_cycle = env.cycles.now
+        while await env.read(REG_ABORT) >> abort_ring & 1:
+            if env.cycles.now > env.cycle_budget:
+                raise TestFailure(f"watchdog: ABORT bit {abort_ring} still set at cycle {env.cycles.now}")
+            await ClockCycles(dut.clk, 50)
+        log(dut, f"batch {number}: abort written at cycle {abort_cycle}, bit clear by "
+            f"{env.cycles.now}")
+        # the descriptors left in the ring run once it is enabled again
+        await env.write(REG_RING + RING_STRIDE * abort_ring + RING_CTRL,
+                        1 | priorities[abort_ring] << 4)
+
     records = await env.wait_records(len(jobs))
+    aborted, loose = [], []
     for record in records:
         job = env.match(record)
+        if abort_ring is not None and job.ring == abort_ring and record.status == STATUS_ABORTED:
+            aborted.append(job)
+            loose.append(job)
+            continue
+        if job.result.record.status != STATUS_OK:
+            loose.append(job)
         try:
             env.check_record(job)
         except TestFailure as failure:
             problems.append(str(failure))
     for job in jobs:
-        try:
-            env.check_rows(job)
-        except TestFailure as failure:
-            problems.append(str(failure))
-        found, how = independent_check(env, job, infos[id(job)])
+        info = infos[id(job)]
+        if job in aborted:
+            found = aborted_problems(env, job, abort_cycle, kinds[id(job)])
+            problems += [f"aborted job {job.desc.job_id}: {p}" for p in found]
+            rows = job.record.rows_written if not found else 0
+            log(dut, f"batch {number} job {job.desc.job_id}: aborted with {rows} rows written"
+                f"{', FAILED' if found else ''}")
+            desc, part = truncated(job.desc, info, rows)
+        elif kinds[id(job)] in ("desc_fetch", "desc_check") and job.result.record.status != STATUS_OK:
+            found = empty_region(env, job.desc, info, FILL)
+            problems += [f"job {job.desc.job_id}: {p}" for p in found]
+            continue
+        else:
+            try:
+                env.check_rows(job)
+            except TestFailure as failure:
+                problems.append(str(failure))
+            desc, part = job.desc, info
+            if job.result.record.status != STATUS_OK:
+                desc, part = truncated(job.desc, info, len(job.result.row_order))
+        found, how = independent_check(env, job, part, desc)
         problems += [f"job {job.desc.job_id} against NumPy/SciPy: {p}" for p in found]
         log(dut, f"batch {number} job {job.desc.job_id}: independent check {how}"
             f"{', FAILED' if found else ''}")
 
     irq = await env.read(REG_IRQ_STATUS)
-    want_irq = int(any(j.desc.irq_en for j in jobs))
+    if faults is None:
+        want_irq = int(any(j.desc.irq_en for j in jobs))
+    else:
+        want_irq = (int(any(j.desc.irq_en and j.record.err != ERR_DESC_FETCH for j in jobs))
+                    | 2 * int(any(j.record.status != STATUS_OK for j in jobs))
+                    | 8 * int(any(j.record.err == ERR_DESC_FETCH for j in jobs)))
     if irq != want_irq:
         problems.append(f"IRQ_STATUS {irq:#x}, expected {want_irq:#x}")
     await env.write(REG_IRQ_STATUS, irq)
+    if faults is not None:
+        problems += await error_register_problems(env, records)
 
     await env.drain(max_cycles=40_000)
-    problems += burst_problems(env, jobs, log_first)
-    problems += desc_problems(env, jobs, desc_before)
-    problems += feature_problems(env, jobs, feat_before, cache_kb)
+    problems += burst_problems(env, jobs, log_first, loose)
+    problems += desc_problems(env, jobs, before=desc_before, loose=loose,
+                              required_only=faults is not None)
+    problems += feature_problems(env, jobs, feat_before, cache_kb, loose)
+    stream_reads = None
+    if faults is not None:
+        found, stream_reads = stream_read_problems(env, jobs, desc_before, infos)
+        problems += found
     got = await env.counters()
     beats_seen = sum(p.r_bursts for p in env.feat_mem) - beats_before
-    problems += counter_problems(got, jobs, cache_kb, ports, beats_seen)
+    problems += counter_problems(got, jobs, cache_kb, ports, beats_seen, loose, stream_reads)
+    if faults is not None:
+        faults.clear()
     log(dut, f"batch {number}: {env.cycles.now} cycles, counters "
         f"{ {k: v for k, v in got.items() if v} }")
-    return problems, len(jobs), nodes, edges
+    failing = sum(1 for j in jobs if j.record.status != STATUS_OK)
+    return problems, len(jobs), nodes, edges, failing, len(aborted), [k for k in kinds.values() if k]
+
+
+def aborted_problems(env, job, abort_cycle, kind):
+    """An ABORTED record: its fields, rows_written against the rows written, the rows a prefix
+    of the model's, and no burst of the job later than 64 cycles after the abort."""
+    rec, d = job.record, job.desc
+    problems = []
+    job_id = 0 if kind == "desc_fetch" else d.job_id
+    fields = (rec.job_id, rec.ring, rec.ring_index, rec.err, rec.node, rec.edge)
+    if fields != (job_id, job.ring, job.index, ERR_ABORT, 0, 0):
+        problems.append(f"record {rec}")
+    rows = rows_fully_written(env, job)
+    if rec.rows_written != rows:
+        problems.append(f"rows_written {rec.rows_written}, rows fully written {rows}")
+    problems += prefix_problems(env, job, rows, FILL)
+    starts = sorted(d.out_base + node * d.out_stride for node in job.result.row_order)
+    late = 0
+    for entry in env.out_mem.log:
+        if env.out_mem.started(entry) <= abort_cycle + 64:
+            continue
+        for addr, _, strobe in entry["lines"]:
+            hit = False
+            for i in range(64):
+                if strobe >> i & 1:
+                    k = bisect.bisect_right(starts, addr + i) - 1
+                    if k >= 0 and addr + i < starts[k] + d.out_row_bytes:
+                        hit = True
+                        break
+            if hit:
+                late += 1
+                break
+    if late:
+        problems.append(f"{late} bursts with its rows started more than 64 cycles after the abort")
+    return problems
+
+
+async def error_register_problems(env, records):
+    """ERR_INFO and the registers beside it hold the batch's first record with status other
+    than OK, or nothing; valid is cleared for the next batch."""
+    info = await env.read(REG_ERR_INFO)
+    first = next((r for r in records if r.status != STATUS_OK), None)
+    problems = []
+    if first is None:
+        if info & 1:
+            problems.append(f"ERR_INFO {info:#x} valid with every record OK")
+        return problems
+    expect = 1 | first.ring << 1 | first.status << 4 | first.err << 8 | first.job_id << 16
+    regs = (await env.read(REG_ERR_RING_INDEX), await env.read(REG_ERR_NODE),
+            await env.read(REG_ERR_EDGE))
+    if info != expect or regs != (first.ring_index, first.node, first.edge):
+        problems.append(f"error registers {info:#x} {regs}, first failing record {first}")
+    await env.write(REG_ERR_INFO, 1)
+    return problems
 
 
 @cocotb.test()
@@ -382,6 +572,9 @@ async def test_random_mix(dut):
     only = os.environ.get("ABX_RANDOM_ONLY")
     only = None if not only else {tuple(int(v) for v in item.split(".")) for item in only.split(",")}
     batches = int(os.environ.get("ABX_RANDOM_BATCHES", "2"))
+    # share of batches that also draw failing jobs and an abort, from a generator of their own
+    fault_odds = float(os.environ.get("ABX_RANDOM_FAULTS", "0"))
+    fault_rng = np.random.default_rng([seed, 0x66])
     rng = np.random.default_rng([seed, 0x61])
     low = int(rng.integers(1, 30))
     high = int(rng.integers(low + 20, 240))
@@ -398,22 +591,31 @@ async def test_random_mix(dut):
     log(dut, f"random mix: seed {seed}, {batches} batches of {count} jobs, read latency {low} to "
         f"{high} cycles, write latency 1 to {write_high}, pause odds {pause:.2f} on every channel, "
         f"ring priorities {priorities}, CACHE_KB {cache_kb}, FEAT_PORTS {ports}, DEST_SLOTS "
-        f"{int(dut.DEST_SLOTS.value)}, FEAT_OUTSTANDING {int(dut.FEAT_OUTSTANDING.value)}")
+        f"{int(dut.DEST_SLOTS.value)}, FEAT_OUTSTANDING {int(dut.FEAT_OUTSTANDING.value)}"
+        f"{f', fault batch odds {fault_odds}' if fault_odds else ''}")
 
     gen = RandomJobs(env, rng)
     coverage = Coverage()
     problems = []
-    totals = [0, 0, 0]
+    totals = [0, 0, 0, 0, 0]
+    fault_kinds = []
     for number in range(batches):
-        found, jobs, nodes, edges = await run_batch(env, gen, rng, count, cache_kb, ports, coverage,
-                                                    number, only)
+        faults = None
+        if fault_odds and fault_rng.random() < fault_odds:
+            faults = Faults(env, gen, fault_rng)
+        found, *counts, kinds = await run_batch(env, gen, rng, count, cache_kb, ports, coverage,
+                                                number, only, faults, priorities)
         problems += [f"batch {number}: {p}" for p in found]
-        totals = [totals[0] + jobs, totals[1] + nodes, totals[2] + edges]
+        totals = [a + b for a, b in zip(totals, counts)]
+        fault_kinds += kinds
 
     log(dut, f"random mix seed {seed}: {totals[0]} jobs, {totals[1]} nodes, {totals[2]} edges, "
-        f"{env.cycles.now} cycles, {len(problems)} problems")
+        f"{env.cycles.now} cycles, {len(problems)} problems"
+        f"{f', {totals[3]} failing jobs, {totals[4]} aborts' if fault_odds else ''}")
     for line in coverage.lines():
         log(dut, f"drawn {line}")
+    if fault_odds:
+        log(dut, f"drawn faults: {tally(fault_kinds)}")
     for problem in problems:
         log(dut, f"problem: {problem}")
     if problems:
