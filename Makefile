@@ -155,3 +155,5 @@ MUTANTS_RUN = $(PYTHON) dv/mutants/run.py --venv $(abspath $(VENV)) --sim $(MUTA
 .PHONY: mutants
 mutants:
 	$(MUTANTS_RUN)
+
+include dv/soak.mk

@@ -1,0 +1,84 @@
+"""Summary of random-mix soak runs: one line per run, failing unless every run passed."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+from check_results import read_known, read_run
+
+TOTALS = re.compile(r"random mix seed (\d+): (\d+) jobs, (\d+) nodes, (\d+) edges, (\d+) cycles, "
+                    r"(\d+) problems(?:, (\d+) failing jobs, (\d+) aborts)?")
+BATCH_END = re.compile(r"^batch (\d+): (\d+) cycles, counters")
+PROBLEM = re.compile(r"^problem: (.*)")
+
+
+def read_soak_run(folder):
+    """(build, simulator, seed, result, cycles, jobs, faults, seconds, first problem)"""
+    folder = Path(folder)
+    build, simulator, seed = folder.parts[-3:]
+    _, failed, _, problems, _ = read_run(folder, read_known())
+    cycles = jobs = faults = last_cycles = "-"
+    log = folder / "log"
+    if log.exists():
+        with open(log, errors="replace") as text:
+            for line in text:
+                match = TOTALS.search(line)
+                if match:
+                    jobs, cycles = match.group(2), match.group(5)
+                    if match.group(7) is not None:
+                        faults = f"{match.group(7)}/{match.group(8)}"
+                    continue
+                match = BATCH_END.match(line)
+                if match:
+                    last_cycles = match.group(2)
+                match = PROBLEM.match(line)
+                if match:
+                    problems.append(match.group(1))
+    if failed and cycles == "-" and last_cycles != "-":
+        cycles = f">{last_cycles}"
+    if not failed and jobs == "-":
+        failed, problems = 1, ["no totals line in the log"]
+    seconds_file = folder / "seconds"
+    seconds = seconds_file.read_text().strip() if seconds_file.exists() else "-"
+    result = "FAIL" if failed else "PASS"
+    return build, simulator, seed, result, cycles, jobs, faults, seconds, problems[0] if problems else ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--run", action="store_true", help="print one run and never fail")
+    parser.add_argument("--summary", help="file for the table")
+    parser.add_argument("--jobs", default="-", help="runs side by side")
+    parser.add_argument("folders", nargs="*")
+    args = parser.parse_args()
+
+    rows = [read_soak_run(folder) for folder in args.folders]
+    if args.run:
+        for row in rows:
+            print(f"{row[3]} soak {row[0]} {row[1]} seed {row[2]}: {row[4]} cycles, {row[5]} jobs, "
+                  f"{row[7]} s{', ' + row[8][:200] if row[8] else ''}")
+        return 0
+
+    header = ("build", "simulator", "seed", "result", "cycles", "jobs", "failed/aborts", "seconds")
+    lines = ["  ".join(f"{h:>13}" for h in header) + "  first problem"]
+    for row in rows:
+        lines.append("  ".join(f"{v:>13}" for v in row[:8]) + f"  {row[8][:300]}")
+    failing = [row for row in rows if row[3] != "PASS"]
+    total = sum(int(row[7]) for row in rows if row[7].isdigit())
+    builds = sorted({row[0] for row in rows})
+    per_build = ", ".join(f"{b} {sum(1 for r in rows if r[0] == b)}" for b in builds)
+    lines.append(f"{len(rows)} runs ({per_build}), {len(failing)} failed, {total} run-seconds, "
+                 f"{args.jobs} side by side")
+    if not rows:
+        lines.append("no runs")
+    text = "\n".join(lines) + "\n"
+    if args.summary:
+        Path(args.summary).parent.mkdir(parents=True, exist_ok=True)
+        Path(args.summary).write_text(text)
+    print(text, end="")
+    return 1 if failing or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
