@@ -11,6 +11,9 @@ SOAK_BATCH_JOBS ?= 8
 # share of batches that also draw failing jobs and an abort
 SOAK_FAULTS ?= 0.5
 SOAK_TIMEOUT ?= 5400
+# the simulator's seed, which draws Verilator's random start, follows the run's seed
+# unless SOAK_START_SEED fixes it
+SOAK_START_SEED ?=
 
 # a range first-last stands for every seed in it
 soak_seeds := $(foreach item,$(SOAK_SEEDS),$(if $(findstring -,$(item)),$(shell seq $(subst -, ,$(item))),$(item)))
@@ -33,13 +36,13 @@ endef
 define soak_run
 SOAK_RUNS += $(SOAK_DIR)/$(1)/$(2)/$(3)
 .PHONY: $(SOAK_DIR)/$(1)/$(2)/$(3)
-$(SOAK_DIR)/$(1)/$(2)/$(3): SEED := $(3)
+$(SOAK_DIR)/$(1)/$(2)/$(3): SEED := $(or $(SOAK_START_SEED),$(3))
 $(SOAK_DIR)/$(1)/$(2)/$(3): export ABX_SEED := $(3)
 $(SOAK_DIR)/$(1)/$(2)/$(3): export ABX_RANDOM_JOBS := $(SOAK_BATCH_JOBS)
 $(SOAK_DIR)/$(1)/$(2)/$(3): export ABX_RANDOM_BATCHES := $(SOAK_BATCHES)
 $(SOAK_DIR)/$(1)/$(2)/$(3): export ABX_RANDOM_FAULTS := $(SOAK_FAULTS)
 $(SOAK_DIR)/$(1)/$(2)/$(3):
-	@rm -rf $$@ && mkdir -p $$@
+	@rm -rf $$@ && mkdir -p $$@ && echo $$(SEED) > $$@/simulator_seed
 	@cd $$@ && start=$$$$(date +%s) && if [ $(2) != verilator ] || [ -x $(abspath $(soak_$(1).build))/Vtop ]; then \
 	  env $$(call cocotb_env,soak_$(1)) timeout $(SOAK_TIMEOUT) $$(call cocotb_run_$(2),soak_$(1)) > log 2>&1; \
 	  echo $$$$? > exit_code; else echo build > exit_code; fi; \

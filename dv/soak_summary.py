@@ -3,6 +3,7 @@
 import argparse
 import re
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 from check_results import read_known, read_run
@@ -14,9 +15,11 @@ PROBLEM = re.compile(r"^problem: (.*)")
 
 
 def read_soak_run(folder):
-    """(build, simulator, seed, result, cycles, jobs, faults, seconds, first problem)"""
+    """(build, simulator, seed, start seed, result, cycles, jobs, faults, seconds, first problem)"""
     folder = Path(folder)
     build, simulator, seed = folder.parts[-3:]
+    start_file = folder / "simulator_seed"
+    start = start_file.read_text().strip() if start_file.exists() else seed
     _, failed, _, problems, _ = read_run(folder, read_known())
     cycles = jobs = faults = last_cycles = "-"
     log = folder / "log"
@@ -37,12 +40,23 @@ def read_soak_run(folder):
                     problems.append(match.group(1))
     if failed and cycles == "-" and last_cycles != "-":
         cycles = f">{last_cycles}"
+    results = folder / "results.xml"
+    if failed and results.exists():
+        try:
+            for case in ET.parse(results).getroot().iter("testcase"):
+                failure = case.find("failure")
+                if failure is None:
+                    failure = case.find("error")
+                if failure is not None and failure.get("message"):
+                    problems.insert(0, failure.get("message"))
+        except ET.ParseError:
+            pass
     if not failed and jobs == "-":
         failed, problems = 1, ["no totals line in the log"]
     seconds_file = folder / "seconds"
     seconds = seconds_file.read_text().strip() if seconds_file.exists() else "-"
     result = "FAIL" if failed else "PASS"
-    return build, simulator, seed, result, cycles, jobs, faults, seconds, problems[0] if problems else ""
+    return build, simulator, seed, start, result, cycles, jobs, faults, seconds, problems[0] if problems else ""
 
 
 def main():
@@ -56,16 +70,17 @@ def main():
     rows = [read_soak_run(folder) for folder in args.folders]
     if args.run:
         for row in rows:
-            print(f"{row[3]} soak {row[0]} {row[1]} seed {row[2]}: {row[4]} cycles, {row[5]} jobs, "
-                  f"{row[7]} s{', ' + row[8][:200] if row[8] else ''}")
+            print(f"{row[4]} soak {row[0]} {row[1]} seed {row[2]}: {row[5]} cycles, {row[6]} jobs, "
+                  f"{row[8]} s{', ' + row[9][:200] if row[9] else ''}")
         return 0
 
-    header = ("build", "simulator", "seed", "result", "cycles", "jobs", "failed/aborts", "seconds")
+    header = ("build", "simulator", "seed", "start seed", "result", "cycles", "jobs", "failed/aborts",
+              "seconds")
     lines = ["  ".join(f"{h:>13}" for h in header) + "  first problem"]
     for row in rows:
-        lines.append("  ".join(f"{v:>13}" for v in row[:8]) + f"  {row[8][:300]}")
-    failing = [row for row in rows if row[3] != "PASS"]
-    total = sum(int(row[7]) for row in rows if row[7].isdigit())
+        lines.append("  ".join(f"{v:>13}" for v in row[:9]) + f"  {row[9][:300]}")
+    failing = [row for row in rows if row[4] != "PASS"]
+    total = sum(int(row[8]) for row in rows if row[8].isdigit())
     builds = sorted({row[0] for row in rows})
     per_build = ", ".join(f"{b} {sum(1 for r in rows if r[0] == b)}" for b in builds)
     lines.append(f"{len(rows)} runs ({per_build}), {len(failing)} failed, {total} run-seconds, "
