@@ -66,3 +66,8 @@ soak:
 soak-builds: $(if $(filter verilator,$(SOAK_SIM)),$(foreach build,$(SOAK_BUILDS),$(soak_$(build).build)/.built))
 
 soak-runs: $(SOAK_RUNS)
+
+# the summary of runs already made, for example of a soak that was stopped
+.PHONY: soak-summary
+soak-summary:
+	@$(PYTHON) dv/soak_summary.py --summary $(SOAK_SUMMARY) --jobs $(SOAK_JOBS) $(SOAK_RUNS)
