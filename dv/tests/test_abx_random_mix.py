@@ -440,7 +440,11 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     aborted, loose = [], []
     for record in records:
         job = env.match(record)
-        if abort_ring is not None and job.ring == abort_ring and record.status == STATUS_ABORTED:
+        on_aborted_ring = abort_ring is not None and job.ring == abort_ring
+        # a failed job that meets the abort reports ERROR or ABORTED, and either way its rows
+        # stop where the abort cut them
+        if on_aborted_ring and (record.status == STATUS_ABORTED or
+                                record.status != STATUS_OK and job.result.record.status != STATUS_OK):
             aborted.append(job)
             loose.append(job)
             continue
@@ -456,7 +460,8 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
             found = aborted_problems(env, job, abort_cycle, kinds[id(job)])
             problems += [f"aborted job {job.desc.job_id}: {p}" for p in found]
             rows = job.record.rows_written if not found else 0
-            log(dut, f"batch {number} job {job.desc.job_id}: aborted with {rows} rows written"
+            log(dut, f"batch {number} job {job.desc.job_id}: cut by the abort with status "
+                f"{job.record.status} and {rows} rows written"
                 f"{', FAILED' if found else ''}")
             desc, part = truncated(job.desc, info, rows)
         elif kinds[id(job)] in ("desc_fetch", "desc_check") and job.result.record.status != STATUS_OK:
@@ -510,17 +515,25 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
 
 
 def aborted_problems(env, job, abort_cycle, kind):
-    """An ABORTED record: its fields, rows_written against the rows written, the rows a prefix
-    of the model's, and no burst of the job later than 64 cycles after the abort."""
+    """A record cut by the abort, ABORTED or the job's own error: its fields, rows_written
+    against the rows written, the rows a prefix of the model's, and no burst of the job later
+    than 64 cycles after the abort."""
     rec, d = job.record, job.desc
     problems = []
-    job_id = 0 if kind == "desc_fetch" else d.job_id
-    fields = (rec.job_id, rec.ring, rec.ring_index, rec.err, rec.node, rec.edge)
-    if fields != (job_id, job.ring, job.index, ERR_ABORT, 0, 0):
-        problems.append(f"record {rec}")
+    fields = (rec.job_id, rec.ring, rec.ring_index, rec.status, rec.err, rec.node, rec.edge)
+    if rec.status == STATUS_ABORTED:
+        job_id = 0 if kind == "desc_fetch" else d.job_id
+        want = (job_id, job.ring, job.index, STATUS_ABORTED, ERR_ABORT, 0, 0)
+    else:
+        model = job.result.record
+        want = (model.job_id, model.ring, model.ring_index, model.status, model.err, model.node,
+                model.edge)
+    if fields != want:
+        problems.append(f"record {rec}, expected fields {want}")
     rows = rows_fully_written(env, job)
-    if rec.rows_written != rows:
-        problems.append(f"rows_written {rec.rows_written}, rows fully written {rows}")
+    if rec.rows_written != rows or rows > len(job.result.row_order):
+        problems.append(f"rows_written {rec.rows_written}, rows fully written {rows}, model rows "
+                        f"{len(job.result.row_order)}")
     problems += prefix_problems(env, job, rows, FILL)
     starts = sorted(d.out_base + node * d.out_stride for node in job.result.row_order)
     late = 0
