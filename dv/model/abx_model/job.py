@@ -145,8 +145,9 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
             limit = i
             break
 
+    # without the first pointer no edge is handed on, so no index line is read
     edge_first = pointers[0] if pointers[0] is not None else 0
-    edge_last = final if final is not None else edge_first
+    edge_last = final if final is not None and pointers[0] is not None else edge_first
     result.index_lines = stream_lines(desc.col_base, edge_first, edge_last)
     if desc.op == OP_WSUM:
         result.weight_lines = stream_lines(desc.weight_base, edge_first, edge_last)
