@@ -15,7 +15,7 @@ from abx_model.desc import (DESC_BYTES, ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_F
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
 from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_CTRL,
-                        RING_STRIDE)
+                        RING_HEAD, RING_STRIDE)
 from abx_tb.random_faults import (Faults, abort_delay, empty_region, prefix_problems,
                                   rows_fully_written, tally, truncated)
 from abx_tb.random_job import FORMATS, OPS, Coverage, RandomJobs, describe, split_threshold
@@ -421,6 +421,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
             await env.doorbell(int(ring))
 
     abort_cycle = None
+    cut_candidates = []
     if abort_ring is not None:
         env.cycle_budget += delay
         await ClockCycles(dut.clk, delay)
@@ -430,8 +431,14 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
             if env.cycles.now > env.cycle_budget:
                 raise TestFailure(f"watchdog: ABORT bit {abort_ring} still set at cycle {env.cycles.now}")
             await ClockCycles(dut.clk, 50)
+        # jobs of the ring from RING_HEAD on were not dispatched before the abort, so they
+        # run in full once the ring is enabled again
+        head = await env.read(REG_RING + RING_STRIDE * abort_ring + RING_HEAD)
+        ring_jobs = [j for j in jobs if j.ring == abort_ring]
+        size = 1 << env.rings[abort_ring]["size"]
+        cut_candidates = ring_jobs[:(head - ring_jobs[0].index) % size] if ring_jobs else []
         log(dut, f"batch {number}: abort written at cycle {abort_cycle}, bit clear by "
-            f"{env.cycles.now}")
+            f"{env.cycles.now}, RING_HEAD {head}")
         # the descriptors left in the ring run once it is enabled again
         await env.write(REG_RING + RING_STRIDE * abort_ring + RING_CTRL,
                         1 | priorities[abort_ring] << 4)
@@ -440,7 +447,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     aborted, loose = [], []
     for record in records:
         job = env.match(record)
-        on_aborted_ring = abort_ring is not None and job.ring == abort_ring
+        on_aborted_ring = job in cut_candidates
         # a failed job that meets the abort reports ERROR or ABORTED, and either way its rows
         # stop where the abort cut them
         if on_aborted_ring and (record.status == STATUS_ABORTED or
