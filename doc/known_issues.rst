@@ -6,6 +6,41 @@ Each line names a feature not yet built, a target not yet met or measured, a
 weakness found by review or probing, or a test that fails, with its reason.
 None of them fails CI unless stated.
 
+Failing runs
+============
+
+Both runs below lose part of the zero row of a degree-0 node in a job of one
+ring while a job of another ring is being aborted, which the specification
+forbids (Aborting a ring: jobs of other rings are not affected). The record
+then counts the row as not written. Both were found by ``make soak``, fail
+again on the current test and are not yet fixed. Replaying a few jobs of the
+batch alone changes the timing against the abort and passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Run
+     - Failure
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1009``
+     - In batch 3 the abort of ring 1 is written at cycle 14,156 and cuts
+       jobs 3191 and 3193. Job 3189 on ring 0 (INT8 weighted sum to INT32,
+       29-element rows, out_stride 116, out_base at byte 40 of a line,
+       node_first 0, 53 nodes) completes with status OK and rows_written 52
+       where the model gives 53. Its first burst (0x7f00001556c0, 16 beats),
+       which starts about 670 cycles after the abort, has strobes
+       0x000000ffffffffff and 0xfffffffff0000000 in beats 1 and 2 where
+       the model has full lines, so lanes 16 to 28 of node 0 are never
+       written. The simulator fails the same way.
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``
+     - In batch 4 the abort of ring 0 is written at cycle 18,855 and cuts
+       jobs 1899 and 1906. Job 1904 on ring 3 (INT8 min to FP32, 76-element
+       rows, out_stride 304, line-aligned out_base, node_first 0, 127 nodes,
+       77 of degree 0) completes with status OK and rows_written 125 where
+       the model gives 127. Its first burst at 0x7f0000149100 has one beat
+       where the model has 16, the later bursts start 0x240 bytes late, and
+       nodes 0 and 1 keep only their first 64 bytes.
+
 Rate limits
 ===========
 
@@ -353,9 +388,31 @@ Weaknesses
        synthesis (``make pnr-syn-UNIT``) it stops at the port paths' input
        delay lines, so unit slacks are read from the timing reports.
    * - random mixes
-     - Each random-mix run uses one fixed seed per build and ends in 58 to
-       175 s on the simulator, which is shallow against the registered unit
-       boundaries.
+     - CI's random-mix runs use one fixed seed per build and end in 58
+       to 175 s on the simulator. ``make soak`` runs the mix outside CI
+       over many seeds, four times longer and with failing jobs and
+       aborts (see Soak runs in Abbeyleix-GNN Verification). It found
+       the two failing runs above and no hang. The mix still leaves out
+       write errors on rows and completion records, reset under traffic,
+       CTRL invalidate and port-1 changes, a completion ring held full,
+       a failed feature line shared by several jobs, aborts of two rings
+       at once, hubs above the job budget of about 1,500 feature line
+       requests, and every parameter end but the cache-less build.
+   * - soak runs from a random start
+     - ``make soak`` fails for seeds whose Verilator random start draws
+       ``rst_n`` high before the testbench drives it low at time zero
+       (1004, 1006 and 1007 on both builds). At the first falling clock
+       edge, before any rising edge, the testbench's reset monitor finds
+       valid and ready outputs high while ``rst_n`` is low, and in seed
+       1006 the hold checker of ``s_axil_b`` fires at time 0 from its
+       own random state. A scratch probe outside the project dropped
+       ``rst_n`` in mid-cycle after the block had run, and every valid
+       and ready output fell within 1 ps, so the case is taken to come
+       from the random start, in which the block's internal reset can
+       begin asserted without an edge. CI's Verilator runs all use start
+       seed 1 and do not fail this way. With ``SOAK_START_SEED=1`` seeds
+       1004, 1006 and 1007 pass on the default build and 1004 on the
+       cache-less build.
    * - use case 1 rate
      - The beats-per-cycle figure counts feature read bursts, which equals
        beats only because every feature read is one beat.

@@ -269,6 +269,27 @@ given) and ``ABX_RANDOM_ONLY`` (for example ``0.2,1.5``, batch and position)
 posts only the named jobs while the draws stay those of the full run, so a
 failing job can be replayed alone.
 
+``ABX_RANDOM_FAULTS`` (0 unless given) is the share of batches that are
+fault batches, chosen by a generator of their own. In a fault batch each job
+fails, with odds 0.35, in one of eight ways: an index not below feat_rows, a
+row pointer below its predecessor or above the final pointer, an SLVERR on a
+row-pointer, index, weight or feature line, an SLVERR on the descriptor
+fetch, or a descriptor field that the check rejects. A feature line fails
+only in a table that no other job reads, because a failed fill reaches every
+request that joined it. With odds 0.6 the batch also aborts one of its rings
+at a random time after the doorbells, waits for ABORT to clear and enables
+the ring again, so the descriptors left in it run. The model predicts the
+record and rows of every failing job, and the independent check covers the
+nodes before the failing one. An aborted job must report ERR_ABORT with node
+and edge 0 and rows_written equal to its rows written in full, its rows must
+be a prefix of the model's with at most one row partly written, and no burst
+holding its rows may start more than 64 cycles after the abort. A fault
+batch also checks ERR_INFO and the registers beside it against the first
+failing record and the error and fetch_err bits of IRQ_STATUS. It requires
+only the reads of the jobs that completed OK, and it checks PF_A + PF_B
+against the index and weight line reads seen, each line read at most once,
+in place of PF_N and PF_DELTA.
+
 Running
 =======
 
@@ -400,6 +421,56 @@ named by ``NETLIST_FILTER``. The testbench is compiled with ``ABX_NETLIST``
 defined, which instantiates the top without parameters, and without the
 cover modules of ``dv/tb/abx_tb.f``, which bind into the top's internals. The
 design's own assertions are not in a netlist. It runs outside CI.
+
+Soak runs
+---------
+
+``make soak`` runs ``test_random_mix`` outside CI for every seed of
+``SOAK_SEEDS`` (numbers and ranges such as ``1001-1010``) on each build of
+``SOAK_BUILDS`` (``default nocache`` unless given), on Verilator unless
+``SOAK_SIM`` names the simulator. A run has ``SOAK_BATCHES`` batches of
+``SOAK_BATCH_JOBS`` jobs (6 and 8, four times the jobs of a CI run), and
+``SOAK_FAULTS`` (0.5) of the batches are fault batches. The Verilator builds
+are made first, one at a time, and then ``SOAK_JOBS`` runs go side by side
+(``SOAK_BUILD=no`` takes the builds as they are). The simulator's seed, which
+draws Verilator's random start, is the run's seed unless ``SOAK_START_SEED``
+fixes it. ``build/soak/summary.txt`` gives the seed, start seed, result,
+cycles, jobs, failing jobs and aborts, and seconds of every run, with the
+first problem of a failed one, and the target fails if any run failed. A
+seed is replayed alone with the same settings and ``SOAK_SEEDS`` set to it.
+
+The table gives the soak runs made on Verilator, and on the simulator with
+``SOAK_SIM`` set to it (``$(SIM_MAIN)``), at the default size, on a machine
+shared with other work. Every passing run took 28,544 to 54,283 cycles for
+its 48 jobs, and a seed gives the same cycle count on both simulators. Three
+failures came from errors of the test, since corrected (a failed job cut by
+an abort, a job dispatched after the abort, and the model's index lines for a
+failed first row pointer), and their seeds were run again. The rows with
+SOAK_START_SEED=1 gather several invocations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=1001-1010 SOAK_JOBS=2``
+     - 7 of 10 seeds pass in 2,899 run-seconds. 1004, 1006 and 1007 fail at
+       time zero from the random start (see Known Issues)
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1001-1010 SOAK_JOBS=1``
+     - 6 of 10 seeds pass in 2,764 run-seconds. 1004, 1006 and 1007 fail at
+       time zero, and 1009 loses part of a row (see Known Issues)
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS="1004 1006 1007 1011 1012
+       1013" SOAK_START_SEED=1``
+     - 5 of 6 seeds pass. 1013 loses parts of two rows (see Known Issues)
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1004 SOAK_START_SEED=1``
+     - passes
+   * - ``make soak SOAK_BUILDS=default SOAK_SIM='$(SIM_MAIN)'
+       SOAK_SEEDS="1001 1002"``
+     - both pass, in 660 and 711 s
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SIM='$(SIM_MAIN)'
+       SOAK_SEEDS=1009``
+     - fails as on Verilator, with the same cycle count (29,645)
 
 Formal proofs
 =============
