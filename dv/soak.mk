@@ -1,7 +1,4 @@
-# random-mix soak outside CI: make soak SOAK_SEEDS=1001-1100 SOAK_JOBS=3
-# every seed runs on each build of SOAK_BUILDS, in build/soak/BUILD/SIMULATOR/SEED,
-# and build/soak/summary.txt lists every run
-
+# random-mix soak, outside CI
 SOAK_SEEDS ?= 1001-1012
 SOAK_BUILDS ?= default nocache
 SOAK_SIM ?= verilator
