@@ -309,14 +309,29 @@ def prove(base, copy, row, seconds, cancel=None):
 
     job = copy / "equiv"
     job.mkdir(exist_ok=True)
-    config = (f"[gold]\n{read(base)}\nprep -top {module.group(1)}\n\n"
-              f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
-              "[strategy simple]\nuse sat\ndepth 10\n")
+    prepare = "\n".join([f"prep -top {module.group(1)}", *PROOF_PREPARE])
+    config = (f"[gold]\n{read(base)}\n{prepare}\n\n"
+              f"[gate]\n{read(copy)}\n{prepare}\n\n"
+              f"[strategy simple]\nuse sat\ndepth {PROOF_DEPTH}\n\n"
+              "[collect *]\n" + "\n".join(PROOF_COLLECT) + "\n")
     # a row's own sections, such as nets left unmatched, go after the generated ones
     own = HERE / "equiv" / f"{row['id']}.eqy"
     if own.exists():
         config += "\n" + own.read_text()
     (job / "mutant.eqy").write_text(config)
+
+    # a proof waits for a slot, and its time starts once it has one
+    while not PROOF_SLOTS.acquire(timeout=1):
+        if cancel is not None and cancel.is_set():
+            return "stopped", "the test killed the mutant"
+    try:
+        return run_proof(job, seconds, cancel)
+    finally:
+        PROOF_SLOTS.release()
+
+
+def run_proof(job, seconds, cancel):
+    """eqy on the job written in the folder; (outcome, detail)"""
     start = time.monotonic()
     with (job / "eqy.log").open("w") as log:
         process = subprocess.Popen(["eqy", "-f", "-j", str(PROOF_JOBS), "mutant.eqy"], cwd=job, stdout=log,
@@ -332,16 +347,43 @@ def prove(base, copy, row, seconds, cancel=None):
                 return "timeout", f"eqy did not finish in {seconds} s"
         code = process.returncode
         stop_session(process)
+    taken = time.monotonic() - start
     if code == 0 and "Successfully proved designs equivalent" in (job / "eqy.log").read_text():
-        return "equivalent", "proved by eqy"
-    return "not proved", f"eqy exit {code}, see {job}/eqy.log"
+        return "equivalent", f"proved by eqy in {taken:.0f} s"
+    return "not proved", f"eqy exit {code} after {taken:.0f} s, see {job}/eqy.log"
 
 
-PROOF_SECONDS = 1800
-# partitions proved at once. The MSHR's data array is cut into eight partitions
-# of two to five minutes each on a loaded machine, which two at a time made the
-# longest row.
-PROOF_JOBS = 4
+# a cell keeps its output bits in one partition, so a cell over 64 bits drew
+# a whole array's logic into every partition that read a slice of it. such
+# cells are cut into single bits before partitioning, undefined values kept,
+# and every net is split into bits.
+PROOF_PREPARE = [
+    "techmap r:WIDTH>64 r:Y_WIDTH>64",
+    "opt_expr -keepdc",
+    "opt_clean",
+    "splitnets -ports",
+]
+
+
+def bit_runs(size, count):
+    """collect rules that join the bits of each split net in aligned runs of size"""
+    rules = []
+    for first in range(0, size * count, size):
+        indices = "|".join(str(index) for index in range(first, first + size))
+        rules.append(rf"group /(.*)\[{first}\]/ /\1\[({indices})\]/")
+    return rules
+
+
+# a run of 128 bits never cuts a 32 or 64-bit lane, whose narrow cells would
+# otherwise chain neighbouring runs into one partition. one partition a bit
+# cost a process a bit, and partitions of 800 bits and more took minutes.
+PROOF_COLLECT = bit_runs(128, 64)
+PROOF_DEPTH = 10
+PROOF_SECONDS = 900
+# processes of one proof, and proofs at once
+PROOF_JOBS = 2
+PROOFS_AT_ONCE = 2
+PROOF_SLOTS = threading.Semaphore(PROOFS_AT_ONCE)
 
 
 def run_ordered(tasks, jobs):
