@@ -312,7 +312,7 @@ def prove(base, copy, row, seconds, cancel=None):
     prepare = "\n".join([f"prep -top {module.group(1)}", *PROOF_PREPARE])
     config = (f"[gold]\n{read(base)}\n{prepare}\n\n"
               f"[gate]\n{read(copy)}\n{prepare}\n\n"
-              f"[strategy simple]\nuse sat\ndepth {PROOF_DEPTH}\n\n"
+              f"[strategy induction]\nuse sby\nengine smtbmc yices\ndepth {PROOF_DEPTH}\n\n"
               "[collect *]\n" + "\n".join(PROOF_COLLECT) + "\n")
     # a row's own sections, such as nets left unmatched, go after the generated ones
     own = HERE / "equiv" / f"{row['id']}.eqy"
@@ -379,7 +379,7 @@ def bit_runs(size, count):
 # cost a process a bit, and partitions of 800 bits and more took minutes.
 PROOF_COLLECT = bit_runs(128, 64)
 PROOF_DEPTH = 10
-PROOF_SECONDS = 900
+PROOF_SECONDS = 1800
 # processes of one proof, and proofs at once
 PROOF_JOBS = 2
 PROOFS_AT_ONCE = 2
