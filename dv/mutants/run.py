@@ -276,6 +276,29 @@ def test_lists(copy, test):
     return None
 
 
+def own_sections(row):
+    """a row's own eqy sections, and the modules that its proof reads whole
+
+    The modules listed under [whole] are read with their logic rather than as
+    black boxes. eqy knows no such section, so it is taken out here.
+    """
+    path = HERE / "equiv" / f"{row['id']}.eqy"
+    if not path.exists():
+        return "", set()
+    kept, whole = [], set()
+    section = None
+    for line in path.read_text().splitlines(keepends=True):
+        header = re.match(r"^\s*\[(.*)\]\s*$", line)
+        if header:
+            section = header.group(1).strip()
+        if section == "whole":
+            if not header and line.strip() and not line.lstrip().startswith("#"):
+                whole.update(line.split())
+        else:
+            kept.append(line)
+    return "".join(kept), whole
+
+
 def prove(base, copy, row, seconds, cancel=None):
     """eqy on the module of the mutated file, unmutated copy against mutated copy
 
@@ -288,6 +311,7 @@ def prove(base, copy, row, seconds, cancel=None):
     module = re.search(r"^\s*module\s+(\w+)", text, re.M)
     if not module:
         return "error", f"no module in {row['file']}"
+    own, whole = own_sections(row)
 
     def read(tree):
         sources, includes = [], []
@@ -302,6 +326,7 @@ def prove(base, copy, row, seconds, cancel=None):
         for path in sources:
             others.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
         others.discard(module.group(1))
+        others.difference_update(whole)
         flags = " ".join(f"-I {path}" for path in dict.fromkeys(includes))
         boxes = " ".join(f"--blackboxed-module {name}" for name in sorted(others))
         return (f"read_slang -D SYNTHESIS {flags} {boxes} --top {module.group(1)} "
@@ -313,9 +338,8 @@ def prove(base, copy, row, seconds, cancel=None):
               f"[gate]\n{read(copy)}\nprep -top {module.group(1)}\n\n"
               "[strategy simple]\nuse sat\ndepth 10\n")
     # a row's own sections, such as nets left unmatched, go after the generated ones
-    own = HERE / "equiv" / f"{row['id']}.eqy"
-    if own.exists():
-        config += "\n" + own.read_text()
+    if own:
+        config += "\n" + own
     (job / "mutant.eqy").write_text(config)
     start = time.monotonic()
     with (job / "eqy.log").open("w") as log:
