@@ -410,6 +410,10 @@ Weaknesses
        beside synthesis and layout runs, and its time on an idle machine has
        not been measured.
    * - mutation step length
-     - The proof of row m015 (the MSHR data array, eight partitions of two to
-       five minutes each on a loaded machine) bounds the step. It took
-       14 min 34 s with other work on the machine (``make mutants``).
+     - The proofs of the walker's reset-value rows m032 and m037 bound the
+       step. Each took about 27 minutes (1,634 s and 1,661 s of eqy) in a run
+       of ``dv/mutants/run.py --ids m032 m037 --prove`` on a machine loaded to
+       about three times its cores, close to the script's limit of 30 minutes
+       for one proof. Most of that time goes to the 32 partitions of the
+       walker's line buffer, two to five minutes each. The proof of row m015
+       (the MSHR data array) took 14 min 34 s in an earlier ``make mutants``.
