@@ -314,7 +314,10 @@ Weaknesses
        beat loop run one pass past the last lane, which writes only outside
        the array. Its unit test failed on the mutated copy in two runs and
        passed in a later one, so the row is waived rather than counted as
-       killed or equivalent.
+       killed or equivalent. An eqy proof of the row, with each signal proved
+       whole, proved 61 of its 62 partitions, and the partition of ``beat``
+       was still unproved when the run was stopped after 30 minutes on a
+       loaded machine.
    * - layout constraints and models
      - Unit ports are timed from the clock's arrival at one flop of the
        unit, which stands for every neighbour on the same tree. Skew between
