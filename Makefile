@@ -96,9 +96,11 @@ ci-formal:
 # step takes them as its own, so no test runs twice. waiting for the test
 # step's runs instead held it back until make had started every test run,
 # about 30 minutes into the run, because make reached its recipe again only then.
+# a sound proof of an equivalent row takes minutes to half an hour, so CI takes
+# it from the table's status and make mutants proves every such row again.
 MUTANT_SIM := $(or $(SIM),$(SIM_MAIN))
 ci-mutants:
-	$(call ci_step,mutants,$(MUTANTS_RUN) --in-tree --timeout $(TEST_TIMEOUT))
+	$(call ci_step,mutants,$(MUTANTS_RUN) --in-tree --timeout $(TEST_TIMEOUT) --recorded-proofs)
 
 ci-test:
 	$(call ci_step,test,$(PYTHON) dv/check_results.py $(TEST_RUNS))

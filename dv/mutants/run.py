@@ -283,12 +283,14 @@ def own_sections(row):
     """a row's own eqy sections, and the modules that its proof reads whole
 
     The modules listed under [whole] are read with their logic rather than as
-    black boxes. eqy knows no such section, so it is taken out here.
+    black boxes, and an [unsplit] section keeps the nets whole instead of
+    splitting them into bits. eqy knows neither section, so both are taken out
+    here.
     """
     path = HERE / "equiv" / f"{row['id']}.eqy"
     if not path.exists():
-        return "", set()
-    kept, whole = [], set()
+        return "", set(), False
+    kept, whole, unsplit = [], set(), False
     section = None
     for line in path.read_text().splitlines(keepends=True):
         header = re.match(r"^\s*\[(.*)\]\s*$", line)
@@ -297,9 +299,11 @@ def own_sections(row):
         if section == "whole":
             if not header and line.strip() and not line.lstrip().startswith("#"):
                 whole.update(line.split())
+        elif section == "unsplit":
+            unsplit = True
         else:
             kept.append(line)
-    return "".join(kept), whole
+    return "".join(kept), whole, unsplit
 
 
 def prove(base, copy, row, seconds, cancel=None):
@@ -314,7 +318,7 @@ def prove(base, copy, row, seconds, cancel=None):
     module = re.search(r"^\s*module\s+(\w+)", text, re.M)
     if not module:
         return "error", f"no module in {row['file']}"
-    own, whole = own_sections(row)
+    own, whole, unsplit = own_sections(row)
 
     def read(tree):
         sources, includes = [], []
@@ -337,11 +341,12 @@ def prove(base, copy, row, seconds, cancel=None):
 
     job = copy / "equiv"
     job.mkdir(exist_ok=True)
-    prepare = "\n".join([f"prep -top {module.group(1)}", *PROOF_PREPARE])
+    prepare = "\n".join([f"prep -top {module.group(1)}", *([] if unsplit else PROOF_PREPARE)])
     config = (f"[gold]\n{read(base)}\n{prepare}\n\n"
               f"[gate]\n{read(copy)}\n{prepare}\n\n"
-              f"[strategy induction]\nuse sby\nengine smtbmc yices\ndepth {PROOF_DEPTH}\n\n"
-              "[collect *]\n" + "\n".join(PROOF_COLLECT) + "\n")
+              f"[strategy induction]\nuse sby\nengine smtbmc yices\ndepth {PROOF_DEPTH}\n\n")
+    if not unsplit:
+        config += "[collect *]\n" + "\n".join(PROOF_COLLECT) + "\n"
     # a row's own sections, such as nets left unmatched, go after the generated ones
     if own:
         config += "\n" + own
@@ -471,6 +476,8 @@ def main():
     parser.add_argument("--units", nargs="*", help="only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--prove", action="store_true", help="also try eqy on every survivor")
+    parser.add_argument("--recorded-proofs", action="store_true",
+                        help="take the proof of a row recorded as equivalent from its status instead of proving it again")
     parser.add_argument("--jobs", type=int, default=1, help="rows run at once")
     parser.add_argument("--seed", default="1", help="seed of the runs, as make's SEED takes it")
     parser.add_argument("--baseline", type=Path, metavar="DIR",
@@ -555,7 +562,9 @@ def main():
             shutil.rmtree(copy / "build" / "verilator", ignore_errors=True)
         if proof and outcome != "survived":
             proof[0].set()
-        if outcome == "survived" and (proof or args.prove):
+        if outcome == "survived" and args.recorded_proofs and row["status"].startswith("equivalent"):
+            outcome, detail = "equivalent", "proof recorded in the table"
+        elif outcome == "survived" and (proof or args.prove):
             proved, proof_detail = proof[1].result() if proof else prove(base, copy, row, PROOF_SECONDS)
             outcome, detail = ("survived", detail) if proved == "not proved" else (proved, proof_detail)
         elif proof:
@@ -587,7 +596,7 @@ def main():
     proving = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as proofs:
         for row in chosen:
-            if row["status"].startswith("equivalent"):
+            if row["status"].startswith("equivalent") and not args.recorded_proofs:
                 prepared[row["id"]] = prepare(row)
                 copy = prepared[row["id"]][0]
                 if copy:
@@ -606,6 +615,9 @@ def main():
             verdict, new_status = "pass", status if status.startswith("equivalent") else "equivalent: proved by eqy"
         elif outcome == "survived" and status.startswith("waived"):
             verdict, new_status = "pass", status
+        elif outcome == "survived" and status.startswith("unproved"):
+            # listed in the known issues: counted apart, never as a pass
+            outcome, verdict, new_status = "unproved", "known", status
         elif outcome == "removed":
             verdict, new_status = "removed", status
         elif outcome in ("no build", "line gone"):
@@ -617,7 +629,7 @@ def main():
             verdict, new_status = "fail", f"{outcome}: {detail}"
             failed.append(f"{row['id']}: {outcome}, {detail}")
         summary.append((row, outcome, seconds, verdict))
-        if args.update_table and not status.startswith(("waived", "equivalent", "removed")):
+        if args.update_table and not status.startswith(("waived", "equivalent", "removed", "unproved")):
             row["status"] = new_status
         elif (args.update_table and outcome in ("no build", "line gone")
               and status.startswith(("waived", "equivalent"))):

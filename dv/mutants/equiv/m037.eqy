@@ -79,3 +79,6 @@ pin abx_csr_walker.rc_pop_ready
 pin abx_csr_walker.walk_ready
 pin abx_csr_walker.u_request.count_ready_i
 pin abx_csr_walker.u_request.req_stop
+
+# the pins above name partitions of whole nets, so the nets are not split into bits
+[unsplit]
