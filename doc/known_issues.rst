@@ -329,15 +329,34 @@ Weaknesses
        folds the package's functions into their callers and records no line
        or branch of ``abx_pkg.sv`` (42 lines and 18 branches in a
        ``top_ops`` run before the change, 34 and 9 of them hit).
-   * - waived loop-bound mutant
-     - Row m023 of the mutation table (deliberate test bugs) lets unpack's
-       beat loop run one pass past the last lane, which writes only outside
-       the array. Its unit test failed on the mutated copy in two runs and
-       passed in a later one, so the row is waived rather than counted as
-       killed or equivalent. An eqy proof of the row, with each signal proved
-       whole, proved 61 of its 62 partitions, and the partition of ``beat``
-       was still unproved when the run was stopped after 30 minutes on a
-       loaded machine.
+   * - waived mutants
+     - Rows m023 and m015 of the mutation table (deliberate test bugs) let a
+       loop run one pass past the end of an array. In m023 the extra pass of
+       unpack's beat loop writes only outside the array, and its unit test
+       failed on the mutated copy in two runs and passed in a later one. In
+       m015 the extra pass reads the MSHR state one entry past its end,
+       which the language leaves unknown, and ``unit_feature_cache`` kills it
+       on Verilator but not on the four-state simulator. Both outcomes follow
+       the simulator, so both rows are waived. An eqy proof of m023 proved 61
+       of its 62 partitions with the SAT strategy (see the next line), and
+       one of m015 by k-induction 71 of 72, each stopped with one partition
+       unfinished.
+   * - mutants not proved
+     - Rows m032, m036 and m037 survive their tests and have no sound proof,
+       so they are recorded as unproved and counted apart by the check.
+       m032 and m037 change the reset values of the walker's ``c_node_q``
+       and ``c_tag_q``, which the walk reloads before any state reads them,
+       and m036 the default of gather issue's ``decide_lane`` in lanes that
+       the walk never reads. The earlier proofs of these rows and of m015,
+       m019, m020, m025, m027 and m036 used eqy's SAT strategy, whose
+       constraints contradict each other at the first step of any partition
+       that holds a register, so such a partition passed whatever it held
+       (a fault written into the reduction tree's input register was
+       "proved" that way). m019, m020, m025 and m027 have since been proved
+       by k-induction. By k-induction, m036 fails on ``s_lane_q``, which
+       registers the unread lanes, from states that the walk never reaches,
+       and the walker rows were stopped after 10 minutes with 3 of 108 and
+       5 of 196 partitions proved.
    * - layout constraints and models
      - Unit ports are timed from the clock's arrival at one flop of the
        unit, which stands for every neighbour on the same tree. Skew between
@@ -452,11 +471,9 @@ Weaknesses
        hub), takes about 960 s. This main's one clean run took 67 min 26 s
        beside synthesis and layout runs, and its time on an idle machine has
        not been measured.
-   * - mutation step length
-     - The proofs of the walker's reset-value rows m032 and m037 bound the
-       step. Each took about 27 minutes (1,634 s and 1,661 s of eqy) in a run
-       of ``dv/mutants/run.py --ids m032 m037 --prove`` on a machine loaded to
-       about three times its cores, close to the script's limit of 30 minutes
-       for one proof. Most of that time goes to the 32 partitions of the
-       walker's line buffer, two to five minutes each. The proof of row m015
-       (the MSHR data array) took 14 min 34 s in an earlier ``make mutants``.
+   * - proofs of the mutation table in CI
+     - A sound proof of an equivalent row takes 2.5 to about 25 minutes on a
+       shared machine, so ``make ci`` runs the test of every row but takes
+       the proofs from the table's status, which ``make mutants`` proves
+       again. A change to a proved row's module therefore leaves its status
+       standing in CI until ``make mutants`` is run.
