@@ -10,6 +10,7 @@ import reduce_model as model
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = range(3)
 OUT_ROW, OUT_JOB_END = range(2)
 STATUS_OK = 0
+STATUS_ABORTED = 3
 LANES = 64
 POOL_WORDS = 64
 NODES_PER_BEAT = 4
@@ -119,12 +120,22 @@ def pack_lanes(values):
     return word
 
 
-def schedule(jobs):
-    """Word sets, and node results that name the set whose words they read."""
+def schedule(jobs, interleave=False):
+    """Word sets, and node results that name the set whose words they read. Interleaved jobs take
+    turns item by item, and their ends follow the last item of every job."""
     sets = []
     results = []
-    for job in jobs:
-        for item in job["items"]:
+    if interleave:
+        longest = max(len(job["items"]) for job in jobs)
+        order = [(job, [job["items"][step]]) for step in range(longest) for job in jobs if step < len(job["items"])]
+        order += [(job, None) for job in jobs]
+    else:
+        order = [entry for job in jobs for entry in ((job, job["items"]), (job, None))]
+    for job, items in order:
+        if items is None:
+            results.append((None, {"node_kind_i": ITEM_JOB_END, "node_tag_i": job["tag"]}))
+            continue
+        for item in items:
             if item[0] == "zeros":
                 _, node, count = item
                 results.append((None, {"node_kind_i": ITEM_ZERO, "node_tag_i": job["tag"], "node_node_i": node,
@@ -138,7 +149,6 @@ def schedule(jobs):
                                                 "node_node_i": node, "node_degree_i": degree,
                                                 "node_lane_base_i": lane_base, "node_partials_used_i": used,
                                                 "node_release_words_i": len(words) if last else 0}))
-        results.append((None, {"node_kind_i": ITEM_JOB_END, "node_tag_i": job["tag"]}))
     return sets, results
 
 
@@ -155,10 +165,14 @@ def shared_piece_allowed(job):
             and job["out_base"] % row_bytes == 0)
 
 
-async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
-    """Drive the jobs, check every row against the model and return the cycle of each piece by node."""
+async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3, interleave=False, abort=None, clock=True):
+    """Drive the jobs, check every row against the model and return the cycle of each piece by node.
+    abort is a (tag, cycle) pair: that job is aborted from that cycle on and may end ABORTED or OK
+    with any of its rows missing or cut, while every other job must still be complete."""
     rng = random.Random(seed)
-    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    if clock:
+        cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    aborted_tag, abort_cycle = abort if abort is not None else (None, None)
     for name, value in ctx_ports(jobs).items():
         getattr(dut, name).value = value
     dut.abort_i.value = 0
@@ -172,7 +186,7 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
-    sets, results = schedule(jobs)
+    sets, results = schedule(jobs, interleave)
     expected_release = sum(len(words) for words in sets)
     released = 0
     free = POOL_WORDS
@@ -187,12 +201,16 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
     pieces = []
     jobs_by_tag = {job["tag"]: job for job in jobs}
     partial_rows = {}
+    node_tag = {}
+    every_piece = {}
     ends = []
     cycle = 0
     idle = 0
     while len(ends) < len(jobs):
         await FallingEdge(dut.clk_i)
         cycle += 1
+        if cycle == abort_cycle:
+            dut.abort_i.value = 1 << aborted_tag
 
         # words are written ahead of the results that read them, one word per cycle
         dut.pool_wr_en_i.value = 0
@@ -267,6 +285,8 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
                 else:
                     split = [(first, offset, data)]
                 for node, row_offset, row_data in split:
+                    node_tag[node] = int(dut.out_tag_o.value)
+                    every_piece.setdefault(node, {})[row_offset] = row_data
                     assert node not in got_rows, f"node {node} written twice"
                     row = partial_rows.setdefault(node, {})
                     assert row_offset not in row, f"node {node} offset {row_offset} written twice"
@@ -277,13 +297,21 @@ async def run_jobs(dut, jobs, seed, bubble_rate=0.2, stall_rate=0.3):
         else:
             idle += 1
             assert idle < 2000, f"no output for 2000 cycles, {index} of {len(results)} results sent"
-    assert not partial_rows, f"rows left unfinished: {sorted(partial_rows)}"
+    unfinished = sorted(node for node in partial_rows if node_tag[node] != aborted_tag)
+    assert not unfinished, f"rows left unfinished: {unfinished}"
     await ClockCycles(dut.clk_i, 4)
     assert released == expected_release, f"{released} pool words released, {expected_release} written"
 
     checked = 0
     for job, (tag, status) in zip(jobs, ends):
         assert tag == job["tag"], f"job end of tag {tag}, expected {job['tag']}"
+        if tag == aborted_tag:
+            assert status in (STATUS_OK, STATUS_ABORTED), f"aborted job {tag} ended with status {status}"
+            for node, data in expected_rows(job).items():
+                for row_offset, row_data in every_piece.get(node, {}).items():
+                    assert row_data == data[row_offset:row_offset + len(row_data)], \
+                        f"node {node} of aborted tag {tag} differs at offset {row_offset}"
+            continue
         assert status == STATUS_OK, f"job {tag} ended with status {status}"
         for node, data in expected_rows(job).items():
             assert node in got_rows, f"node {node} not written"
@@ -348,6 +376,25 @@ async def long_rows_every_partial_count(dut):
         for used in list(range(1, partials + 1)) * 2:
             stimulus.add_set(job, used, special_rate=0.05)
     await run_jobs(dut, jobs, seed=322)
+
+
+@cocotb.test()
+async def zero_rows_whole_beside_abort(dut):
+    """Zero rows longer than a piece stay whole while a job of long rows on another tag is aborted, at
+    abort times spread over that job."""
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    for abort_cycle in range(40, 400, 24):
+        stimulus = Stimulus(401 + abort_cycle)
+        rng = stimulus.rng
+        jobs = [stimulus.job(1, model.OP_SUM, 200),
+                stimulus.job(0, model.OP_WSUM, 29, in_fmt=model.IN_INT8, out_fmt=model.OUT_INT32, wfrac=5,
+                             out_stride=116, out_base=40)]
+        partials = model.row_shape(200)[3]
+        for _ in range(10):
+            stimulus.add_set(jobs[0], rng.randint(1, partials))
+            stimulus.add_zeros(jobs[1], rng.randrange(1, 3))
+        stimulus.add_set(jobs[1], rng.randrange(1, 9))
+        await run_jobs(dut, jobs, seed=402 + abort_cycle, interleave=True, abort=(1, abort_cycle), clock=False)
 
 
 async def piece_rate(dut, job, seed):
