@@ -118,8 +118,11 @@ module abx_norm_pack_out
       end else begin
         offset_q <= offset_q + piece_bytes;
       end
-      if (entry_kind_i == EntryChunk && row_start) begin
-        skip_q <= drop && !entry_row_last_i;
+      // every row start sets or clears the skip, a zero row's too. the reader
+      // can stop an aborted node after its first chunk, and then no last
+      // chunk comes to clear a skip set there.
+      if (row_start) begin
+        skip_q <= drop && entry_kind_i == EntryChunk && !entry_row_last_i;
       end else if (entry_kind_i == EntryChunk && entry_row_last_i && entry_ready_o) begin
         skip_q <= 1'b0;
       end
@@ -210,6 +213,8 @@ module abx_norm_pack_out
   `ABX_ASSERT_IMPLIES(EntryKindLegal, entry_valid_i, entry_kind_i != 2'd3)
   `ABX_ASSERT_IMPLIES(OnlyChunksCarryData, entry_valid_i && entry_kind_i != EntryChunk,
                       entry_payload_i == '0)
+  `ABX_ASSERT_NEVER(ZeroRowCut,
+                    entry_valid_i && entry_kind_i == EntryZeros && offset_q != '0 && drop)
   `ABX_ASSERT_IMPLIES(ZeroRunNotEmpty, entry_valid_i && entry_kind_i == EntryZeros,
                       entry_count_i != '0)
   `ABX_ASSERT_IMPLIES(ChunkNotEmpty, entry_valid_i && entry_kind_i == EntryChunk,
