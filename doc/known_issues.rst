@@ -9,37 +9,12 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-Both runs below lose part of the zero row of a degree-0 node in a job of one
-ring while a job of another ring is being aborted, which the specification
-forbids (Aborting a ring: jobs of other rings are not affected). The record
-then counts the row as not written. Both were found by ``make soak``, fail
-again on the current test and are not yet fixed. Replaying a few jobs of the
-batch alone changes the timing against the abort and passes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Run
-     - Failure
-   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1009``
-     - In batch 3 the abort of ring 1 is written at cycle 14,156 and cuts
-       jobs 3191 and 3193. Job 3189 on ring 0 (INT8 weighted sum to INT32,
-       29-element rows, out_stride 116, out_base at byte 40 of a line,
-       node_first 0, 53 nodes) completes with status OK and rows_written 52
-       where the model gives 53. Its first burst (0x7f00001556c0, 16 beats),
-       which starts about 670 cycles after the abort, has strobes
-       0x000000ffffffffff and 0xfffffffff0000000 in beats 1 and 2 where
-       the model has full lines, so lanes 16 to 28 of node 0 are never
-       written. The simulator fails the same way.
-   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``
-     - In batch 4 the abort of ring 0 is written at cycle 18,855 and cuts
-       jobs 1899 and 1906. Job 1904 on ring 3 (INT8 min to FP32, 76-element
-       rows, out_stride 304, line-aligned out_base, node_first 0, 127 nodes,
-       77 of degree 0) completes with status OK and rows_written 125 where
-       the model gives 127. Its first burst at 0x7f0000149100 has one beat
-       where the model has 16, the later bursts start 0x240 bytes late, and
-       nodes 0 and 1 keep only their first 64 bytes.
+No run is known to fail. The two soak runs that lost the tail of a zero row
+while a job of another ring was aborted (``make soak SOAK_BUILDS=nocache
+SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013
+SOAK_START_SEED=1``) pass since normalization clears its row skip at every
+row start, and ``zero_rows_whole_beside_abort`` of ``make test-unit_norm``
+covers the case.
 
 Rate limits
 ===========
