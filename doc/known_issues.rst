@@ -9,7 +9,8 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-No run is known to fail. The two soak runs that lost the tail of a zero row
+No run is known to fail from a fault of the design (the soak runs from a
+random start below fail in the testbench). The two soak runs that lost the tail of a zero row
 while a job of another ring was aborted (``make soak SOAK_BUILDS=nocache
 SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013
 SOAK_START_SEED=1``) pass since normalization clears its row skip at every

@@ -460,10 +460,12 @@ SOAK_START_SEED=1 gather several invocations.
        time zero from the random start (see Known Issues)
    * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1001-1010 SOAK_JOBS=1``
      - 6 of 10 seeds pass in 2,764 run-seconds. 1004, 1006 and 1007 fail at
-       time zero, and 1009 loses part of a row (see Known Issues)
+       time zero, and 1009 lost the tail of a zero row beside an abort of
+       another ring, which normalization's fix below mends
    * - ``make soak SOAK_BUILDS=default SOAK_SEEDS="1004 1006 1007 1011 1012
        1013" SOAK_START_SEED=1``
-     - 5 of 6 seeds pass. 1013 loses parts of two rows (see Known Issues)
+     - 5 of 6 seeds pass. 1013 lost the tails of two zero rows in the same
+       way
    * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1004 SOAK_START_SEED=1``
      - passes
    * - ``make soak SOAK_BUILDS=default SOAK_SIM='$(SIM_MAIN)'
@@ -472,6 +474,10 @@ SOAK_START_SEED=1 gather several invocations.
    * - ``make soak SOAK_BUILDS=nocache SOAK_SIM='$(SIM_MAIN)'
        SOAK_SEEDS=1009``
      - fails as on Verilator, with the same cycle count (29,645)
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and ``make soak
+       SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``, after
+       normalization's output stage clears its row skip at every row start
+     - both pass, in 29,857 and 29,545 cycles
 
 Formal proofs
 =============
