@@ -181,7 +181,9 @@ from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
 Each row below comes from one `make pnr-UNIT` run on the RTL of this main,
-under these constraints, and passes every criterion. Slacks are in ps.
+under these constraints, and passes every criterion. Slacks are in ps. The
+normalization row was run before normalization's row-skip fix, which moves
+one AND term of one flop (see doc/known_issues.rst).
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -214,12 +216,13 @@ unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 0x00010000) and an FP32 sum over 33
 nodes (`test_node_first_offset`) checked against the model. On the default
-build's netlist of this main (2.33 million cells) all three passed in
+build's netlist of this main before normalization's row-skip fix (2.33
+million cells) all three passed in
 1,121 s. A run of the default netlist needs about 15 GB of memory, as
 measured on an earlier main.
 
-The same three runs passed on the cache-less build's netlist of this main
-(1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
+The same three runs passed on the cache-less build's netlist of the same
+RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 
 ## Checks not run
 
