@@ -444,15 +444,12 @@ Weaknesses
      - ``top_reset_x`` on Verilator starts from random flop values, not
        unknown ones, so it checks only the idle levels out of reset.
    * - CI time
-     - A clean ``.ci/run`` of an earlier main took 42 min 30 s on 8 cores
-       against the aim of half an hour. Splitting the longest runs and
-       starting them first brings the estimate for this main to about 38
-       minutes, because two thirds of the work is top-level runs on the
-       simulator and their sum over 8 cores is near that figure. The
-       longest single run, ``top_control_slots16_part1`` (the 100,000-edge
-       hub), takes about 960 s. This main's one clean run took 67 min 26 s
-       beside synthesis and layout runs, and its time on an idle machine has
-       not been measured.
+     - A clean ``.ci/run`` of release 1.0 took 46 min 36 s on 8 cores with
+       no other work running, against the aim of half an hour. It used
+       20,583 s of processor time, more than the 14,400 s that 8 cores give
+       in half an hour, and 14,046 s of it went to the 126 runs on the
+       simulator. The longest single run, ``top_control_slots16_part1`` (the
+       100,000-edge hub), took 1,129 s.
    * - proofs of the mutation table in CI
      - A sound proof of an equivalent row takes 2.5 to about 25 minutes on a
        shared machine, so ``make ci`` runs the test of every row but takes

@@ -229,6 +229,9 @@ RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
+- normalization's layout and the two netlist runs after normalization's
+  row-skip fix, which moves one AND term of one flop;
+
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
@@ -243,7 +246,6 @@ The following were not run on this release, each for the reason given in
   model, because the specification makes them timing counts (they are
   checked through its identities);
 - the parameter ends on Verilator, which run on the simulator only;
-- a clean `.ci/run` on an idle machine (see Building and testing);
 - proofs of the reorder buffer and the cache bank beyond their bounded
   depths, and the cover search of `make formal-cover`, which was stopped
   unfinished.
@@ -295,13 +297,11 @@ packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
 with the machine.
 
-<!-- release CI time: a clean .ci/run with an empty HOME on an idle 8-core machine -->
-The time of a clean `.ci/run` of this release on an idle 8-core machine has
-not been measured. A clean `.ci/run` with an empty HOME of this main, before
-the use case 1 runs gained their SciPy check, passed (1,526 tests) in
-67 min 26 s on 8 cores, beside two synthesis runs and two layout runs that
-kept the machine at two to five times its cores. A clean run of an earlier
-main took 42 min 30 s. CI is bound by processor time, which it records for
-every step, run and build, and doc/verification.rst gives the processor time
-of its longest jobs.
+A clean `.ci/run` of release 1.0 with an empty HOME passed every step and
+1,530 tests in 46 min 36 s on an 8-core machine with no other work running,
+using 20,583 s of processor time, 14,046 s of it in the 126 runs on the
+simulator. That is over the half-hour aim (see
+[doc/known_issues.rst](doc/known_issues.rst)). CI is bound by processor time,
+which it records for every step, run and build, and doc/verification.rst
+gives the processor time of its longest jobs.
 `make synth`, `make pnr`, `make netlist` and `make model` run outside CI.
