@@ -231,7 +231,6 @@ The following were not run on this release, each for the reason given in
 
 - normalization's layout and the two netlist runs after normalization's
   row-skip fix, which moves one AND term of one flop;
-
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
