@@ -145,10 +145,11 @@ Weaknesses
      - The synthesis tool's layout estimate and its ideal-clock timing of one
        netlist differed by up to 250 ps until a 5% derate was added. Two
        runs on one RTL give the same figures, but small rewrites of the RTL
-       that keep its logic move paths by up to about 100 ps, so the default
-       build's margins of +57.1 ps with ideal clocks and +93.0 ps on the
-       estimate, and the cache-less build's +12.0 ps, may not survive an
-       unrelated change (``make synth``).
+       that keep its logic move paths by up to about 100 ps. The
+       normalization fix of one AND term moved the default build's margin
+       with ideal clocks from +57.1 to +25.6 ps (+93.0 to +96.0 ps on the
+       estimate), so these margins, and the cache-less build's +12.0 ps,
+       may not survive an unrelated change (``make synth``).
    * - reset timing exception
      - The constraints do not time asynchronous clear pins, because the reset
        net is unbuffered before placement. Layout must drop this exception

@@ -136,17 +136,20 @@ and 96.9% of branches, and all 64 cover points and covergroup bins hit
 ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
-is the synthesis tool's layout estimate with a 5% derate. Two runs of
-`make synth-default` on the RTL of this main gave the same figures, the
-first row, and `make synth-nocache` gave the second row. Both builds meet
-400 MHz in both timings, with no failing endpoint. The default build's worst
-paths with ideal clocks are the walker's pointer buffer (+57.1 ps) and the
-reduction tree's multiplier final add (+79.2 ps), and the cache-less build's
-is gather issue's port queue (+12.0 ps).
+is the synthesis tool's layout estimate with a 5% derate. The default row
+comes from one run of `make synth-default` on the RTL of this main, and
+`make synth-nocache` gave the second row. Two earlier runs of
+`make synth-default`, on the RTL before normalization's row-skip fix, gave
++93.0 ps on the estimate and +57.1 ps with ideal clocks, so runs differ by
+some tens of ps. Both builds meet 400 MHz in both timings, with no failing
+endpoint. The default build's worst paths with ideal clocks are the walker's
+hub bound and pointer buffer (+25.6 and +29.5 ps) and normalization's
+level-2 combine adder (+41.2 ps), and the cache-less build's is gather
+issue's port queue (+12.0 ps).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +93.0 ps | 2,500 ps (400 MHz) | +57.1 ps | 0 | 2,329,440 | 470,872 | 338,003 um2 | 432,829 um2 |
+| default | +96.0 ps | 2,500 ps (400 MHz) | +25.6 ps | 0 | 2,326,646 | 470,872 | 337,719 um2 | 432,545 um2 |
 | nocache | +78.0 ps | 2,500 ps (400 MHz) | +12.0 ps | 0 | 1,672,653 | 306,351 | 240,511 um2 | 291,307 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
@@ -155,18 +158,18 @@ three copies (descriptor port and two feature ports).
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,499 um2 | 163,391 | 16 fakeram7_256x256 |
-| reduction | 89,896 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,309 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,908 um2 | 26,716 | none |
-| neighbor reorder | 21,427 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| command processor | 8,025 um2 | 14,650 | none |
-| CSR walker | 6,356 um2 | 10,386 | none |
-| writeback | 6,272 um2 | 9,949 | 9 fakeregfile_64x64 |
-| gather issue | 5,587 um2 | 8,555 | none |
-| AXI read managers (3) | 5,486 um2 | 10,097 | none |
-| index streamer | 4,202 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 37 um2 | 2 | none |
+| feature cache | 96,423 um2 | 163,391 | 16 fakeram7_256x256 |
+| reduction | 89,790 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,225 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,877 um2 | 26,716 | none |
+| neighbor reorder | 21,476 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| command processor | 8,013 um2 | 14,650 | none |
+| CSR walker | 6,361 um2 | 10,386 | none |
+| writeback | 6,261 um2 | 9,949 | 9 fakeregfile_64x64 |
+| gather issue | 5,552 um2 | 8,555 | none |
+| AXI read managers (3) | 5,487 um2 | 10,097 | none |
+| index streamer | 4,210 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 44 um2 | 2 | none |
 
 ## Place and route
 
@@ -205,7 +208,8 @@ one AND term of one flop (see doc/known_issues.rst).
 The first run of the reduction core was ended by the kernel for lack of
 memory in detailed routing, beside other runs, so its row is the second run.
 The units' synthesized cells over every copy come to 2,391,501, 2.7% above
-the top's 2,329,440, within the 10% that `make pnr-cells` allows for the
+the top's 2,329,440 in the earlier synthesis runs, within the 10% that
+`make pnr-cells` allows for the
 top's optimization across unit borders.
 
 ## Netlist checks
