@@ -138,7 +138,8 @@ to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. The default row
 comes from one run of `make synth-default` on the RTL of this main, and
-`make synth-nocache` gave the second row. Two earlier runs of
+`make synth-nocache` gave the second row on the RTL before normalization's
+row-skip fix. Two earlier runs of
 `make synth-default`, on the RTL before normalization's row-skip fix, gave
 +93.0 ps on the estimate and +57.1 ps with ideal clocks, so runs differ by
 some tens of ps. Both builds meet 400 MHz in both timings, with no failing
