@@ -66,8 +66,9 @@ Checks not run
    * - Item
      - Reason and effect
    * - runs before normalization's row-skip fix
-     - Normalization's layout (``make pnr-norm_pack``) and both netlist runs
-       (``make netlist``, default and cache-less) were made on the RTL before
+     - Normalization's layout (``make pnr-norm_pack``), the cache-less
+       synthesis (``make synth-nocache``) and both netlist runs (``make
+       netlist``, default and cache-less) were made on the RTL before
        normalization's output stage cleared its row skip at every row start.
        The fix moves one AND term of one flop from its enable to its data
        input and adds no flop. They were not run again for lack of time.

@@ -234,8 +234,8 @@ RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- normalization's layout and the two netlist runs after normalization's
-  row-skip fix, which moves one AND term of one flop;
+- normalization's layout, the cache-less synthesis and the two netlist runs
+  after normalization's row-skip fix, which moves one AND term of one flop;
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
