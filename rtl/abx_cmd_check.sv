@@ -105,7 +105,7 @@ module abx_cmd_check
     bad_early[BAD_STREAM_ALIGN] = desc.rowptr_base_lo[1:0] != '0 || desc.col_base_lo[1:0] != '0
         || (desc.op == 3'(OP_WSUM) && desc.weight_base_lo[1:0] != '0);
     bad_early[BAD_WFRAC] = desc.wfrac != '0 && !(int8_job && desc.op == 3'(OP_WSUM));
-    bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0b || desc.rsvd0c
+    bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.ext || desc.rsvd0c
         || desc.rsvd5 != '0 || desc.rsvd11 != '0 || desc.rsvd15 != '0;
   end
 

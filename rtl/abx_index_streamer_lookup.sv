@@ -234,6 +234,7 @@ module abx_index_streamer_lookup
     out_push.next_pos = d_beat_q.next_pos;
     out_push.split = d_beat_q.split;
     out_push.edge_num = d_beat_q.edge_num;
+    out_push.lane_edge = '0;
     out_push.count = d_beat_q.count;
     out_push.index = lanes[StreamIndex];
     out_push.weight = lanes[StreamWeight];

@@ -52,7 +52,8 @@ package abx_pkg;
     OP_WSUM = 3'd1,
     OP_MEAN = 3'd2,
     OP_MAX  = 3'd3,
-    OP_MIN  = 3'd4
+    OP_MIN  = 3'd4,
+    OP_SAMPLE = 3'd5
   } op_e;
 
   typedef enum logic [1:0] {
@@ -101,9 +102,13 @@ package abx_pkg;
     BAD_OUT_ALIGN    = 8,
     BAD_STREAM_ALIGN = 9,
     BAD_WFRAC        = 10,
-    BAD_RESERVED     = 11
+    BAD_RESERVED     = 11,
+    BAD_FANOUT       = 12,
+    BAD_EXT_RESERVED = 13,
+    BAD_EXT_RING     = 14,
+    BAD_SAMPLE_OP    = 15
   } bad_bit_e;
-  localparam int unsigned BadBits = 12;
+  localparam int unsigned BadBits = 16;
 
   // descriptor as it sits in memory, word 0 in the low bits
   typedef struct packed {
@@ -129,7 +134,7 @@ package abx_pkg;
     logic [31:0]        node_count;
     logic [31:0]        node_first;
     logic [31:0]        int8_scale;
-    logic               rsvd0b;
+    logic               ext;
     logic               fence;
     logic               invalidate;
     logic               irq_en;
@@ -142,6 +147,26 @@ package abx_pkg;
     logic [2:0]         op;
     logic [15:0]        job_id;
   } desc_t;
+
+  // extension slot of an extended descriptor; the mark (word 0 bit 31 and op 7)
+  // is one that no descriptor of interface version 1.0 can carry
+  localparam int unsigned MaxFanout = 64;
+  localparam logic [2:0] ExtMarkOp = 3'd7;
+
+  typedef struct packed {
+    logic [383:0] rsvd4;
+    logic [31:0]  seed_hi;
+    logic [31:0]  seed_lo;
+    logic [16:0]  rsvd1b;
+    logic [6:0]   fanout;
+    logic [5:0]   rsvd1a;
+    logic         replace;
+    logic         sample;
+    logic         mark;
+    logic [11:0]  rsvd0b;
+    logic [2:0]   mark_op;
+    logic [15:0]  rsvd0a;
+  } ext_desc_t;
 
   // decoded job context, loaded at dispatch and read by tag
   typedef struct packed {
@@ -175,10 +200,20 @@ package abx_pkg;
     addr_t out_base;
     logic [15:0] out_stride;
     logic [RowBytesW-1:0] out_row_bytes;
+    logic sampled;
+    logic replace;
+    logic [6:0] fanout;
+    logic [63:0] seed;
     logic invalid;
     logic [BadBits-1:0] bad;
     logic fetch_error;
   } job_ctx_t;
+
+  // walker to gather issue at each job start: which source carries the job's beats
+  typedef struct packed {
+    job_tag_t tag;
+    logic sampled;
+  } job_src_t;
 
   // walker to index streamer: one node, segment, degree-0 run or job end
   typedef enum logic [1:0] {
@@ -195,12 +230,14 @@ package abx_pkg;
     logic weighted;
   } stream_open_t;
 
+  // degree is d' for a node of a sampled job, and graph_degree its degree d in the graph
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
     slot_t slot;
     node_t node;
     logic [31:0] degree;
+    logic [31:0] graph_degree;
     edge_idx_t edge_base;
     logic [31:0] seg_edges;
     logic [31:0] seg_pos;
@@ -222,8 +259,9 @@ package abx_pkg;
     err_e err;
   } slot_info_t;
 
-  // index streamer to gather issue: up to four consecutive edges of one job,
-  // lanes below split in slot and from split on in next_slot
+  // index streamer or sampler to gather issue: up to four edges of one job,
+  // lanes below split in slot and from split on in next_slot; lane_edge holds
+  // each lane's absolute edge number on beats of sampled jobs and is 0 otherwise
   localparam int unsigned EdgesPerBeat = 4;
 
   typedef struct packed {
@@ -235,6 +273,7 @@ package abx_pkg;
     logic [31:0] next_pos;
     logic [2:0] split;
     edge_idx_t edge_num;
+    edge_idx_t [EdgesPerBeat-1:0] lane_edge;
     logic [2:0] count;
     logic [EdgesPerBeat-1:0][31:0] index;
     logic [EdgesPerBeat-1:0][31:0] weight;
@@ -382,11 +421,12 @@ package abx_pkg;
   } cpl_done_t;
 
   // descriptor-port clients
-  localparam int unsigned DescClients = 4;
+  localparam int unsigned DescClients = 5;
   localparam int unsigned ClientDesc = 0;
   localparam int unsigned ClientRowptr = 1;
   localparam int unsigned ClientIndex = 2;
   localparam int unsigned ClientWeight = 3;
+  localparam int unsigned ClientPick = 4;
   localparam int unsigned DescDestW = 8;
 
   typedef struct packed {
@@ -427,6 +467,12 @@ package abx_pkg;
     logic [1:0] pf_mf;
     logic [1:0] pf_mp;
     logic [1:0] pf_m;
+    logic [1:0] pick;
+    logic [1:0] pick_replace;
+    logic [2:0] pick_lookup;
+    logic [2:0] pick_hit;
+    logic [2:0] pick_miss;
+    logic [2:0] pick_merge;
   } events_t;
 
   // register map, byte offsets
@@ -485,9 +531,15 @@ package abx_pkg;
     CNT_PF_MD        = 20,
     CNT_PF_MF        = 21,
     CNT_PF_MP        = 22,
-    CNT_PF_M         = 23
+    CNT_PF_M         = 23,
+    CNT_PICKS        = 24,
+    CNT_PICK_REPLACE = 25,
+    CNT_PICK_LOOKUP  = 26,
+    CNT_PICK_HIT     = 27,
+    CNT_PICK_MISS    = 28,
+    CNT_PICK_MERGE   = 29
   } counter_e;
-  localparam int unsigned NumCounters = 24;
+  localparam int unsigned NumCounters = 30;
   localparam int unsigned CounterIdxW = 5;
 
   // interrupt status bits

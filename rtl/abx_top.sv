@@ -411,8 +411,12 @@ module abx_top
       .rst_ni         (rst_n),
       .req_valid_i    (desc_req_valid),
       .req_ready_o    (desc_req_ready),
-      .req_addr_i     ({desc_req[3].addr, desc_req[2].addr, desc_req[1].addr, desc_req[0].addr}),
-      .req_dest_i     ({desc_req[3].dest, desc_req[2].dest, desc_req[1].dest, desc_req[0].dest}),
+      .req_addr_i     ({
+        desc_req[4].addr, desc_req[3].addr, desc_req[2].addr, desc_req[1].addr, desc_req[0].addr
+      }),
+      .req_dest_i     ({
+        desc_req[4].dest, desc_req[3].dest, desc_req[2].dest, desc_req[1].dest, desc_req[0].dest
+      }),
       .rsp_valid_o    (desc_rsp_any),
       .rsp_client_o   (desc_rsp_client),
       .rsp_dest_o     (desc_rsp.dest),
@@ -439,6 +443,9 @@ module abx_top
       .m_axi_rvalid_i (m_axi_desc_rvalid_i),
       .m_axi_rready_o (m_axi_desc_rready_o)
   );
+
+  assign desc_req_valid[ClientPick] = 1'b0;
+  assign desc_req[ClientPick] = '0;
 
   always_comb begin
     desc_rsp_valid = '0;
