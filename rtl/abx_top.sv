@@ -157,16 +157,25 @@ module abx_top
   logic item_valid;
   logic item_ready;
   slot_item_t item;
+  logic smp_item_valid;
+  logic smp_item_ready;
+  slot_item_t smp_item;
+  logic src_valid;
+  logic src_ready;
+  job_src_t src;
   logic slot_info_valid;
   slot_t slot_info_slot;
   slot_info_t slot_info;
   logic [RetireWidth-1:0] slot_free_valid;
   slot_t [RetireWidth-1:0] slot_free;
 
-  // index streamer to gather issue
+  // index streamer and sampler to gather issue
   logic edge_valid;
   logic edge_ready;
   edge_beat_t edge_beat;
+  logic smp_valid;
+  logic smp_ready;
+  edge_beat_t smp_beat;
 
   // gather issue to reorder and ports
   logic [EdgesPerBeat-1:0] alloc_valid;
@@ -255,6 +264,7 @@ module abx_top
   events_t ev_cmd;
   events_t ev_walker;
   events_t ev_streamer;
+  events_t ev_sampler;
   events_t ev_gather;
   events_t ev_cache;
   events_t ev_reduce;
@@ -335,6 +345,12 @@ module abx_top
       .item_valid_o     (item_valid),
       .item_ready_i     (item_ready),
       .item_o           (item),
+      .smp_item_valid_o (smp_item_valid),
+      .smp_item_ready_i (smp_item_ready),
+      .smp_item_o       (smp_item),
+      .src_valid_o      (src_valid),
+      .src_ready_i      (src_ready),
+      .src_o            (src),
       .slot_info_valid_o(slot_info_valid),
       .slot_info_slot_o (slot_info_slot),
       .slot_info_o      (slot_info),
@@ -369,6 +385,25 @@ module abx_top
       .events_o      (ev_streamer)
   );
 
+  abx_sampler u_sampler (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .job_ctx_i     (job_ctx),
+      .job_abort_i   (job_abort),
+      .item_valid_i  (smp_item_valid),
+      .item_ready_o  (smp_item_ready),
+      .item_i        (smp_item),
+      .pk_req_valid_o(desc_req_valid[ClientPick]),
+      .pk_req_ready_i(desc_req_ready[ClientPick]),
+      .pk_req_o      (desc_req[ClientPick]),
+      .pk_rsp_valid_i(desc_rsp_valid[ClientPick]),
+      .rsp_i         (desc_rsp),
+      .edge_valid_o  (smp_valid),
+      .edge_ready_i  (smp_ready),
+      .edge_o        (smp_beat),
+      .events_o      (ev_sampler)
+  );
+
   abx_gather_issue #(
       .FeatPorts (FEAT_PORTS),
       .RobEntries(RobEntries),
@@ -381,6 +416,12 @@ module abx_top
       .edge_valid_i      (edge_valid),
       .edge_ready_o      (edge_ready),
       .edge_i            (edge_beat),
+      .smp_valid_i       (smp_valid),
+      .smp_ready_o       (smp_ready),
+      .smp_i             (smp_beat),
+      .src_valid_i       (src_valid),
+      .src_ready_o       (src_ready),
+      .src_i             (src),
       .alloc_valid_o     (alloc_valid),
       .alloc_meta_o      (alloc_meta),
       .retired_count_i   (retired_count),
@@ -398,7 +439,15 @@ module abx_top
       .events_o          (ev_gather)
   );
 
-  // descriptor port: descriptors, row pointers, column indices, weights
+  // descriptor port: descriptors, row pointers, column indices, weights, pick lines
+  addr_t [DescClients-1:0] desc_req_addr;
+  logic [DescClients-1:0][DescDestW-1:0] desc_req_dest;
+
+  for (genvar c = 0; c < DescClients; c++) begin : g_desc_client
+    assign desc_req_addr[c] = desc_req[c].addr;
+    assign desc_req_dest[c] = desc_req[c].dest;
+  end
+
   abx_axi_rd_mgr #(
       .DataW      (DescDataW),
       .IdW        (DescIdW),
@@ -411,12 +460,8 @@ module abx_top
       .rst_ni         (rst_n),
       .req_valid_i    (desc_req_valid),
       .req_ready_o    (desc_req_ready),
-      .req_addr_i     ({
-        desc_req[4].addr, desc_req[3].addr, desc_req[2].addr, desc_req[1].addr, desc_req[0].addr
-      }),
-      .req_dest_i     ({
-        desc_req[4].dest, desc_req[3].dest, desc_req[2].dest, desc_req[1].dest, desc_req[0].dest
-      }),
+      .req_addr_i     (desc_req_addr),
+      .req_dest_i     (desc_req_dest),
       .rsp_valid_o    (desc_rsp_any),
       .rsp_client_o   (desc_rsp_client),
       .rsp_dest_o     (desc_rsp.dest),
@@ -443,9 +488,6 @@ module abx_top
       .m_axi_rvalid_i (m_axi_desc_rvalid_i),
       .m_axi_rready_o (m_axi_desc_rready_o)
   );
-
-  assign desc_req_valid[ClientPick] = 1'b0;
-  assign desc_req[ClientPick] = '0;
 
   always_comb begin
     desc_rsp_valid = '0;
@@ -696,7 +738,8 @@ module abx_top
   // every unit drives its own fields, except the bypass count, which the cache's
   // non-allocating reads share with the top
   always_comb begin
-    events = ev_cmd | ev_walker | ev_streamer | ev_gather | ev_cache | ev_reduce | ev_writeback;
+    events = ev_cmd | ev_walker | ev_streamer | ev_sampler | ev_gather | ev_cache | ev_reduce
+        | ev_writeback;
     events.feat_beat0 = ev_ports.feat_beat0;
     events.feat_beat1 = ev_ports.feat_beat1;
     events.cache_bypass = ev_cache.cache_bypass + ev_ports.cache_bypass;
