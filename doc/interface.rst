@@ -11,6 +11,12 @@ result and writes one output row. When a job has finished, a 64-byte
 completion record is written to a completion ring and an interrupt can be
 raised.
 
+A job can instead aggregate every node over a sample of at most K of its
+edges, which the engine draws from a seeded counter-based generator (see
+Neighbor sampling). This document specifies interface version 1.1, which
+adds neighbor sampling to version 1.0. Sampling is requested in a descriptor
+extension, and a descriptor without one behaves as in version 1.0.
+
 The block has one AXI4-Lite register port, one 256-bit AXI4 read manager for
 descriptors, row pointers, column indices and edge weights, two 512-bit AXI4
 read managers for feature lines, one 512-bit AXI4 write manager for output
@@ -432,13 +438,16 @@ is written only after every read of the job has returned.
 Descriptor port
 ---------------
 
-The descriptor port carries four kinds of read, each of one 64-byte line as
+The descriptor port carries five kinds of read, each of one 64-byte line as
 two 32-byte beats (ARLEN 1, ARSIZE 5):
 
-- descriptors, at RING_BASE + 64 * index;
+- descriptors and descriptor extensions, at RING_BASE + 64 * index;
 - row-pointer lines, holding ``rowptr[n]`` at rowptr_base + 4n;
-- column-index lines, holding ``col[e]`` at col_base + 4e;
-- weight lines, holding ``weight[e]`` at weight_base + 4e (weighted sum only).
+- column-index lines of unsampled jobs, holding ``col[e]`` at col_base + 4e;
+- weight lines of unsampled jobs, holding ``weight[e]`` at weight_base + 4e
+  (weighted sum only);
+- pick lines, the column-index and weight lines of sampled jobs, read for
+  the picks of their nodes (see Neighbor sampling).
 
 Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63. At most
 64 reads are outstanding. Because whole lines are read, the block may read up
@@ -446,19 +455,31 @@ to 60 bytes before the start or after the end of an array, within the line
 that holds the array's first or last element. Memory must answer such reads.
 
 For a job that completes with status OK, the descriptor port carries exactly
-one read of its descriptor, one read of each line holding any of
+one read of each ring slot of its descriptor (two for an extended
+descriptor), one read of each line holding any of
 ``rowptr[node_first]`` to ``rowptr[node_first + node_count]``, one read of
 each line holding any ``col[e]`` of the job's edges and, for a weighted sum,
 one read of each line holding any ``weight[e]``. Lines of two jobs are never
 shared, so a line used by two jobs is read once for each. The line holding
 the final pointer ``rowptr[node_first + node_count]`` is read before any
 other row-pointer line of the job. A job with node_count 0 reads nothing but
-its descriptor.
+its ring slots.
+
+A sampled job that completes with status OK reads its two slots and its
+row-pointer lines by the same rule. Its index and weight lines are pick
+lines. Every line holding ``col[b + p_i]`` of a pick, and for a weighted sum
+every line holding ``weight[b + p_i]``, is read at least once, and no other
+index or weight line is read. A pick line can be read more than once in a
+job, and how often depends on timing. The number of pick-line reads equals
+the growth of PICK_MISS (see Pick accounting).
 
 The index streamer reads column-index and weight lines in increasing address
 order within each stream, ahead of use (see Index stream accounting). The next job's index
 and weight streams may allocate buffer lines, and so issue reads, only after
 the read of the current job's last line in the same stream has been issued.
+The streams of a sampled job are empty. Pick lines are read as the picks
+need them, in no particular address order, and the pick-line reads of one
+job can be interleaved with reads of other jobs.
 
 Feature ports
 -------------
@@ -624,7 +645,7 @@ A descriptor is 64 bytes (16 words) on a 64-byte boundary.
    * - 0
      - 18:16
      - op
-     - 0 sum, 1 weighted sum, 2 mean, 3 max, 4 min
+     - 0 sum, 1 weighted sum, 2 mean, 3 max, 4 min, 5 to 7 reserved
    * - 0
      - 21:20
      - in_fmt
@@ -654,7 +675,11 @@ A descriptor is 64 bytes (16 words) on a 64-byte boundary.
      - fence
      - wait for every earlier job of the ring to complete
    * - 0
-     - 19, 23:22, 31
+     - 31
+     - ext
+     - an extension follows in the next ring slot
+   * - 0
+     - 19, 23:22
      - reserved
      - must be 0
    * - 1
@@ -734,11 +759,82 @@ size ``out_elem`` is 4 for FP32 and INT32 and 2 for BF16, and
 ``rowptr[n] <= e < rowptr[n+1]``, its degree is ``d = rowptr[n+1] -
 rowptr[n]``, and edge ``e`` names feature row ``col[e]``.
 
+Op 5 is reserved for a SAMPLE job, which would write the picks of every node
+instead of aggregating. It is not built in this version and fails BAD_OP
+like ops 6 and 7.
+
+Descriptor extension
+~~~~~~~~~~~~~~~~~~~~
+
+A descriptor with ext = 1 is an extended descriptor. It takes two
+consecutive ring slots, the descriptor itself at ring index h and a 64-byte
+extension at index ``(h + 1) mod 2^RING_SIZE``, so the extension of a
+descriptor in the last slot of a ring sits in slot 0. The descriptor's fields
+keep their meaning, and the extension adds the sampling fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 16 64
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31
+     - mark
+     - must be 1
+   * - 0
+     - 18:16
+     - mark_op
+     - must be 7
+   * - 0
+     - 30:19, 15:0
+     - reserved
+     - must be 0
+   * - 1
+     - 0
+     - sample
+     - aggregate over a sample of each node's edges
+   * - 1
+     - 1
+     - replace
+     - pick with replacement
+   * - 1
+     - 14:8
+     - fanout
+     - K, picks per node, 1 to 64
+   * - 1
+     - 7:2, 31:15
+     - reserved
+     - must be 0
+   * - 2
+     - 31:0
+     - seed_lo
+     - seed bits 31:0
+   * - 3
+     - 31:0
+     - seed_hi
+     - seed bits 63:32
+   * - 4 to 15
+     - 31:0
+     - reserved
+     - must be 0
+
+Word 0 of an extension is therefore the mark 0x80070000. A version 1.0
+descriptor with bit 31 set and op 7 could never be valid, so no descriptor
+of that version can carry the mark. With sample = 0 the job is an ordinary
+unsampled job, and replace, fanout and seed are ignored, but the reserved
+bits of the extension are still checked. A job is sampled when ext = 1,
+sample = 1 and the descriptor passes its check. How extended descriptors
+are posted, fetched and consumed is given in Extended descriptors.
+
 Descriptor check
 ~~~~~~~~~~~~~~~~
 
-Every fetched descriptor is checked. Each failing condition sets one bit of
-a 12-bit mask. Conditions are evaluated on the field values as they are.
+Every fetched descriptor is checked, together with its extension when ext
+is 1. Each failing condition sets one bit of a 16-bit mask. Conditions are
+evaluated on the field values as they are.
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +848,7 @@ a 12-bit mask. Conditions are evaluated on the field values as they are.
      - R is 0 or above 1,024
    * - 1
      - BAD_OP
-     - op is above 4
+     - op is above 4 (op 5 included)
    * - 2
      - BAD_IN_FMT
      - in_fmt is 3
@@ -788,12 +884,30 @@ a 12-bit mask. Conditions are evaluated on the field values as they are.
      - wfrac is not 0 and not (in_fmt is INT8 and op is weighted sum)
    * - 11
      - BAD_RESERVED
-     - any reserved bit is 1
+     - any reserved bit of the descriptor is 1
+   * - 12
+     - BAD_FANOUT
+     - ext is 1, sample is 1 and fanout is 0 or above 64
+   * - 13
+     - BAD_EXT_RESERVED
+     - ext is 1 and word 0 of the extension is not the mark 0x80070000, or a
+       reserved bit of its words 1 and 4 to 15 is 1
+   * - 14
+     - BAD_EXT_RING
+     - ext is 1 and RING_SIZE is 1 (a ring of two entries)
+   * - 15
+     - BAD_SAMPLE_OP
+     - never set in this version (reserved for op 5)
+
+Bits 12 to 14 are evaluated only when ext is 1. In a ring of two entries a
+pair can never be posted, so the extension is not read, bits 12 and 13 are
+not evaluated, and the job takes one slot (see Extended descriptors).
 
 A descriptor with any bit set is an INVALID job. It is dispatched in order
-like any other job, reads nothing beyond its descriptor, ignores its fence
+like any other job, reads nothing beyond its ring slots, ignores its fence
 and invalidate flags, and writes only its completion record, with status
-INVALID, error code ERR_DESC_CHECK and the mask in word 5.
+INVALID, error code ERR_DESC_CHECK and the mask in word 5. A failing
+extension makes the job INVALID in the same way, with the whole mask.
 
 The feature table therefore starts on a 64-byte boundary and is a whole
 number of lines long, so a line read inside it never leaves it. The check
@@ -851,7 +965,7 @@ not listed are 0.
      - output rows of the job every byte of which was written with an OKAY
        response
    * - 5
-     - 11:0
+     - 15:0
      - bad_mask
      - descriptor check mask, nonzero only for INVALID
 
@@ -883,7 +997,8 @@ Register map
      - VERSION
      - RO
      - 0x00010000
-     - interface version 1.0 (major in bits 31:16, minor in bits 15:0)
+     - interface version 1.0 in this build (major in bits 31:16, minor in
+       bits 15:0)
    * - 0x008
      - CTRL
      - fields
@@ -1005,9 +1120,13 @@ Register map
      - 0
      - latched high word
 
-Rings are numbered r = 0 to 3 and counters i = 0 to 23. Bits not listed read
+Rings are numbered r = 0 to 3 and counters i = 0 to 29. Bits not listed read
 0. RW fields of registers not otherwise described read back what was last
 written.
+
+VERSION reads 0x00010000 in this build, although the block accepts the
+descriptor extension and samples as interface version 1.1 specifies.
+Software cannot tell from VERSION whether sampling is present.
 
 CTRL
 ~~~~
@@ -1213,14 +1332,20 @@ Rings and dispatch
 Descriptor rings
 ----------------
 
-Ring r holds 2^RING_SIZE(r) descriptors at RING_BASE(r) + 64 * index. It has
-work when RING_HEAD != RING_TAIL. Software writes descriptors into memory,
-makes them visible, then writes RING_TAIL. A ring is full at 2^RING_SIZE - 1
-descriptors, and software must not move RING_TAIL past RING_HEAD.
+Ring r holds 2^RING_SIZE(r) slots of 64 bytes at RING_BASE(r) + 64 * index.
+A slot holds a descriptor or the extension of the extended descriptor in the
+slot before it, and RING_HEAD and RING_TAIL count slots. A ring has work when
+RING_HEAD != RING_TAIL. Software writes descriptors into memory, makes them
+visible, then writes RING_TAIL. A ring is full at 2^RING_SIZE - 1 slots, and
+software must not move RING_TAIL past RING_HEAD.
 
 A ring is eligible when it is enabled, its RING_SIZE is 1 to 16, it has work,
 its descriptor at RING_HEAD has arrived in the block (see Descriptor
-read-ahead), and it has no descriptor held for a fence. Dispatch takes place only while all of
+read-ahead), and it has no descriptor held for a fence. When that descriptor
+has ext = 1 and RING_SIZE is 2 or more, the ring is eligible only once both
+slots of the pair are posted, ``(RING_TAIL - RING_HEAD) mod 2^RING_SIZE`` being
+at least 2, and the extension has arrived too. A partly posted pair
+therefore never holds back a ring of lower priority. Dispatch takes place only while all of
 these hold:
 
 - CPL_SIZE is 1 to 16 and CPL_ERR.valid is 0;
@@ -1243,17 +1368,17 @@ ring is in flight. Its ring is not eligible meanwhile, and other rings are
 selected. When the wait is over, a held descriptor with invalidate set starts
 a cache invalidate, which must complete before it is dispatched, and a held
 descriptor with only fence set is dispatched. All other descriptors are
-dispatched at once. A descriptor is read once, unless its ring is disabled
+dispatched at once. A slot is read once, unless its ring is disabled
 or aborted before it is dispatched (see Descriptor read-ahead).
 
 Descriptor read-ahead
 ---------------------
 
 Descriptors are read before their ring is selected. For every enabled ring
-with a valid RING_SIZE, the command processor reads the ring's descriptors in
-ring order from RING_HEAD towards RING_TAIL, up to four ahead of dispatch.
-Priority is decided only among the rings whose descriptor at RING_HEAD has
-arrived. A higher-priority ring whose read is still in flight is therefore
+with a valid RING_SIZE, the command processor reads the ring's slots in
+ring order from RING_HEAD towards RING_TAIL, up to four slots ahead of
+dispatch, an extension taking one of the four. Priority is decided only
+among the rings whose descriptor at RING_HEAD has arrived. A higher-priority ring whose read is still in flight is therefore
 passed over, and a lower-priority ring whose descriptor is present is
 dispatched in its place. A ring whose descriptor at RING_HEAD has arrived
 always wins over every ring of lower priority. Clearing RING_CTRL.enable or
@@ -1261,7 +1386,7 @@ aborting the ring discards the descriptors it has read ahead, and they are
 read again once the ring is enabled.
 
 Dispatch reserves the next completion slot, loads the job and advances
-RING_HEAD by one. Jobs receive completion slots and write their records in
+RING_HEAD by one, or by two for a pair. Jobs receive completion slots and write their records in
 dispatch order. Up to four jobs are in flight at once, from any rings, and
 they flow through the engine in dispatch order.
 
@@ -1321,13 +1446,243 @@ When a descriptor read returns an error, the job is dispatched as a fetch
 error job. It reads and writes nothing further and its record has job_id 0,
 the ring and ring_index of the descriptor, status ERROR and code
 ERR_DESC_FETCH. RING_HEAD advances past the descriptor and the ring continues
-with the next one.
+with the next one. The cases of an extended descriptor follow.
+
+Extended descriptors
+--------------------
+
+An extended descriptor and its extension are dispatched as one job. Its
+completion record carries the ring index h of the descriptor, and RING_HEAD
+advances by two, from the last slot of the ring to slot 1 when the pair
+wraps. The check covers both slots (see Descriptor check), and a fence or
+invalidate flag holds the pair as one.
+
+A slot at RING_HEAD whose word 0 has bit 31 set and bits 18:16 equal to 7
+carries an extension mark. It is taken for the extension of a pair whose
+descriptor could not be read, and it is consumed silently. RING_HEAD
+advances by one, and no job, completion slot or record is used for it. The
+other bits of its word 0 are not looked at, and no second slot needs to be
+posted. When this happens relative to dispatches of other rings is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Case at ring index h
+     - Completion records
+     - RING_HEAD advances by
+   * - descriptor with ext = 1 and its extension read without error
+     - one, of the job (INVALID when the check fails)
+     - 2
+   * - ext = 1 in a ring of two entries
+     - one INVALID record with BAD_EXT_RING, ring_index h
+     - 1
+   * - SLVERR or DECERR on the descriptor's slot
+     - one ERROR record, ERR_DESC_FETCH, ring_index h
+     - 1, and the extension's slot is then consumed silently as a marked
+       slot
+   * - descriptor read with ext = 1, SLVERR or DECERR on the extension
+     - one ERROR record, ERR_DESC_FETCH, ring_index h
+     - 2
+   * - SLVERR or DECERR on both slots
+     - two ERROR records, ERR_DESC_FETCH, ring_index h and h + 1
+     - 1 and 1
+   * - marked slot
+     - none
+     - 1
+
+Every ERR_DESC_FETCH record has job_id 0, also when the descriptor's own slot
+was read, and a pair that fails its fetch is not checked. A failed pair
+therefore gives exactly one record unless both of its reads fail, because
+the block cannot tell that a slot whose read failed held an extension.
+
+In a ring of two entries (RING_SIZE 1) the ring is full with one slot
+posted. A descriptor with ext = 1 makes that ring eligible alone and fails
+BAD_EXT_RING. Its extension is not read. If software posts the extension
+later, it reaches RING_HEAD as a marked slot and is consumed silently.
 
 Interrupt
 ---------
 
 ``irq_o`` is the OR of IRQ_STATUS & IRQ_ENABLE, registered. Software clears
 the causes it has handled by writing 1 to them.
+
+
+Neighbor sampling
+=================
+
+A sampled job aggregates every node over a sample of at most K of its edges
+instead of all of them. The sample of node n is a function of the seed, n,
+the node's degree d, K and replace alone. It does not depend on timing, the
+build parameters, the split threshold, the cache, other jobs or an abort, so
+software can reproduce any sample.
+
+Picks
+-----
+
+For node n with edge base ``b = rowptr[n]`` and degree d, a sampled job
+takes the picks p_0 to p_{d'-1}, positions relative to b, in this order (pick
+order):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Case
+     - d'
+     - Picks
+   * - d = 0
+     - 0
+     - none
+   * - replace = 0, d <= K
+     - d
+     - ``p_i = i``, with no generator output used
+   * - replace = 0, d > K
+     - K
+     - for i = 0 to K - 1, with ``j = d - K + i`` and the candidate
+       ``t = floor(u_i * (j + 1) / 2^32)``, ``p_i = j`` if t is among
+       p_0 to p_{i-1}, and ``p_i = t`` otherwise
+   * - replace = 1, d >= 1
+     - K
+     - ``p_i = floor(u_i * d / 2^32)``
+
+The third case is Floyd's algorithm, and a pick that takes j because its
+candidate was already picked is a Floyd replacement. Without replacement the
+picks are distinct. With replacement a position can be picked more than once. Every pick uses its
+own u_i, whether it is replaced or not.
+
+The map ``floor(u * m / 2^32)``, with m = j + 1 or d, gives each of the m
+results to ``floor(2^32 / m)`` or ``ceil(2^32 / m)`` of the 2^32 values of u.
+Each result's probability therefore differs from 1/m by less than 2^-32.
+This bias is part of the rule.
+
+Generator
+---------
+
+u_i is a 32-bit word of Threefry-2x32 with 20 rounds. Block c of node n has
+the key ``(k0, k1) = (seed bits 31:0, seed bits 63:32)`` and the counter
+``(c0, c1) = (c, n)``. Word 0 of block c is ``u_{2c}`` and word 1 is
+``u_{2c+1}``, so one block gives two picks and a node uses the blocks
+``c = floor(i / 2)`` of its picks. All arithmetic is modulo 2^32.
+
+.. code-block:: python
+
+   ROTATION = (13, 15, 26, 6, 17, 29, 16, 24)
+   PARITY = 0x1BD11BDA
+   MASK = 0xFFFFFFFF
+
+   def rotl32(x, r):
+       return ((x << r) | (x >> (32 - r))) & MASK
+
+   def threefry2x32_20(k0, k1, c0, c1):
+       ks = (k0, k1, PARITY ^ k0 ^ k1)
+       x0 = (c0 + ks[0]) & MASK
+       x1 = (c1 + ks[1]) & MASK
+       for r in range(20):
+           x0 = (x0 + x1) & MASK
+           x1 = rotl32(x1, ROTATION[r % 8]) ^ x0
+           if r % 4 == 3:            # key injection s = 1 to 5
+               s = (r + 1) // 4
+               x0 = (x0 + ks[s % 3]) & MASK
+               x1 = (x1 + ks[(s + 1) % 3] + s) & MASK
+       return x0, x1                 # word 0, word 1
+
+   def u(seed, n, i):
+       return threefry2x32_20(seed & MASK, seed >> 32, i // 2, n)[i % 2]
+
+The independent reference is the ThreeFry generator of the randomgen
+package. ``ThreeFry(key=seed, counter=((n << 32) | c) - 1, number=2,
+width=32).random_raw(2)`` returns words 0 and 1 of block c of node n, the
+counter being taken modulo 2^64, because randomgen steps its counter before
+each block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 22 22
+
+   * - Seed
+     - n
+     - c
+     - Word 0
+     - Word 1
+   * - 0
+     - 0
+     - 0
+     - 0x6B200159
+     - 0x99BA4EFE
+   * - 0x2222222211111111
+     - 7
+     - 6
+     - 0x36E7F0AB
+     - 0x20BA3A0B
+
+The picks below use the seed 0x2222222211111111.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 6 10 44 28
+
+   * - n
+     - d
+     - K
+     - replace
+     - u_0 to u_{K-1}
+     - Picks
+   * - 7
+     - 100
+     - 5
+     - 0
+     - 0x0FA93B1D, 0x2FB72A85, 0x91CDEC88, 0xF80876B1, 0x1089B681
+     - 5, 18, 55, 95, 6
+   * - 7
+     - 100
+     - 5
+     - 1
+     - as above
+     - 6, 18, 56, 96, 6
+   * - 7
+     - 3
+     - 5
+     - 0
+     - not used
+     - 0, 1, 2
+   * - 7
+     - 3
+     - 5
+     - 1
+     - as above
+     - 0, 0, 1, 2, 0
+   * - 0
+     - 8
+     - 6
+     - 0
+     - 0xF242819B, 0x0E6E85FA, 0x9E8BC6E4, 0x81DA2CD3, 0x18844DAE,
+       0xD8DED571
+     - 2, 0, 3, 5, 6, 7, the last three being Floyd replacements
+
+Sampled nodes
+-------------
+
+d' is the number of picks of a node, and for an unsampled job d' = d.
+After the picks are formed, a node of a sampled job behaves as a node of
+degree d' whose edges are its picks, numbered j = 0 to d' - 1 in pick order.
+Edge j is the edge ``b + p_j``, with the column index ``col[b + p_j]`` and,
+for a weighted sum, the weight ``weight[b + p_j]``. Accordingly:
+
+- the summation order takes the node's edges in pick order (see Summation
+  order);
+- mean divides by d' (see Normalization);
+- a node with d' = 0, which is a node with d = 0, writes the zero row, and
+  runs of such nodes are runs of degree-0 nodes as before;
+- a position picked twice with replacement contributes twice;
+- d' is at most 64 and the split threshold at least 64, so a sampled node is
+  never split;
+- an error names the edge ``b + p_i`` of the first failing pick (see Read and
+  index errors).
+
+The row-pointer checks use the degree d in the graph as for any job. Every
+other field of a sampled job has its usual meaning, and every op, format and
+flag of the descriptor can be sampled.
 
 
 Aggregation
@@ -1344,7 +1699,8 @@ Elements are read from the feature rows and converted to lanes as follows:
 - every FP32 lane holding a NaN becomes the canonical NaN 0x7FC00000.
 
 For a weighted sum with FP32 or BF16 features, each lane of edge j is
-multiplied by the edge's FP32 weight ``w_j`` (a NaN weight counts as a NaN)
+multiplied by the edge's FP32 weight ``w_j`` (a NaN weight counts as a NaN,
+and for a sampled job ``w_j = weight[b + p_j]``)
 with one binary32 rounding. For a weighted sum with INT8 features, each
 weight is first converted once to a signed 16-bit fixed-point value
 ``w16_j = sat16(rne(w_j * 2^wfrac))``, where rne rounds to the nearest
@@ -1361,7 +1717,8 @@ associative and commutative under the rules of Arithmetic, so for INT8
 features and for max and min any order gives the same bits.
 
 The edges of a node are numbered j = 0 to d - 1 in CSR order across all its
-segments. The chunk count is ``C = ceil(R / 64)``. A row of R at most 32 is a
+segments. For a node of a sampled job they are its picks, numbered j = 0 to
+d' - 1 in pick order, and d' takes the place of d below. The chunk count is ``C = ceil(R / 64)``. A row of R at most 32 is a
 short row, with a row slot of S = 8, 16 or 32 lanes (the smallest of these
 that holds R) and ``k = 64 / S`` rows per group. Every other row is a long
 row, cut into C chunks of 64 elements, the last one holding
@@ -1437,7 +1794,8 @@ Normalization
 -------------
 
 Let ``A`` be the node result, an FP32 value for FP32 and BF16 features or an
-INT32 value for INT8 features. For d of at least 1 the exact value ``V`` of
+INT32 value for INT8 features. The degree here is d', which is d for an
+unsampled job. For d' of at least 1 the exact value ``V`` of
 each lane is:
 
 .. list-table::
@@ -1464,8 +1822,8 @@ each lane is:
      - A * int8_scale * M * 2^-(31+L)
 
 The degree reciprocal is an exact integer function of the degree:
-``L = floor(log2(d))`` and ``M = floor(2^(31+L) / d)``, so M lies in
-[2^30, 2^31] and equals 2^31 when d is a power of two. Products are exact
+``L = floor(log2(d'))`` and ``M = floor(2^(31+L) / d')``, so M lies in
+[2^30, 2^31] and equals 2^31 when d' is a power of two. Products are exact
 (A and M as integers or binary32 values, int8_scale as a binary32 value).
 A NaN in A or int8_scale gives a NaN, Inf times 0 gives a NaN, and a zero
 keeps the sign that exact multiplication gives it.
@@ -1508,8 +1866,8 @@ Output formats allowed for each input format:
      - mean
      - FP32, BF16
 
-A node of degree 0 writes a zero row (every element +0 or integer 0) for
-every op and format, with or without ReLU.
+A node of degree 0 (d' = 0) writes a zero row (every element +0 or
+integer 0) for every op and format, with or without ReLU.
 
 A node's row is normalized and written only after every feature read of the
 node has returned and been retired without error. A node that fails writes
@@ -1596,6 +1954,14 @@ with that edge in err_edge. If both the index and the weight line of that
 edge failed, the code is ERR_INDEX_READ. Row-pointer errors report err_edge
 0.
 
+For a sampled job the edges of a node are its picks, and an index or weight
+line has failed for a pick when the read that its lookup used returned an
+error. Within the failing node the error of the first failing pick in pick
+order is reported, with ``b + p_i`` in err_edge, for range and read errors
+alike. This need not be the lowest failing edge number. With
+``p_0 = 57`` and ``p_1 = 12`` both naming rows not below feat_rows, err_edge is
+``b + 57``. If both lines of that pick failed, the code is ERR_INDEX_READ.
+
 Every node before the failing node is written in full. The failing node and
 every later node of the job write nothing. The job may still issue reads for
 later edges, and every read returns and is consumed. The record has status
@@ -1629,8 +1995,8 @@ Aborting a ring
 Writing 1 to ABORT bit r takes effect in the cycle after the write. It clears
 RING_CTRL(r).enable, so the ring dispatches nothing more, and it aborts every
 job of ring r in flight. A descriptor of ring r that is being fetched or is
-held for a fence is not dispatched, and RING_HEAD(r) does not move for it.
-RING_HEAD and RING_TAIL are otherwise unchanged, so the descriptors left in
+held for a fence is not dispatched, and RING_HEAD(r) does not move for it,
+nor for its extension. RING_HEAD and RING_TAIL are otherwise unchanged, so the descriptors left in
 the ring run when the ring is enabled again.
 
 An aborted job stops where it is. The CSR walker reads no further row
@@ -1687,12 +2053,13 @@ Counter events
      - timing
    * - 4
      - INDEX_STALL
-     - cycles in which gather issue can take an edge but the next edge is
-       not available because its index or weight line has not arrived
+     - cycles in which gather issue can take an edge but the next edge of an
+       unsampled job is not available because its index or weight line has
+       not arrived
      - timing
    * - 5
      - EDGES
-     - edges passed from the index streamer to gather issue
+     - edges passed to gather issue, the picks of sampled jobs included
      - exact
    * - 6
      - ROWS
@@ -1769,6 +2136,31 @@ Counter events
      - PF_M
      - m, demand lookups classified as misses of either kind
      - timing
+   * - 24
+     - PICKS
+     - picks formed, d' for each node of a sampled job
+     - exact
+   * - 25
+     - PICK_REPLACE
+     - Floyd replacements
+     - exact
+   * - 26
+     - PICK_LOOKUP
+     - pick-line lookups, one per pick for its index line and, in a weighted
+       sum, one more for its weight line
+     - exact
+   * - 27
+     - PICK_HIT
+     - lookups that found their line already read
+     - timing
+   * - 28
+     - PICK_MISS
+     - lookups that read their line
+     - timing
+   * - 29
+     - PICK_MERGE
+     - lookups that joined a read of their line in flight
+     - timing
 
 Counters count from reset or the last counter clear, over all jobs. A count
 marked exact is a function of the jobs and their memory responses alone, for
@@ -1812,16 +2204,17 @@ set by the hardware and is not part of the specification.
 
 N is exact. For the column-index stream of a job it is the number of lines
 holding ``col[e]`` for the edges handed on, and the same holds for the
-weight stream of a weighted sum. For a job that completes with status OK
-this is every line holding an index (or weight) of the job. The other
+weight stream of a weighted sum. For an unsampled job that completes with
+status OK this is every line holding an index (or weight) of the job. The other
 accounting counts depend on timing. Whenever no job is in flight, and the
 counters were last cleared while none was, these identities hold:
 
 - PF_M = PF_MD + PF_MF;
 - PF_MD = PF_A, PF_MF = PF_ALPHA and PF_MP = PF_B (counted once at the send
   and once at the classification);
-- PF_A + PF_B equals the number of index and weight line reads, every line
-  being read at most once per job and stream, and for jobs that all
+- PF_A + PF_B equals the number of index and weight line reads of the index
+  streams, pick-line reads not included, every line being read at most once
+  per job and stream, and for jobs that all
   completed with status OK it equals PF_N;
 - PF_D + PF_DELTA = PF_B, the lines brought by prefetch and released, and
   PF_DELTA is 0 if every job completed with status OK;
@@ -1830,6 +2223,29 @@ counters were last cleared while none was, these identities hold:
 For the feature cache, at the same times, CACHE_HIT + CACHE_MISS +
 CACHE_MERGE is at most CACHE_LOOKUP, and FEAT_BEATS0 + FEAT_BEATS1 =
 CACHE_MISS + CACHE_BYPASS.
+
+Pick accounting
+---------------
+
+A sampled job opens empty index streams, so it adds nothing to counters 12
+to 23, and its index and weight lines are counted by the pick counters
+alone. For every node of a sampled job before the failing node of a
+row-pointer error, or every node if there is none, PICKS grows by d',
+PICK_REPLACE by the node's Floyd replacements and PICK_LOOKUP by d', or by
+2d' in a weighted sum. A pick that fails or names a failed line is counted
+like any other. For an aborted job these counts stop at the abort, which
+depends on timing, and tests check the three exactly only on jobs that are
+not aborted. EDGES grows by the same amount as PICKS for a sampled job.
+
+A lookup matches only lines read for its own job. It is a hit when the line
+has been read and is still held, a merge when the read is in flight, and a
+miss otherwise, and a miss reads the line. Which of the three a lookup is
+depends on timing, also within one job, because a line that is no longer
+needed can be released and read again. Whenever no job is in flight, and
+the counters were last cleared while none was, these identities hold:
+
+- PICK_HIT + PICK_MISS + PICK_MERGE = PICK_LOOKUP;
+- PICK_MISS equals the number of pick-line reads on the descriptor port.
 
 
 Concurrent requests
@@ -1927,6 +2343,29 @@ outcome listed.
        still running
      - the next stream allocates buffer lines only after the current job's
        last line of that stream has been requested
+   * - two picks of one sampled job name the same index or weight line
+     - each pick receives the line. The line is read once or more, each
+       lookup being a hit, a merge or a miss as timing decides, because a
+       line can be released after use and read again within the job
+   * - picks of two jobs name the same line
+     - each job reads the line for itself, and neither receives the other's
+       data or error
+   * - a pick-line read returns an error while picks of its job wait on it
+     - every pick that joined the read receives the error and fails. Whether
+       a later pick of the job on that line joins the failed read or reads
+       the line again is free. Picks of other jobs are never affected
+   * - pick-line reads of a sampled job meet index-stream reads of the jobs
+       before and after it
+     - the order on the descriptor port is free. The streams of a sampled
+       job are empty, so they hold back no stream of the next job
+   * - abort meets a sampled job whose picks are being formed or whose
+       pick lines are in flight
+     - no pick of the job is formed after the abort takes effect. Picks
+       formed before it can still request lines, and every line requested
+       returns before the record
+   * - a RING_TAIL write completes a pair waiting at RING_HEAD
+     - the ring becomes eligible from the next selection, as for any
+       RING_TAIL write, and rings of lower priority are dispatched meanwhile
    * - a job with node_count 0, or whose nodes all have degree 0, is
        dispatched while the other jobs in flight wait for index lines
      - it reads only its descriptor (and its row pointers), writes its zero
