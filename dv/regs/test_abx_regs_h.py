@@ -94,7 +94,7 @@ def header_values(expressions):
         raise AssertionError("no C compiler on PATH")
     names = sorted(expressions)
     body = "\n".join(f'  printf("%llu\\n", (unsigned long long)({name}));' for name in names)
-    source = f'#include <stdio.h>\n#include "abx_regs.h"\nint main(void) {{\n{body}\n  return 0;\n}}\n'
+    source = f'#include <stddef.h>\n#include <stdio.h>\n#include "abx_regs.h"\nint main(void) {{\n{body}\n  return 0;\n}}\n'
     with tempfile.TemporaryDirectory(prefix="abx_regs_") as folder:
         probe = Path(folder) / "probe"
         probe.with_suffix(".c").write_text(source)
@@ -256,4 +256,104 @@ def test_counter_indices():
     assert match, "register map gives no ring and counter ranges"
     assert int(match.group(2)) + 1 == len(rows)
     expected["ABX_NUM_RINGS"] = int(match.group(1)) + 1
+    check(expected)
+
+
+def bit_mask(text):
+    """Mask of a cell such as '30:19, 15:0'."""
+    mask = 0
+    for part in text.split(","):
+        mask |= bits(part)[1]
+    return mask
+
+
+def test_descriptor_word0_fields():
+    expected = {}
+    reserved = 0
+    for row in table("Descriptor"):
+        if row["word"] != "0":
+            continue
+        if row["field"] == "reserved":
+            reserved |= bit_mask(row["bits"])
+            continue
+        shift, mask = bits(row["bits"])
+        field = row["field"].upper()
+        expected[f"ABX_DESC_{field}_SHIFT"] = shift
+        expected[f"ABX_DESC_{field}_MASK"] = mask
+    assert "ABX_DESC_EXT_MASK" in expected, "descriptor table gives no ext bit"
+    expected["ABX_DESC_W0_RESERVED_MASK"] = reserved
+    check(expected)
+
+
+def test_descriptor_extension():
+    rows = table("Descriptor extension")
+    expected = {"sizeof(abx_ext_t)": 64}
+    reserved = {}
+    mark_word = 0
+    for row in rows:
+        word, field = row["word"], row["field"]
+        if field == "reserved":
+            if " to " in word:
+                first, last = (int(part) for part in word.split(" to "))
+                assert last == 15, f"extension reserved words end at {last}"
+                expected["offsetof(abx_ext_t, reserved)"] = 4 * first
+            else:
+                reserved[int(word)] = reserved.get(int(word), 0) | bit_mask(row["bits"])
+            continue
+        shift, mask = bits(row["bits"])
+        if field in ("seed_lo", "seed_hi"):
+            assert mask == 0xFFFFFFFF, f"{field} is not a whole word"
+            expected[f"offsetof(abx_ext_t, {field})"] = 4 * int(word)
+            continue
+        name = f"ABX_EXT_{field.upper()}"
+        expected[f"{name}_SHIFT"] = shift
+        expected[f"{name}_MASK"] = mask
+        value = re.fullmatch(r"must be (\d+)", row["meaning"])
+        if value:
+            assert word == "0", f"{field}: a fixed value outside the mark word"
+            mark_word |= int(value.group(1)) << shift
+            if field == "mark_op":
+                expected["ABX_EXT_MARK_OP"] = int(value.group(1))
+        if field == "fanout":
+            limit = re.search(r"1 to (\d+)", row["meaning"])
+            assert limit, f"fanout range not given in {row['meaning']!r}"
+            expected["ABX_MAX_FANOUT"] = int(limit.group(1))
+    text = " ".join(section(spec_lines(), "Descriptor extension"))
+    stated = re.search(r"the mark (0x[0-9A-Fa-f]+)", text)
+    assert stated, "the extension section does not give the mark word"
+    assert int(stated.group(1), 16) == mark_word, "mark word disagrees with the field table"
+    expected["ABX_EXT_MARK_WORD"] = mark_word
+    expected["offsetof(abx_ext_t, mark)"] = 0
+    expected["offsetof(abx_ext_t, sampling)"] = 4
+    expected["ABX_EXT_W0_RESERVED_MASK"] = reserved[0]
+    expected["ABX_EXT_W1_RESERVED_MASK"] = reserved[1]
+    # fields and reserved bits of words 0 and 1 tile the words
+    for word in (0, 1):
+        fields = [row for row in rows if row["word"] == str(word) and row["field"] != "reserved"]
+        used = 0
+        for row in fields:
+            _, mask = bits(row["bits"])
+            assert not used & mask, f"word {word}: {row['field']} overlaps another field"
+            used |= mask
+        assert used | reserved[word] == 0xFFFFFFFF and not used & reserved[word], \
+            f"word {word}: fields and reserved bits do not cover the word once"
+    check(expected)
+
+
+def test_check_bits():
+    rows = table("Descriptor check")
+    assert [int(row["bit"]) for row in rows] == list(range(len(rows)))
+    expected = {f"ABX_{row['name']}": int(row["bit"]) for row in rows}
+    expected["ABX_BAD_BITS"] = len(rows)
+    text = " ".join(section(spec_lines(), "Descriptor check"))
+    width = re.search(r"one bit of\s+a (\d+)-bit mask", text)
+    assert width, "the check section gives no mask width"
+    assert int(width.group(1)) == len(rows), "mask width disagrees with the check table"
+    record = [row for row in table("Completion record") if row["field"] == "bad_mask"]
+    assert len(record) == 1 and record[0]["word"] == "5", "no bad_mask in word 5 of the record"
+    shift, mask = bits(record[0]["bits"])
+    assert mask == (1 << len(rows)) - 1, "bad_mask field does not hold every check bit"
+    expected["ABX_CPL_BAD_MASK_SHIFT"] = shift
+    expected["ABX_CPL_BAD_MASK_MASK"] = mask
+    expected["offsetof(abx_cpl_t, bad_mask)"] = 4 * int(record[0]["word"])
     check(expected)

@@ -8,9 +8,10 @@
 
 #define ABX_NUM_RINGS 4u
 #define ABX_NUM_JOBS 4u
-#define ABX_NUM_COUNTERS 24u
+#define ABX_NUM_COUNTERS 30u
 #define ABX_LINE_BYTES 64u
 #define ABX_MAX_ROW_LEN 1024u
+#define ABX_MAX_FANOUT 64u
 #define ABX_ABORT_DRAIN_CYCLES 64u
 
 /* register offsets */
@@ -174,10 +175,14 @@ typedef enum {
   ABX_BAD_OUT_ALIGN = 8,
   ABX_BAD_STREAM_ALIGN = 9,
   ABX_BAD_WFRAC = 10,
-  ABX_BAD_RESERVED = 11
+  ABX_BAD_RESERVED = 11,
+  ABX_BAD_FANOUT = 12,
+  ABX_BAD_EXT_RESERVED = 13,
+  ABX_BAD_EXT_RING = 14,
+  ABX_BAD_SAMPLE_OP = 15 /* reserved for op 5, never set */
 } abx_bad_bit_t;
 
-#define ABX_BAD_BITS 12u
+#define ABX_BAD_BITS 16u
 
 typedef enum {
   ABX_CNT_ACTIVE = 0,
@@ -203,7 +208,13 @@ typedef enum {
   ABX_CNT_PF_MD = 20,
   ABX_CNT_PF_MF = 21,
   ABX_CNT_PF_MP = 22,
-  ABX_CNT_PF_M = 23
+  ABX_CNT_PF_M = 23,
+  ABX_CNT_PICKS = 24,
+  ABX_CNT_PICK_REPLACE = 25,
+  ABX_CNT_PICK_LOOKUP = 26,
+  ABX_CNT_PICK_HIT = 27,
+  ABX_CNT_PICK_MISS = 28,
+  ABX_CNT_PICK_MERGE = 29
 } abx_counter_t;
 
 /* descriptor, 64 bytes in a descriptor ring */
@@ -247,7 +258,9 @@ typedef char abx_desc_size_check[(sizeof(abx_desc_t) == 64u) ? 1 : -1];
 #define ABX_DESC_INVALIDATE_MASK 0x20000000u
 #define ABX_DESC_FENCE_SHIFT 30u
 #define ABX_DESC_FENCE_MASK 0x40000000u
-#define ABX_DESC_W0_RESERVED_MASK 0x80C80000u
+#define ABX_DESC_EXT_SHIFT 31u
+#define ABX_DESC_EXT_MASK 0x80000000u
+#define ABX_DESC_W0_RESERVED_MASK 0x00C80000u
 
 /* words 5, 7, 9, 11 and 15, above the high address bits */
 #define ABX_DESC_ADDR_HI_SHIFT 0u
@@ -263,6 +276,35 @@ typedef char abx_desc_size_check[(sizeof(abx_desc_t) == 64u) ? 1 : -1];
 #define ABX_DESC_OUT_STRIDE_MASK 0xFFFF0000u
 #define ABX_DESC_W11_RESERVED_MASK 0xFFFF0000u
 #define ABX_DESC_W15_RESERVED_MASK 0xFFFF0000u
+
+/* descriptor extension, in the ring slot after a descriptor with ext set */
+typedef struct {
+  uint32_t mark;
+  uint32_t sampling;
+  uint32_t seed_lo;
+  uint32_t seed_hi;
+  uint32_t reserved[12];
+} abx_ext_t;
+
+typedef char abx_ext_size_check[(sizeof(abx_ext_t) == 64u) ? 1 : -1];
+
+/* word 0 */
+#define ABX_EXT_MARK_SHIFT 31u
+#define ABX_EXT_MARK_MASK 0x80000000u
+#define ABX_EXT_MARK_OP_SHIFT 16u
+#define ABX_EXT_MARK_OP_MASK 0x00070000u
+#define ABX_EXT_MARK_OP 7u
+#define ABX_EXT_MARK_WORD 0x80070000u
+#define ABX_EXT_W0_RESERVED_MASK 0x7FF8FFFFu
+
+/* word 1 */
+#define ABX_EXT_SAMPLE_SHIFT 0u
+#define ABX_EXT_SAMPLE_MASK 0x00000001u
+#define ABX_EXT_REPLACE_SHIFT 1u
+#define ABX_EXT_REPLACE_MASK 0x00000002u
+#define ABX_EXT_FANOUT_SHIFT 8u
+#define ABX_EXT_FANOUT_MASK 0x00007F00u
+#define ABX_EXT_W1_RESERVED_MASK 0xFFFF80FCu
 
 /* completion record, 64 bytes in the completion ring */
 typedef struct {
@@ -288,6 +330,6 @@ typedef char abx_cpl_size_check[(sizeof(abx_cpl_t) == 64u) ? 1 : -1];
 #define ABX_CPL_RING_INDEX_SHIFT 0u
 #define ABX_CPL_RING_INDEX_MASK 0x0000FFFFu
 #define ABX_CPL_BAD_MASK_SHIFT 0u
-#define ABX_CPL_BAD_MASK_MASK 0x00000FFFu
+#define ABX_CPL_BAD_MASK_MASK 0x0000FFFFu
 
 #endif
