@@ -3,10 +3,10 @@ Abbeyleix-GNN Architecture
 =============================
 
 The engine is split into an access side and an execute side. The command
-processor, CSR walker, index streamer and gather issue walk the graph and
-issue feature reads well ahead of use. The neighbor reorder, unpack,
-reduction, normalization and writeback consume the returned lines strictly in
-CSR order. The two sides meet in the reorder buffer, which every read
+processor, CSR walker, index streamer, neighbor sampler and gather issue walk
+the graph and issue feature reads well ahead of use. The neighbor reorder,
+unpack, reduction, normalization and writeback consume the returned lines
+strictly in CSR order, which within a node of a sampled job is pick order. The two sides meet in the reorder buffer, which every read
 reserves an entry in before it is issued. Everything after the reorder buffer
 is in order, so jobs, nodes and errors are resolved at in-order points and
 the arithmetic is deterministic whatever the memory latency.
@@ -112,6 +112,10 @@ Units
      - ``abx_writeback``
      - write combining, output write manager, completion records, counters
      - one 64-byte beat per cycle
+   * - 12
+     - ``abx_sampler``
+     - picks of sampled jobs, pick-line lookup, edge beats of picks
+     - two picks per cycle
 
 Shared types and enums (descriptor, job context, slot item, edge beat,
 reorder entry, lane group, node result, output piece, op, formats, status,
@@ -138,8 +142,9 @@ Channels
      - command processor, walker
      - job tag
      - valid/ready
-   * - ``desc_req`` (4 clients)
-     - command processor, walker, streamer (index, weight), descriptor port
+   * - ``desc_req`` (5 clients)
+     - command processor, walker, streamer (index, weight), sampler,
+       descriptor port
      - ``desc_req_t``, one line
      - valid/ready per client
    * - ``desc_rsp``
@@ -152,8 +157,18 @@ Channels
      - valid/ready, once per job, in job order
    * - ``item``
      - walker, streamer
-     - ``slot_item_t``, node, segment, degree-0 run or job end
+     - ``slot_item_t``, node, segment, degree-0 run or job end of unsampled
+       jobs, and every job end
      - valid/ready
+   * - ``smp_item``
+     - walker, sampler
+     - ``slot_item_t``, node, degree-0 run or job end of sampled jobs, and
+       every job end
+     - valid/ready
+   * - ``src``
+     - walker, gather issue
+     - ``job_src_t``, the tag and whether the job is sampled
+     - valid/ready, once per job at its start, in job order
    * - ``slot_info``
      - walker, reorder
      - ``slot_info_t`` for one slot
@@ -165,6 +180,10 @@ Channels
    * - ``edge``
      - streamer, gather issue
      - ``edge_beat_t``, up to 4 consecutive edges of one job in at most 2 slots
+     - valid/ready
+   * - ``smp``
+     - sampler, gather issue
+     - ``edge_beat_t``, up to 2 picks of one node, each with its edge number
      - valid/ready
    * - ``alloc`` (4)
      - gather issue, reorder
@@ -253,6 +272,19 @@ count, element shifts) and starts the walker with the job tag. INVALID and
 fetch-error jobs are started too and pass as a bare job end, so their records
 fall into dispatch order with no special path.
 
+An extended descriptor takes two ring slots, each read with its own
+descriptor-port request, and read-ahead counts slots, so an extension takes
+one of the four places. A ring whose head descriptor has ``ext`` set is
+eligible only once both slots are posted and have arrived, except in a ring
+of two entries, where the descriptor is dispatched alone as an INVALID job
+with BAD_EXT_RING. The check then covers 16 bits, the extension's among them,
+and dispatch loads ``sampled`` (``ext`` and ``sample`` set, the job valid),
+``replace``, ``fanout`` and ``seed`` into the context and advances the head
+by two. A slot at the head whose word 0 has bit 31 set and op 7 is the
+extension of a pair whose first read failed. The ring's selection then
+advances the head past it without a job, a completion slot or a record, so
+a pair whose first line failed gives one fetch-error record.
+
 The command processor counts reserved completion slots, publishes records in
 order from ``cpl_done``, keeps the per-slot failure flags needed by CPL_ERR,
 and drives ``job_abort`` for a tag from the abort write until the tag is
@@ -313,6 +345,19 @@ the walker keeps per job tag. The slot table entry (``slot_info``) leaves
 from flops one cycle after its slot is handed out, which is no later than
 the item leaves the output queue.
 
+Items of sampled jobs (``job_ctx.sampled``) leave on ``smp_item`` to the
+sampler, and items of other jobs on ``item`` to the index streamer, in job
+order. Every job end is offered on both outputs and is gone once both have
+taken it, which each side can do in a different cycle. For a sampled node
+the walker forms ``d' = 0`` for d = 0, K with replacement and ``min(d, K)``
+without, as it hands out the slot. The item's degree, its segment length and
+the slot table entry carry d', and ``graph_degree`` carries d, so slot
+facts, degree-0 runs and the mean divisor are right from the start. A
+sampled node is never split, because d' is at most 64 and the threshold at
+least 64. A sampled job opens an empty range on ``so``, as a job that reads
+nothing does. At each job start the walker pushes the job's tag and its
+``sampled`` bit on ``src``, in job order, for gather issue.
+
 The walker takes ``job_abort`` through a flop and acts on it one cycle after
 it rises. On abort the walker stops reading pointers once a request it has
 already shown is taken, and issues one closing job end that also ends an
@@ -362,7 +407,11 @@ the record of its job by counting job ends, and checks a lap bit written with
 the record rather than the tag, because the slot can still hold the record of
 the job four places back, whose tag may have been reused. Every job end
 therefore closes its own record, including that of an empty job whose end
-arrives while all four records are busy.
+arrives while all four records are busy. A sampled job takes part in this
+count like an INVALID job. It opens an empty range, none of its items
+reaches the streamer, and its job end, which the walker sends to both the
+streamer and the sampler, closes the empty record, so the records and lap
+bits of the following jobs stay in step.
 The first beat of a job still ends at the first line end of its
 streams. A stream read error cuts the beat in front of the failing edge,
 which then leads a beat of its own that carries the error.
@@ -406,6 +455,59 @@ the end of a stream is found by equality with its line count. The prefetch
 events and the stall strobe leave the streamer one cycle after the cycle they
 count, and the distance logic takes its inputs one cycle late as well.
 
+Neighbor sampler
+----------------
+
+The neighbor sampler takes the place of the index streamer for sampled
+jobs. It receives their items and every job end on ``smp_item``, forms the
+picks of each node, looks up the index and weight lines that the picks need
+and hands gather issue edge beats in the streamer's format on ``smp``. Its
+three parts work in series.
+
+The pick generator computes one Threefry-2x32-20 block per cycle, which
+gives two picks. The rounds are pipelined at one round per stage, because
+two chained adds with their rotates and xors leave no margin at 2.5 ns, and
+the six key injections have adds of their own, for a latency of about 26
+stages. The multiply-and-shift map follows as a 32 by 32 bit multiply over
+three stages, and then the Floyd check. The check compares each candidate
+with the node's earlier picks, at most 63 of them, held in flops with two
+compare ports, and with the other pick of the same cycle, and takes j on a
+match. The second pick of a cycle is compared with the first pick's final
+value, after its own replacement, because its candidate can equal the first
+pick's j. Nodes of d at most K without replacement bypass the generator and
+give their positions in order. A node of K picks therefore takes ceil(K/2)
+cycles, and a block's word 1 is dropped when K is odd.
+
+The pick lookup looks up each pick's index line and, in a weighted sum, its
+weight line in the sampler's own line store, an associative set of lines
+with an outstanding-request list, so a pick on a line that is present or in
+flight needs no read. A lookup matches only lines of its own job, by tag and
+dispatch, so a poisoned line never fails another job and a line can be read
+more than once in a job. A miss reads its line through the descriptor
+manager's fifth client (``ClientPick``), one 64-byte line as two 256-bit
+beats, with its place in the store reserved before the request. There is no
+sequential prefetch, since the generator runs ahead of the lookups. Picks
+wait in an in-order pick queue deep enough to cover the round trip at two
+picks per cycle, and a line stays in the store while a queued pick still
+needs it. A read error poisons the line and every pick that takes it.
+
+The beat former sends the picks in pick order, up to two per beat and never
+across a node end, with the conventions of the streamer's beats for
+``first``, ``last``, ``kind``, ``slot``, ``pos`` and ``err``. ``pos`` is the
+index i of the beat's first pick, lane l carries ``col[b + p_{i+l}]`` and its
+weight, and ``lane_edge[l]`` carries ``b + p_{i+l}``, because picks are not
+consecutive. ``edge_num`` is the edge of lane 0 and ``split`` the pick count.
+A degree-0 run, a job end and an item with a walker error travel in beats of
+their own. A pick whose index or weight line failed starts a beat of its own
+with ERR_INDEX_READ or ERR_WEIGHT_READ, which gather issue applies to lane 0.
+
+The sampler takes ``job_abort`` through a flop. Once the abort takes effect
+it forms no further pick of the job, and the job's remaining nodes leave as
+beats without picks (markers), as the streamer's do. A job end leaves only
+after every line that its picks requested has returned. The six pick events
+leave as counts per cycle in ``events``. Reset clears the pick queue, the
+line store's tags and the generator pipeline.
+
 Gather issue
 ------------
 
@@ -424,6 +526,15 @@ of the second slot into a marker with the same error. The lanes with entries
 are packed to the front before the line walk, so the reorder buffer can
 receive the entries of two slots in one cycle, each slot ending with its
 own ``slot_last``.
+
+Beats come from two sources, the streamer on ``edge`` and the sampler on
+``smp``. A queue of job sources, filled by the walker on ``src`` at each job
+start, names the source of the oldest job, and gather issue takes beats only
+from that source, so jobs keep their order. At a job end it waits for the
+job-end beat of both sources, which carry the same tag, consumes both,
+passes one on and pops the queue. A lane's edge number is ``lane_edge[l]``
+on beats of sampled jobs and ``edge_num + l`` on the others. The edge count
+event counts the edges of beats from both sources.
 
 Gather issue takes ``job_abort`` and ``port1_enable`` through flops and acts
 on each one cycle after it changes. The edge count event leaves one cycle
@@ -693,7 +804,8 @@ cycle, starting after the client that holds the grant. A client whose request
 waits keeps the grant until the request is taken. A client that keeps
 requesting alone therefore has a request taken in every cycle, and clients
 that keep requesting together share that rate. The descriptor instance has
-four clients and each feature instance two.
+five clients (descriptor, row pointer, index, weight and pick) and each
+feature instance two.
 
 Ready is raised only when an ID will be free and the two-entry AR queue will
 still hold no more than two reads with the request that may arrive, counting
@@ -1099,7 +1211,7 @@ copy of the job contexts that is registered every cycle, so the W channel has
 no path from the job-context input. A record follows its job's start by far
 more than one cycle, and the tag is not reused before ``cpl_done``, so the
 copy is current, which assertions check at the record's address and beat.
-On a row error it starts no further burst of that job. The 24 counters of
+On a row error it starts no further burst of that job. The 30 counters of
 64 bits sit here, incremented from the ORed event strobes and read by index
 with one cycle of latency. The strobes are registered on entry, so a counter
 grows one cycle after the strobe, and a strobe that meets a
@@ -1412,7 +1524,7 @@ apart from the block delays.
      - queue
    * - event counters
      - writeback
-     - 24 x 64
+     - 30 x 64
      - 1 read, every counter stepped
      - unit
 
@@ -1486,7 +1598,11 @@ free count it keeps from ``retired_count``. The cache absorbs bank
 contention in its bank queues and its reorder write queues. The
 descriptor-port clients reserve their buffer space before each request, and
 the next job's index streams wait for the current job's last request. A full
-completion ring holds dispatch, never the pipeline.
+completion ring holds dispatch, never the pipeline. Gather issue takes beats
+from the streamer and the sampler in job order, and the source whose job is
+not at the head of the job-source queue is held. This cannot deadlock,
+because the walker sends every item of a job before any item of a later
+one, and the job's end reaches both sources.
 
 On every AXI channel of the top, VALID and the payload must hold from the
 cycle VALID rises until READY. ``abx_handshake_check`` checks this in every
@@ -1574,3 +1690,22 @@ The figures below are recomputed from the sizes above at 400 MHz.
    * - arithmetic stages
      - FP32 add 4, FP32 multiply 4, index x stride 3, at 1.1 ns per 32-bit
        add stage and 1.5 ns per 16 x 16 multiply
+   * - pick rate
+     - two per cycle from one Threefry block per cycle, while gather issue
+       and the tree take up to four edges per cycle
+   * - Threefry-2x32-20
+     - 20 rounds of a 32-bit add, rotate and xor at one round per stage,
+       with 6 key injections, about 26 stages of latency and no effect on
+       the rate
+   * - Floyd set
+     - up to 63 earlier offsets of 32 bits per node in flops, two compare
+       ports, about 15 gate levels for the check at two picks per cycle
+   * - scattered picks
+     - each pick needs its own index line (and weight line), so 64
+       descriptor-port reads in flight over a round trip of about 170 cycles
+       bound the misses at about 0.38 lines per cycle
+   * - sampling use case S1
+     - GraphSAGE mean at fanout 10 without replacement on the R-MAT graph of
+       average degree 16 needs 0.45 picks per cycle for 1.8 feature beats per
+       cycle. At 0.18 to 0.34 index lines per pick this is 0.08 to 0.15 lines
+       per cycle against the bound of 0.38
