@@ -369,3 +369,91 @@ Findings
        the model); top_review_line_phase_rate
        ``test_weighted_sum_line_phase_rate`` (edges per cycle at six phase
        pairs, as no port shows beats)
+
+Neighbor sampling
+=================
+
+The plan for neighbor sampling was reviewed in the same way before its RTL,
+against the released design, and every case below was fixed in the plan.
+Top-level tests are named by their test function in
+``dv/tests/test_abx_sampling.py``, whose runs are defined in
+``dv/tests_sampling.mk``, and the sampler's own tests run under
+unit_sampler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 35 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DS-1
+     - The index streamer finds a job's record by counting job ends and
+       closes it with that job's end. With the end of a sampled job going
+       only to the sampler, the next unsampled job's nodes matched the
+       sampled job's empty record, and four sampled jobs in a row left four
+       records open, so the walk waited for a fifth range forever.
+     - high
+     - Every job end goes to both the streamer and the sampler. A sampled
+       job opens an empty range, whose record its job end closes, and gather
+       issue consumes the job end of both sources and passes one on.
+     - ``test_ds1_back_to_back`` (sampled and unsampled jobs back to back,
+       six or more sampled jobs in a row, then unsampled jobs, all
+       completing with correct rows)
+   * - DS-2
+     - A SAMPLE job's list queue carried only picks, so a node of degree 0
+       wrote no row and rows_written fell short.
+     - medium
+     - The list queue carries one record per node (node, d', last) and one
+       per degree-0 run, and writeback pads words d' to K - 1. The fix is
+       specified, but SAMPLE jobs are not built in this version (op 5 fails
+       BAD_OP).
+     - None yet. The test of SAMPLE jobs with degree-0 runs at the start,
+       middle and end of a job, checking every row and rows_written, comes
+       with SAMPLE jobs.
+   * - DS-3
+     - A partly posted pair at the head of the highest-priority ring blocked
+       every lower ring. SLVERR on the first line of a pair left the
+       extension to be read as a descriptor, giving a second record or a
+       false job. The completion mask had no room for new check bits, and
+       op 5 with its INT32 output failed BAD_OP and BAD_OUT_FMT.
+     - medium
+     - A ring is eligible only when the whole pair is posted, and a pair in
+       a ring of two entries fails BAD_EXT_RING. The extension carries a
+       mark that no version 1.0 descriptor has, and a marked slot at
+       RING_HEAD is consumed without a record. The mask widens to 16 bits.
+       Op 5 stays reserved and fails BAD_OP until SAMPLE jobs are built.
+     - ``test_ds3_ring_pairs`` (a half-posted pair on ring 0 beside traffic
+       on rings 1 to 3, a pair across the ring's wrap, SLVERR on each line
+       of a pair, and a ring of two entries)
+   * - DS-4
+     - With picks 57 and then 12 both out of range, the released rule named
+       the lowest edge (b + 12), gather issue's in-order lanes found b + 57
+       first, and the plan named a third order.
+     - medium
+     - The error of a sampled job names b + p_i of the first failing pick in
+       pick order, for range and read errors alike.
+     - ``test_ds4_failing_picks_out_of_order`` (two failing picks out of
+       position order, and SLVERR on the lines of two picks);
+       ``test_s5_sampled_errors``; unit_sampler ``test_pick_line_errors``
+   * - DS-5
+     - Whether a node's lookup hits, merges or misses on a line that another
+       node read depends on latency and backpressure, and a released line is
+       read again, so the pick-line counters could not equal the model's.
+     - medium
+     - PICKS, PICK_REPLACE and PICK_LOOKUP are exact. PICK_HIT, PICK_MISS
+       and PICK_MERGE are timing counts, checked through hits + misses +
+       merges = lookups and misses = pick-line reads. A lookup matches only
+       lines of its own job.
+     - ``test_ds5_counters`` (directed sampled jobs under random latency,
+       exact counts against the model and timing counts by the identities)
+
+Two smaller points were fixed in the plan. Threefry-2x32-20 has six key
+injections, and two rounds per stage leave no timing margin, so the
+generator takes one round per stage. The uniformity test runs on the
+sampler's own testbench over many nodes of one degree (unit_sampler
+``test_chi_square_uniform``), because a sample depends only on the seed, the
+node and its degree. The budgets of the plan were recomputed and hold, and
+they are given in the architecture under Budgets.
