@@ -1343,10 +1343,10 @@ A ring is eligible when it is enabled, its RING_SIZE is 1 to 16, it has work,
 its descriptor at RING_HEAD has arrived in the block (see Descriptor
 read-ahead), and it has no descriptor held for a fence. When that descriptor
 has ext = 1 and RING_SIZE is 2 or more, the ring is eligible only once both
-slots of the pair are posted, ``(RING_TAIL - RING_HEAD) mod 2^RING_SIZE`` being
-at least 2, and the extension has arrived too. A partly posted pair
-therefore never holds back a ring of lower priority. Dispatch takes place only while all of
-these hold:
+slots of the pair are posted, ``(RING_TAIL - RING_HEAD) mod 2^RING_SIZE``
+being at least 2, and the extension has arrived too. A partly posted pair
+therefore never holds back a ring of lower priority. Dispatch takes place only
+while all of these hold:
 
 - CPL_SIZE is 1 to 16 and CPL_ERR.valid is 0;
 - a completion slot can be reserved (see Completion ring);
@@ -1375,20 +1375,20 @@ Descriptor read-ahead
 ---------------------
 
 Descriptors are read before their ring is selected. For every enabled ring
-with a valid RING_SIZE, the command processor reads the ring's slots in
-ring order from RING_HEAD towards RING_TAIL, up to four slots ahead of
-dispatch, an extension taking one of the four. Priority is decided only
-among the rings whose descriptor at RING_HEAD has arrived. A higher-priority ring whose read is still in flight is therefore
-passed over, and a lower-priority ring whose descriptor is present is
-dispatched in its place. A ring whose descriptor at RING_HEAD has arrived
-always wins over every ring of lower priority. Clearing RING_CTRL.enable or
-aborting the ring discards the descriptors it has read ahead, and they are
-read again once the ring is enabled.
+with a valid RING_SIZE, the command processor reads the ring's slots in ring
+order from RING_HEAD towards RING_TAIL, up to four slots ahead of dispatch, an
+extension taking one of the four. Priority is decided only among the rings
+whose descriptor at RING_HEAD has arrived. A higher-priority ring whose read
+is still in flight is therefore passed over, and a lower-priority ring whose
+descriptor is present is dispatched in its place. A ring whose descriptor at
+RING_HEAD has arrived always wins over every ring of lower priority. Clearing
+RING_CTRL.enable or aborting the ring discards the descriptors it has read
+ahead, and they are read again once the ring is enabled.
 
 Dispatch reserves the next completion slot, loads the job and advances
-RING_HEAD by one, or by two for a pair. Jobs receive completion slots and write their records in
-dispatch order. Up to four jobs are in flight at once, from any rings, and
-they flow through the engine in dispatch order.
+RING_HEAD by one, or by two for a pair. Jobs receive completion slots and
+write their records in dispatch order. Up to four jobs are in flight at once,
+from any rings, and they flow through the engine in dispatch order.
 
 Ordering between jobs
 ---------------------
@@ -1462,7 +1462,9 @@ carries an extension mark. It is taken for the extension of a pair whose
 descriptor could not be read, and it is consumed silently. RING_HEAD
 advances by one, and no job, completion slot or record is used for it. The
 other bits of its word 0 are not looked at, and no second slot needs to be
-posted. When this happens relative to dispatches of other rings is free.
+posted. When this happens relative to dispatches of other rings is free. A
+descriptor with ext = 1 and op 7 therefore also passes without a record, and
+so does its extension.
 
 .. list-table::
    :header-rows: 1
@@ -1485,7 +1487,8 @@ posted. When this happens relative to dispatches of other rings is free.
      - one ERROR record, ERR_DESC_FETCH, ring_index h
      - 2
    * - SLVERR or DECERR on both slots
-     - two ERROR records, ERR_DESC_FETCH, ring_index h and h + 1
+     - two ERROR records, ERR_DESC_FETCH, ring_index h and
+       ``(h + 1) mod 2^RING_SIZE``
      - 1 and 1
    * - marked slot
      - none
@@ -1534,7 +1537,7 @@ order):
    * - d = 0
      - 0
      - none
-   * - replace = 0, d <= K
+   * - replace = 0, 1 <= d <= K
      - d
      - ``p_i = i``, with no generator output used
    * - replace = 0, d > K
@@ -1548,8 +1551,8 @@ order):
 
 The third case is Floyd's algorithm, and a pick that takes j because its
 candidate was already picked is a Floyd replacement. Without replacement the
-picks are distinct. With replacement a position can be picked more than once. Every pick uses its
-own u_i, whether it is replaced or not.
+picks are distinct. With replacement a position can be picked more than
+once. Every pick uses its own u_i, whether it is replaced or not.
 
 The map ``floor(u * m / 2^32)``, with m = j + 1 or d, gives each of the m
 results to ``floor(2^32 / m)`` or ``ceil(2^32 / m)`` of the 2^32 values of u.
@@ -1717,14 +1720,14 @@ associative and commutative under the rules of Arithmetic, so for INT8
 features and for max and min any order gives the same bits.
 
 The edges of a node are numbered j = 0 to d - 1 in CSR order across all its
-segments. For a node of a sampled job they are its picks, numbered j = 0 to
-d' - 1 in pick order, and d' takes the place of d below. The chunk count is ``C = ceil(R / 64)``. A row of R at most 32 is a
-short row, with a row slot of S = 8, 16 or 32 lanes (the smallest of these
-that holds R) and ``k = 64 / S`` rows per group. Every other row is a long
-row, cut into C chunks of 64 elements, the last one holding
-``R - 64 * (C - 1)`` elements. The number of partial accumulators P is
-8 for short rows and for C = 1, 4 for C = 2 or 3, 2 for C = 4 to 7 and 1 for
-C of 8 or more.
+segments. For a node of a sampled job they are its picks, numbered
+j = 0 to d' - 1 in pick order, and d' takes the place of d below. The chunk
+count is ``C = ceil(R / 64)``. A row of R at most 32 is a short row, with a
+row slot of S = 8, 16 or 32 lanes (the smallest of these that holds R) and
+``k = 64 / S`` rows per group. Every other row is a long row, cut into C
+chunks of 64 elements, the last one holding ``R - 64 * (C - 1)`` elements.
+The number of partial accumulators P is 8 for short rows and for C = 1, 4 for
+C = 2 or 3, 2 for C = 4 to 7 and 1 for C of 8 or more.
 
 Groups are formed as follows:
 
@@ -1996,8 +1999,8 @@ Writing 1 to ABORT bit r takes effect in the cycle after the write. It clears
 RING_CTRL(r).enable, so the ring dispatches nothing more, and it aborts every
 job of ring r in flight. A descriptor of ring r that is being fetched or is
 held for a fence is not dispatched, and RING_HEAD(r) does not move for it,
-nor for its extension. RING_HEAD and RING_TAIL are otherwise unchanged, so the descriptors left in
-the ring run when the ring is enabled again.
+nor for its extension. RING_HEAD and RING_TAIL are otherwise unchanged, so
+the descriptors left in the ring run when the ring is enabled again.
 
 An aborted job stops where it is. The CSR walker reads no further row
 pointers and ends any open node, every further item of the job is dropped,
