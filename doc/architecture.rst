@@ -6,8 +6,9 @@ The engine is split into an access side and an execute side. The command
 processor, CSR walker, index streamer, neighbor sampler and gather issue walk
 the graph and issue feature reads well ahead of use. The neighbor reorder,
 unpack, reduction, normalization and writeback consume the returned lines
-strictly in CSR order, which within a node of a sampled job is pick order. The two sides meet in the reorder buffer, which every read
-reserves an entry in before it is issued. Everything after the reorder buffer
+strictly in CSR order, which within a node of a sampled job is pick order.
+The two sides meet in the reorder buffer, which every read reserves an entry
+in before it is issued. Everything after the reorder buffer
 is in order, so jobs, nodes and errors are resolved at in-order points and
 the arithmetic is deterministic whatever the memory latency.
 
@@ -280,8 +281,8 @@ of two entries, where the descriptor is dispatched alone as an INVALID job
 with BAD_EXT_RING. The check then covers 16 bits, the extension's among them,
 and dispatch loads ``sampled`` (``ext`` and ``sample`` set, the job valid),
 ``replace``, ``fanout`` and ``seed`` into the context and advances the head
-by two. A slot at the head whose word 0 has bit 31 set and op 7 is the
-extension of a pair whose first read failed. The ring's selection then
+by two. A slot at the head whose word 0 has bit 31 set and op 7 is taken for
+the extension of a pair whose first read failed. The ring's selection then
 advances the head past it without a job, a completion slot or a record, so
 a pair whose first line failed gives one fetch-error record.
 
@@ -466,14 +467,14 @@ three parts work in series.
 
 The pick generator computes one Threefry-2x32-20 block per cycle, which
 gives two picks. The rounds are pipelined at one round per stage, because
-two chained adds with their rotates and xors leave no margin at 2.5 ns, and
-the six key injections have adds of their own, for a latency of about 26
-stages. The multiply-and-shift map follows as a 32 by 32 bit multiply over
+two rounds in one stage, with their rotates and xors, leave no margin at
+2.5 ns, and the six key injections have adds of their own, for a latency of
+about 26 stages. The multiply-and-shift map follows as a 32 by 32 bit multiply over
 three stages, and then the Floyd check. The check compares each candidate
 with the node's earlier picks, at most 63 of them, held in flops with two
 compare ports, and with the other pick of the same cycle, and takes j on a
-match. The second pick of a cycle is compared with the first pick's final
-value, after its own replacement, because its candidate can equal the first
+match. The second pick of a cycle is compared with the first pick as it
+leaves the check, replaced or not, because its candidate can equal the first
 pick's j. Nodes of d at most K without replacement bypass the generator and
 give their positions in order. A node of K picks therefore takes ceil(K/2)
 cycles, and a block's word 1 is dropped when K is odd.
