@@ -467,17 +467,17 @@ three parts work in series.
 
 The pick generator computes one Threefry-2x32-20 block per cycle, which
 gives two picks. The rounds are pipelined at one round per stage, because
-two rounds in one stage, with their rotates and xors, leave no margin at
-2.5 ns, and the six key injections have adds of their own, for a latency of
-about 26 stages. The multiply-and-shift map follows as a 32 by 32 bit multiply over
-three stages, and then the Floyd check. The check compares each candidate
-with the node's earlier picks, at most 63 of them, held in flops with two
-compare ports, and with the other pick of the same cycle, and takes j on a
-match. The second pick of a cycle is compared with the first pick as it
-leaves the check, replaced or not, because its candidate can equal the first
-pick's j. Nodes of d at most K without replacement bypass the generator and
-give their positions in order. A node of K picks therefore takes ceil(K/2)
-cycles, and a block's word 1 is dropped when K is odd.
+two rounds in one stage, with their rotates and xors, leave no margin at 2.5
+ns, and the six key injections have adds of their own, for a latency of
+about 26 stages. The multiply-and-shift map follows as a 32 by 32 bit
+multiply over three stages, and then the Floyd check. The check compares
+each candidate with the node's earlier picks, at most 63 of them, held in
+flops with two compare ports, and with the other pick of the same cycle, and
+takes j on a match. The second pick of a cycle is compared with the first
+pick as it leaves the check, replaced or not, because its candidate can
+equal the first pick's j. Nodes of d at most K without replacement bypass
+the generator and give their positions in order. A node of K picks therefore
+takes ceil(K/2) cycles, and a block's word 1 is dropped when K is odd.
 
 The pick lookup looks up each pick's index line and, in a weighted sum, its
 weight line in the sampler's own line store, an associative set of lines
