@@ -1342,11 +1342,12 @@ software must not move RING_TAIL past RING_HEAD.
 A ring is eligible when it is enabled, its RING_SIZE is 1 to 16, it has work,
 its descriptor at RING_HEAD has arrived in the block (see Descriptor
 read-ahead), and it has no descriptor held for a fence. When that descriptor
-has ext = 1 and RING_SIZE is 2 or more, the ring is eligible only once both
-slots of the pair are posted, ``(RING_TAIL - RING_HEAD) mod 2^RING_SIZE``
-being at least 2, and the extension has arrived too. A partly posted pair
-therefore never holds back a ring of lower priority. Dispatch takes place only
-while all of these hold:
+has ext = 1, carries no extension mark (see Extended descriptors) and
+RING_SIZE is 2 or more, the ring is eligible only once both slots of the
+pair are posted, ``(RING_TAIL - RING_HEAD) mod 2^RING_SIZE`` being at least
+2, and the extension has arrived too. A partly posted pair therefore never
+holds back a ring of lower priority. Dispatch takes place only while all of
+these hold:
 
 - CPL_SIZE is 1 to 16 and CPL_ERR.valid is 0;
 - a completion slot can be reserved (see Completion ring);
