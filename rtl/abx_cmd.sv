@@ -122,6 +122,13 @@ module abx_cmd
   logic [NumRings-1:0] ring_dispatch;
   logic [NumRings-1:0][DescDataW*2-1:0] ring_desc;
   logic [NumRings-1:0] ring_abort;
+  logic [NumRings-1:0] ext_pair;
+  logic [NumRings-1:0] ext_mark;
+  logic [NumRings-1:0] ext_rsvd;
+  logic [NumRings-1:0] ext_sample;
+  logic [NumRings-1:0] ext_replace;
+  logic [NumRings-1:0][6:0] ext_fanout;
+  logic [NumRings-1:0][63:0] ext_seed;
 
   // fetch request
   logic req_valid_q;
@@ -254,7 +261,14 @@ module abx_cmd
         .head_inval_o (head_inval[r]),
         .head_bypass_o(head_bypass[r]),
         .dispatch_i   (ring_dispatch[r]),
-        .desc_o       (ring_desc[r])
+        .desc_o       (ring_desc[r]),
+        .ext_pair_o   (ext_pair[r]),
+        .ext_mark_o   (ext_mark[r]),
+        .ext_rsvd_o   (ext_rsvd[r]),
+        .ext_sample_o (ext_sample[r]),
+        .ext_replace_o(ext_replace[r]),
+        .ext_fanout_o (ext_fanout[r]),
+        .ext_seed_o   (ext_seed[r])
     );
 
     assign rsp_valid[r] = desc_rsp_valid_i && desc_rsp_i.dest[RingSlotW+:2] == 2'(r);
@@ -353,6 +367,13 @@ module abx_cmd
       .ring_i       (disp_ring_q),
       .ring_index_i (disp_index_q),
       .cpl_index_i  (disp_cpl_q),
+      .ext_pair_i   (ext_pair[disp_ring_q]),
+      .ext_mark_i   (ext_mark[disp_ring_q]),
+      .ext_rsvd_i   (ext_rsvd[disp_ring_q]),
+      .ext_sample_i (ext_sample[disp_ring_q]),
+      .ext_replace_i(ext_replace[disp_ring_q]),
+      .ext_fanout_i (ext_fanout[disp_ring_q]),
+      .ext_seed_i   (ext_seed[disp_ring_q]),
       .out_valid_o  (check_valid),
       .ctx_o        (check_ctx)
   );

@@ -14,6 +14,15 @@ module abx_cmd_check
     input logic [           15:0] ring_index_i,
     input logic [           15:0] cpl_index_i,
 
+    // extension slot, present when pair is set
+    input logic        ext_pair_i,
+    input logic        ext_mark_i,
+    input logic        ext_rsvd_i,
+    input logic        ext_sample_i,
+    input logic        ext_replace_i,
+    input logic [ 6:0] ext_fanout_i,
+    input logic [63:0] ext_seed_i,
+
     output logic     out_valid_o,
     output job_ctx_t ctx_o
 );
@@ -35,6 +44,7 @@ module abx_cmd_check
   logic int8_job;
   logic int32_ok;
   logic [BadBits-1:0] bad_early;
+  logic has_ext;
 
   // stage registers
   logic s0_valid_q;
@@ -84,6 +94,8 @@ module abx_cmd_check
     endcase
   end
 
+  assign has_ext = desc.ext && ext_pair_i;
+
   assign int8_job = desc.in_fmt == 2'(IN_INT8);
   assign int32_ok = int8_job && (desc.op == 3'(OP_SUM) || desc.op == 3'(OP_WSUM)
       || desc.op == 3'(OP_MAX) || desc.op == 3'(OP_MIN));
@@ -105,8 +117,14 @@ module abx_cmd_check
     bad_early[BAD_STREAM_ALIGN] = desc.rowptr_base_lo[1:0] != '0 || desc.col_base_lo[1:0] != '0
         || (desc.op == 3'(OP_WSUM) && desc.weight_base_lo[1:0] != '0);
     bad_early[BAD_WFRAC] = desc.wfrac != '0 && !(int8_job && desc.op == 3'(OP_WSUM));
-    bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.ext || desc.rsvd0c
-        || desc.rsvd5 != '0 || desc.rsvd11 != '0 || desc.rsvd15 != '0;
+    bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0c || desc.rsvd5 != '0
+        || desc.rsvd11 != '0 || desc.rsvd15 != '0;
+
+    // extension; op 5 keeps failing BAD_OP above, so BAD_SAMPLE_OP stays 0
+    bad_early[BAD_FANOUT] = has_ext && ext_sample_i
+        && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
+    bad_early[BAD_EXT_RESERVED] = has_ext && (!ext_mark_i || ext_rsvd_i);
+    bad_early[BAD_EXT_RING] = desc.ext && !ext_pair_i;
   end
 
   // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
@@ -211,12 +229,24 @@ module abx_cmd_check
       ctx_d.bad = bad_q;
       ctx_d.bad[BAD_FEAT_FIT] = rows_zero_q || need_q > ProdW'(room_q);
       ctx_d.invalid = ctx_d.bad != '0;
+      if (has_ext) begin
+        ctx_d.sampled = ext_sample_i && !ctx_d.invalid;
+        ctx_d.replace = ext_replace_i;
+        ctx_d.fanout = ext_fanout_i;
+        ctx_d.seed = ext_seed_i;
+      end
     end
   end
 
   assign out_valid_o = s4_valid_q;
   assign ctx_o = ctx_q;
 
-  `ABX_ASSERT_NEVER(OverlappingChecks, in_valid_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q))
+  `ABX_ASSERT_IMPLIES(ExtHeld, s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q,
+                      $stable({ext_pair_i, ext_mark_i, ext_rsvd_i, ext_sample_i, ext_fanout_i}))
+  `ABX_ASSERT_NEVER(SampleOpFlagged, out_valid_o && ctx_o.bad[BAD_SAMPLE_OP])
+  `ABX_ASSERT_IMPLIES(SampledValid, out_valid_o && ctx_o.sampled,
+                      !ctx_o.invalid && ctx_o.fanout != '0 && ctx_o.fanout <= 7'(MaxFanout))
+  `ABX_ASSERT_NEVER(OverlappingChecks,
+                    in_valid_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q))
 
 endmodule

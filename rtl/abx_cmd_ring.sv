@@ -44,7 +44,16 @@ module abx_cmd_ring
     output logic                   head_inval_o,
     output logic                   head_bypass_o,
     input  logic                   dispatch_i,
-    output logic [DescDataW*2-1:0] desc_o
+    output logic [DescDataW*2-1:0] desc_o,
+
+    // extension slot of the dispatched descriptor, held like desc_o
+    output logic        ext_pair_o,
+    output logic        ext_mark_o,
+    output logic        ext_rsvd_o,
+    output logic        ext_sample_o,
+    output logic        ext_replace_o,
+    output logic [ 6:0] ext_fanout_o,
+    output logic [63:0] ext_seed_o
 );
 
   localparam int unsigned CountW = $clog2(Slots + 1);
@@ -53,6 +62,17 @@ module abx_cmd_ring
   localparam int unsigned FlagBypass = 27;
   localparam int unsigned FlagInval = 29;
   localparam int unsigned FlagFence = 30;
+  localparam int unsigned FlagExt = 31;
+
+  // extension fields kept per slot, word 1 bits 14:8 and 1:0 and words 2 and 3
+  typedef struct packed {
+    logic [63:0]  seed;
+    logic [6:0]   fanout;
+    logic         replace;
+    logic sample;
+  } ext_fields_t;
+
+  localparam int unsigned ExtFieldsW = $bits(ext_fields_t);
 
   logic [31:6] base_lo_q;
   logic [15:0] base_hi_q;
@@ -82,11 +102,32 @@ module abx_cmd_ring
   logic [Slots-1:0] fence_q;
   logic [Slots-1:0] inval_q;
   logic [Slots-1:0] bypass_q;
+  logic [Slots-1:0] ext_q;
+  logic [Slots-1:0] mark_q;
+  logic [Slots-1:0] rsvd_q;
 
   logic head_present;
   logic head_complete;
   logic head_drop;
-  logic pop;
+  logic [IndexW-1:0] slot_next;
+  logic next_complete;
+  logic head_live;
+  logic head_mark;
+  logic head_ext;
+  logic small_ring;
+  logic head_pair;
+  logic mark_drop;
+  logic [1:0] pops;
+
+  // extension decode of a response beat
+  ext_desc_t rsp_ext;
+  logic rsp_mark;
+  logic rsp_rsvd;
+  ext_fields_t rsp_fields;
+  ext_fields_t ext_fields;
+  logic ext_pair_q;
+  logic ext_mark_q;
+  logic ext_rsvd_q;
 
   assign size_ok = size_q != 5'd0 && size_q <= 5'd16;
   assign index_mask = size_ok ? 16'(~(17'h1ffff << size_q)) : 16'h0000;
@@ -110,7 +151,12 @@ module abx_cmd_ring
       && (wr_off_i == RingBaseLo[4:0] || wr_off_i == RingBaseHi[4:0]
           || wr_off_i == RingSize[4:0]);
   assign flush = enable_q && (abort_i || (wr_en_i && wr_off_i == RingCtrl[4:0] && !wr_word[0]));
-  assign head_next = dispatch_i ? ((head_q + 16'd1) & index_mask) : head_q;
+  always_comb begin
+    head_next = head_q;
+    if (dispatch_i || mark_drop) begin
+      head_next = (head_q + (head_pair && dispatch_i ? 16'd2 : 16'd1)) & index_mask;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +220,35 @@ module abx_cmd_ring
   assign head_present = slot_count_q != '0;
   assign head_complete = &arrived_q[slot_rd_q];
   assign head_drop = head_present && head_complete && stale_q[slot_rd_q];
-  assign pop = dispatch_i || head_drop;
+
+  // a pair waits at the head, line kept, until its extension has arrived. the
+  // extension is read only once posted, so a half-posted pair holds back its
+  // own ring alone.
+  assign slot_next = slot_rd_q + 1'b1;
+  assign next_complete = slot_count_q >= CountW'(2) && &arrived_q[slot_next];
+  assign head_live = enable_q && head_present && head_complete && !stale_q[slot_rd_q];
+  assign head_mark = !err_q[slot_rd_q] && mark_q[slot_rd_q];
+  assign head_ext = !err_q[slot_rd_q] && ext_q[slot_rd_q] && !head_mark;
+  assign small_ring = size_q == 5'd1;
+  assign head_pair = head_ext && !small_ring;
+
+  // an extension found at the head lost its descriptor to a read error and
+  // leaves without a job
+  assign mark_drop = head_live && head_mark;
+  assign pops = 2'(head_drop || mark_drop) + (dispatch_i ? (head_pair ? 2'd2 : 2'd1) : 2'd0);
+
+  // extension decode, beat 0 holds words 0 to 7
+  assign rsp_ext = ext_desc_t'({256'b0, rsp_data_i});
+  assign rsp_mark = rsp_ext.mark && rsp_ext.mark_op == ExtMarkOp;
+  assign rsp_rsvd = rsp_beat_i ? rsp_data_i != '0
+      : (rsp_ext.rsvd0a != '0 || rsp_ext.rsvd0b != '0 || rsp_ext.rsvd1a != '0
+         || rsp_ext.rsvd1b != '0 || rsp_data_i[DescDataW-1:128] != '0);
+  assign rsp_fields = '{
+          seed: {rsp_ext.seed_hi, rsp_ext.seed_lo},
+          fanout: rsp_ext.fanout,
+          replace: rsp_ext.replace,
+          sample : rsp_ext.sample
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,6 +261,9 @@ module abx_cmd_ring
       fence_q      <= '0;
       inval_q      <= '0;
       bypass_q     <= '0;
+      ext_q        <= '0;
+      mark_q       <= '0;
+      rsvd_q       <= '0;
     end else begin
       if (flush) begin
         stale_q <= '1;
@@ -196,32 +273,68 @@ module abx_cmd_ring
         arrived_q[slot_wr_q] <= 2'b00;
         err_q[slot_wr_q] <= 1'b0;
         stale_q[slot_wr_q] <= flush;
+        rsvd_q[slot_wr_q] <= 1'b0;
       end
       if (rsp_valid_i) begin
         arrived_q[rsp_slot_i][rsp_beat_i] <= 1'b1;
         if (rsp_err_i) begin
           err_q[rsp_slot_i] <= 1'b1;
         end
+        if (rsp_rsvd) begin
+          rsvd_q[rsp_slot_i] <= 1'b1;
+        end
         if (!rsp_beat_i) begin
           fence_q[rsp_slot_i]  <= rsp_data_i[FlagFence];
           inval_q[rsp_slot_i]  <= rsp_data_i[FlagInval];
           bypass_q[rsp_slot_i] <= rsp_data_i[FlagBypass];
+          ext_q[rsp_slot_i]    <= rsp_data_i[FlagExt];
+          mark_q[rsp_slot_i]   <= rsp_mark;
         end
       end
-      if (pop) begin
-        slot_rd_q <= slot_rd_q + 1'b1;
-      end
-      if (fetch_grant_i != pop) begin
-        slot_count_q <= fetch_grant_i ? slot_count_q + 1'b1 : slot_count_q - 1'b1;
-      end
+      slot_rd_q <= slot_rd_q + IndexW'(pops);
+      slot_count_q <= slot_count_q + CountW'(fetch_grant_i) - CountW'(pops);
     end
   end
 
-  assign head_ready_o = enable_q && head_present && head_complete && !stale_q[slot_rd_q];
-  assign head_err_o = err_q[slot_rd_q];
-  assign head_fence_o = fence_q[slot_rd_q] && !err_q[slot_rd_q];
-  assign head_inval_o = inval_q[slot_rd_q] && !err_q[slot_rd_q];
-  assign head_bypass_o = bypass_q[slot_rd_q] && !err_q[slot_rd_q];
+  assign head_ready_o = head_live && !head_mark && (!head_pair || next_complete);
+  assign head_err_o = err_q[slot_rd_q] || (head_pair && err_q[slot_next]);
+  assign head_fence_o = fence_q[slot_rd_q] && !head_err_o;
+  assign head_inval_o = inval_q[slot_rd_q] && !head_err_o;
+  assign head_bypass_o = bypass_q[slot_rd_q] && !head_err_o;
+
+  // the extension's flags are taken at dispatch, its fields read from their own array
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_pair_q <= 1'b0;
+      ext_mark_q <= 1'b0;
+      ext_rsvd_q <= 1'b0;
+    end else if (dispatch_i) begin
+      ext_pair_q <= head_pair;
+      ext_mark_q <= mark_q[slot_next];
+      ext_rsvd_q <= rsvd_q[slot_next];
+    end
+  end
+
+  abx_ram_1r1w #(
+      .Depth(Slots),
+      .Width(ExtFieldsW)
+  ) u_ext_fields (
+      .clk_i    (clk_i),
+      .wr_en_i  (rsp_valid_i && !rsp_beat_i),
+      .wr_addr_i(rsp_slot_i),
+      .wr_data_i(rsp_fields),
+      .rd_en_i  (dispatch_i),
+      .rd_addr_i(slot_next),
+      .rd_data_o(ext_fields)
+  );
+
+  assign ext_pair_o = ext_pair_q;
+  assign ext_mark_o = ext_mark_q;
+  assign ext_rsvd_o = ext_rsvd_q;
+  assign ext_sample_o = ext_fields.sample;
+  assign ext_replace_o = ext_fields.replace;
+  assign ext_fanout_o = ext_fields.fanout;
+  assign ext_seed_o = ext_fields.seed;
 
   // descriptor buffer, one array per beat
   for (genvar b = 0; b < 2; b++) begin : g_beat
@@ -240,6 +353,19 @@ module abx_cmd_ring
   end
 
   `ABX_ASSERT_NEVER(DispatchNotReady, dispatch_i && !head_ready_o)
+  `ABX_ASSERT_NEVER(PopPastCount, CountW'(pops) > slot_count_q)
+  `ABX_ASSERT_NEVER(PairWithoutExtension, dispatch_i && head_pair && !next_complete)
+  `ABX_ASSERT_NEVER(PairExtensionStale, dispatch_i && head_pair && stale_q[slot_next])
+  `ABX_ASSERT_NEVER(MarkMeetsDispatch, dispatch_i && mark_drop)
+  `ABX_ASSERT_IMPLIES(SingleExtOnlyInSmallRing, head_ready_o && head_ext && !head_pair,
+                      size_q == 5'd1)
+  `ABX_COVER(PairDispatched, dispatch_i && head_pair)
+  `ABX_COVER(PairWraps, dispatch_i && head_pair && ((head_q + 16'd1) & index_mask) == '0)
+  `ABX_COVER(PairHeldHalfPosted,
+             head_live && head_pair && ((tail_q - head_q) & index_mask) == 16'd1)
+  `ABX_COVER(PairSecondLineError, dispatch_i && head_pair && err_q[slot_next])
+  `ABX_COVER(MarkDropped, mark_drop)
+  `ABX_COVER(ExtInSmallRing, dispatch_i && head_ext && small_ring)
   `ABX_ASSERT_NEVER(GrantNotWanted, fetch_grant_i && !fetch_want_o)
   `ABX_ASSERT_NEVER(SlotOverflow, slot_count_q > CountW'(Slots))
   `ABX_ASSERT_NEVER(BeatTwice, rsp_valid_i && arrived_q[rsp_slot_i][rsp_beat_i])
