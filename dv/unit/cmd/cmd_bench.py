@@ -15,7 +15,8 @@ JOB_CTX = [
     ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
     ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
     ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-    ("invalid", 1), ("bad", 12), ("fetch_error", 1),
+    ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
+    ("invalid", 1), ("bad", 16), ("fetch_error", 1),
 ]
 CPL_DONE = [
     ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
@@ -82,6 +83,7 @@ class Bench:
         self.done_queue = []
         self.in_flight = []
         self.done_override = {}
+        self.done_rule = None
         self.clear_pulses = 0
         self.inval_pulses = 0
         self.cycle = 0
@@ -143,8 +145,10 @@ class Bench:
             if self.done_queue and self.done_queue[0][0] <= self.cycle:
                 _, tag = self.done_queue.pop(0)
                 fields = dict(tag=tag, record_ok=1, status=0, err=0)
-                job_id = [j for j in self.in_flight if j["tag"] == tag][0]["ctx"]["job_id"]
-                fields.update(self.done_override.pop(job_id, {}))
+                ctx = [j for j in self.in_flight if j["tag"] == tag][0]["ctx"]
+                if self.done_rule:
+                    fields.update(self.done_rule(ctx))
+                fields.update(self.done_override.pop(ctx["job_id"], {}))
                 dut.cpl_done_valid_i.value = 1
                 dut.cpl_done_i.value = pack(CPL_DONE, fields)
                 self.in_flight = [j for j in self.in_flight if j["tag"] != tag]
@@ -239,7 +243,8 @@ class Bench:
 ELEM = {0: 4, 1: 2, 2: 1}
 OUT_ELEM = {0: 4, 1: 2, 2: 4}
 BAD = dict(ROW_LEN=0, OP=1, IN_FMT=2, OUT_FMT=3, FEAT_ALIGN=4, FEAT_FIT=5, FEAT_STRIDE=6,
-           OUT_STRIDE=7, OUT_ALIGN=8, STREAM_ALIGN=9, WFRAC=10, RESERVED=11)
+           OUT_STRIDE=7, OUT_ALIGN=8, STREAM_ALIGN=9, WFRAC=10, RESERVED=11, FANOUT=12,
+           EXT_RESERVED=13, EXT_RING=14, SAMPLE_OP=15)
 
 
 def default_desc(**kw):
@@ -248,7 +253,7 @@ def default_desc(**kw):
              rowptr_base=0x1000_0000, row_len=100, wfrac=0, col_base=0x2000_0000,
              feat_stride=512, weight_base=0x3000_0000, out_stride=512,
              feat_base=0x4000_0000, feat_rows=1000, feat_lines=8000,
-             out_base=0x5000_0000, rsvd=0)
+             out_base=0x5000_0000, rsvd=0, ext=0)
     d.update(kw)
     return d
 
@@ -257,7 +262,7 @@ def encode_desc(d):
     w = [0] * 16
     w[0] = ((d["job_id"] & 0xFFFF) | (d["op"] << 16) | (d["in_fmt"] << 20) | (d["out_fmt"] << 24)
             | (d["relu"] << 26) | (d["bypass"] << 27) | (d["irq_en"] << 28)
-            | (d["invalidate"] << 29) | (d["fence"] << 30))
+            | (d["invalidate"] << 29) | (d["fence"] << 30) | (d["ext"] << 31))
     w[1] = d["int8_scale"]
     w[2] = d["node_first"]
     w[3] = d["node_count"]
@@ -273,8 +278,9 @@ def encode_desc(d):
     w[13] = d["feat_lines"]
     w[14] = d["out_base"] & 0xFFFFFFFF
     w[15] = d["out_base"] >> 32
+    # word 0 bit 19 stays reserved in interface version 1.1
     if d["rsvd"]:
-        w[0] |= 1 << 31
+        w[0] |= 1 << 19
     return b"".join(x.to_bytes(4, "little") for x in w)
 
 
@@ -339,5 +345,6 @@ def expected_ctx(d, ring, ring_index, cpl_index):
         row_len=r, row_bytes=r * elem, elem_shift={4: 2, 2: 1, 1: 0}[elem], chunks=chunks,
         row_slot=slot, rows_per_group=64 // slot if short else 1, partials=partials,
         out_base=d["out_base"], out_stride=d["out_stride"], out_row_bytes=r * oelem,
+        sampled=0, replace=0, fanout=0, seed=0,
         invalid=int(bad != 0), bad=bad, fetch_error=0,
     )
