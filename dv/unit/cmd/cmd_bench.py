@@ -348,3 +348,113 @@ def expected_ctx(d, ring, ring_index, cpl_index):
         sampled=0, replace=0, fanout=0, seed=0,
         invalid=int(bad != 0), bad=bad, fetch_error=0,
     )
+
+
+# extended descriptors of interface version 1.1
+MARK_WORD = (1 << 31) | (7 << 16)
+EXT_WORD1_FIELDS = 0x3 | (0x7F << 8)
+
+
+def default_ext(**kw):
+    e = dict(word0=MARK_WORD, sample=1, replace=0, fanout=10, seed=0x0123_4567_89AB_CDEF,
+             extra={})
+    e.update(kw)
+    return e
+
+
+def encode_ext(e):
+    w = [0] * 16
+    w[0] = e["word0"]
+    w[1] = e["sample"] | (e["replace"] << 1) | ((e["fanout"] & 0x7F) << 8)
+    w[2] = e["seed"] & 0xFFFFFFFF
+    w[3] = e["seed"] >> 32
+    for index, bits in e["extra"].items():
+        w[index] |= bits
+    return b"".join(x.to_bytes(4, "little") for x in w)
+
+
+def line_word(line, index):
+    return int.from_bytes(line[4 * index:4 * index + 4], "little")
+
+
+def is_mark(word0):
+    return (word0 >> 31) & 1 == 1 and (word0 >> 16) & 7 == 7
+
+
+def expected_ext_bad(line):
+    """Check bits that an extension line adds, from its words."""
+    w = [line_word(line, i) for i in range(16)]
+    bad = 0
+    reserved = (w[0] & ~MARK_WORD) or (w[1] & ~EXT_WORD1_FIELDS) or any(w[4:])
+    if not is_mark(w[0]) or reserved:
+        bad |= 1 << BAD["EXT_RESERVED"]
+    fanout = (w[1] >> 8) & 0x7F
+    if w[1] & 1 and not 1 <= fanout <= 64:
+        bad |= 1 << BAD["FANOUT"]
+    return bad
+
+
+def ring_reference(slots, size_log2, head, tail):
+    """Jobs that one ring dispatches from head up to tail, and the final head.
+
+    slots maps a ring index to (line, fetch_error). A job is a dict with the
+    ring index of its first slot and either fetch_error, or the descriptor
+    line, the extension line (None without one) and the extra check bits.
+    """
+    size = 1 << size_log2
+    jobs = []
+    while head != tail:
+        line, err = slots[head]
+        word0 = line_word(line, 0)
+        step = 1
+        if err:
+            jobs.append(dict(ring_index=head, fetch_error=1))
+        elif is_mark(word0):
+            pass
+        elif word0 >> 31 and size == 2:
+            jobs.append(dict(ring_index=head, fetch_error=0, line=line, ext=None,
+                             extra=1 << BAD["EXT_RING"]))
+        elif word0 >> 31:
+            if (tail - head) % size < 2:
+                break
+            ext_line, ext_err = slots[(head + 1) % size]
+            if ext_err:
+                jobs.append(dict(ring_index=head, fetch_error=1))
+            else:
+                jobs.append(dict(ring_index=head, fetch_error=0, line=line, ext=ext_line,
+                                 extra=expected_ext_bad(ext_line)))
+            step = 2
+        else:
+            jobs.append(dict(ring_index=head, fetch_error=0, line=line, ext=None, extra=0))
+        head = (head + step) % size
+    return jobs, head
+
+
+def expected_job_ctx(job, desc, ring, cpl_index):
+    """Context of one reference job; desc is the decoded first line."""
+    if job["fetch_error"]:
+        ctx = {name: 0 for name, _ in JOB_CTX}
+        ctx.update(ring=ring, ring_index=job["ring_index"], cpl_index=cpl_index, fetch_error=1)
+        return ctx
+    ctx = expected_ctx(desc, ring, job["ring_index"], cpl_index)
+    ctx["bad"] |= job["extra"]
+    ctx["invalid"] = int(ctx["bad"] != 0)
+    if job["ext"] is not None:
+        w1 = line_word(job["ext"], 1)
+        ctx["sampled"] = int(w1 & 1 == 1 and not ctx["invalid"])
+        ctx["replace"] = (w1 >> 1) & 1
+        ctx["fanout"] = (w1 >> 8) & 0x7F
+        ctx["seed"] = line_word(job["ext"], 2) | (line_word(job["ext"], 3) << 32)
+    return ctx
+
+
+def compare_ctx(got, want):
+    """Differences that matter: every field of a valid job, the record fields of
+    an INVALID or fetch error job, and the sampling fields only when sampled."""
+    keys = list(want)
+    if want["invalid"] or want["fetch_error"]:
+        keys = ["invalid", "bad", "ring", "ring_index", "cpl_index", "job_id", "fetch_error",
+                "sampled"]
+    elif not want["sampled"]:
+        keys = [k for k in keys if k not in ("replace", "fanout", "seed")]
+    return {k: (got[k], want[k]) for k in keys if got[k] != want[k]}

@@ -3,9 +3,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from cmd_bench import (BAD, REG, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_HEAD, RING_SIZE,
-                       RING_TAIL, Bench, counter_reg, default_desc, encode_desc, expected_bad,
-                       expected_ctx, ring_reg)
+from cmd_bench import (BAD, MARK_WORD, REG, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_HEAD,
+                       RING_SIZE, RING_TAIL, Bench, compare_ctx, counter_reg, default_desc,
+                       default_ext, encode_desc, encode_ext, expected_bad, expected_ctx,
+                       expected_job_ctx, ring_reference, ring_reg)
 
 # reset values of the specification's register table, two feature ports built
 RESET = {
@@ -399,3 +400,332 @@ async def abort_ring(dut):
     await bench.write(ring_reg(3, RING_CTRL), 1)
     await bench.wait_until(lambda: len(bench.starts) == 5)
     assert bench.starts[4]["ctx"]["job_id"] == 4
+
+
+class RingImage:
+    """One ring's memory as the test writes it, and the jobs the reference expects of it."""
+
+    def __init__(self, bench, ring, base, size_log2, prio):
+        self.bench = bench
+        self.ring = ring
+        self.base = base
+        self.size_log2 = size_log2
+        self.prio = prio
+        self.slots = {}
+        self.descs = {}
+        self.head = 0
+        self.tail = 0
+        self.expected = []
+        self.consumed = {}
+
+    def put(self, index, item, err=False):
+        if isinstance(item, bytes):
+            line = item
+        elif "word0" in item:
+            line = encode_ext(item)
+        else:
+            line = encode_desc(item)
+            self.descs[index] = item
+        addr = self.base + 64 * index
+        self.bench.memory[addr] = line
+        if err:
+            self.bench.fetch_errors.add(addr)
+        else:
+            self.bench.fetch_errors.discard(addr)
+        self.slots[index] = (line, err)
+
+    def fill(self, start, items):
+        for offset, item in enumerate(items):
+            if isinstance(item, tuple):
+                self.put(start + offset, item[0], err=item[1])
+            else:
+                self.put(start + offset, item)
+        return start + len(items)
+
+    async def program(self):
+        bench = self.bench
+        await bench.write(ring_reg(self.ring, RING_BASE_LO), self.base & 0xFFFFFFFF)
+        await bench.write(ring_reg(self.ring, RING_BASE_HI), self.base >> 32)
+        await bench.write(ring_reg(self.ring, RING_SIZE), self.size_log2)
+        await bench.write(ring_reg(self.ring, RING_CTRL), 1 | (self.prio << 4))
+
+    async def post(self, tail):
+        """Write RING_TAIL and extend the expected jobs by the reference."""
+        self.tail = tail % (1 << self.size_log2)
+        jobs, head = ring_reference(self.slots, self.size_log2, self.head, self.tail)
+        index = self.head
+        while index != head:
+            addr = self.base + 64 * index
+            self.consumed[addr] = self.consumed.get(addr, 0) + 1
+            index = (index + 1) % (1 << self.size_log2)
+        self.head = head
+        for job in jobs:
+            job["desc"] = self.descs.get(job["ring_index"])
+        self.expected += jobs
+        await self.bench.write(ring_reg(self.ring, RING_TAIL), self.tail)
+
+
+async def setup_completion(bench, cpl_size):
+    await bench.write(REG["CPL_BASE_LO"], 0x8000)
+    await bench.write(REG["CPL_BASE_HI"], 0x1)
+    await bench.write(REG["CPL_SIZE"], cpl_size)
+
+
+def fetch_error_rule(ctx):
+    # writeback reports a fetch error job as ERROR, ERR_DESC_FETCH
+    return dict(status=2, err=1) if ctx["fetch_error"] else {}
+
+
+async def check_images(bench, images, cpl_size):
+    """Every ring's jobs in order with their contexts, RING_HEAD, reads and CPL_PROD."""
+    total = sum(len(image.expected) for image in images)
+    await bench.wait_until(lambda: len(bench.starts) == total and not bench.done_queue)
+    await ClockCycles(bench.dut.clk_i, 100)
+    assert len(bench.starts) == total
+    for image in images:
+        got = [(n, j["ctx"]) for n, j in enumerate(bench.starts)
+               if j["ctx"]["ring"] == image.ring]
+        assert len(got) == len(image.expected), (image.ring, len(got), len(image.expected))
+        for (n, ctx), job in zip(got, image.expected):
+            want = expected_job_ctx(job, job["desc"], image.ring, n % (1 << cpl_size))
+            diff = compare_ctx(ctx, want)
+            assert not diff, (image.ring, job["ring_index"], diff)
+        assert await bench.read(ring_reg(image.ring, RING_HEAD)) == image.head, image.ring
+        reads = {}
+        for req in bench.requests:
+            if image.base <= req["addr"] < image.base + (64 << image.size_log2):
+                reads[req["addr"]] = reads.get(req["addr"], 0) + 1
+        assert reads == image.consumed, (image.ring, reads, image.consumed)
+    assert await bench.read(REG["CPL_PROD"]) == total % (1 << cpl_size)
+    # nothing left: idle
+    assert await bench.read(REG["STATUS"]) & 0x2 == 0x2
+
+
+@cocotb.test()
+async def extended_pair_contexts(dut):
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    await setup_completion(bench, 5)
+    image = RingImage(bench, 1, 0x12_0000, 4, 1)
+    items = [
+        default_desc(job_id=0x600),
+        default_desc(job_id=0x601, ext=1, op=2, in_fmt=1, row_len=128, feat_stride=256),
+        default_ext(sample=1, replace=0, fanout=10, seed=0x1111_2222_3333_4444),
+        default_desc(job_id=0x602, ext=1, op=3, row_len=16, relu=1),
+        default_ext(sample=1, replace=1, fanout=64, seed=0xFEDC_BA98_7654_3210),
+        default_desc(job_id=0x603, ext=1, op=0),
+        default_ext(sample=0, replace=1, fanout=99, seed=0x5555),
+        default_desc(job_id=0x604, ext=1, op=1, in_fmt=2, out_fmt=2, wfrac=4),
+        default_ext(sample=1, replace=0, fanout=1, seed=0xFFFF_FFFF_FFFF_FFFF),
+        default_desc(job_id=0x605, bypass=0),
+        default_desc(job_id=0x606, ext=1, op=4),
+        default_ext(sample=1, replace=1, fanout=33, seed=0x8000_0000_0000_0001),
+    ]
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    await check_images(bench, [image], 5)
+    sampled = [j["ctx"]["job_id"] for j in bench.starts if j["ctx"]["sampled"]]
+    assert sampled == [0x601, 0x602, 0x604, 0x606], sampled
+
+
+@cocotb.test()
+async def half_posted_pair_beside_lower_rings(dut):
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    await setup_completion(bench, 5)
+    top = RingImage(bench, 0, 0x20_0000, 3, 3)
+    top.fill(0, [default_desc(job_id=0x700, ext=1), default_ext(fanout=20, seed=0xABCDEF),
+                 default_desc(job_id=0x701)])
+    others = []
+    for ring, prio in ((1, 2), (2, 1), (3, 0)):
+        image = RingImage(bench, ring, 0x20_0000 + 0x1_0000 * ring, 3, prio)
+        image.fill(0, [default_desc(job_id=0x710 + 0x10 * ring + i) for i in range(3)])
+        others.append(image)
+    await top.program()
+    # only the descriptor line of the pair is posted
+    await top.post(1)
+    await ClockCycles(dut.clk_i, 150)
+    assert not bench.starts
+    assert await bench.read(ring_reg(0, RING_HEAD)) == 0
+    for image in others:
+        await image.program()
+        await image.post(3)
+    await bench.wait_until(lambda: len(bench.starts) == 9 and not bench.done_queue)
+    await ClockCycles(dut.clk_i, 100)
+    assert len(bench.starts) == 9
+    assert all(j["ctx"]["ring"] != 0 for j in bench.starts)
+    assert await bench.read(ring_reg(0, RING_HEAD)) == 0
+    # the extension and one more descriptor are posted: the pair goes first
+    await top.post(3)
+    await check_images(bench, [top] + others, 5)
+    assert [j["ctx"]["job_id"] for j in bench.starts[9:]] == [0x700, 0x701]
+    assert bench.starts[9]["ctx"]["sampled"] == 1
+
+
+@cocotb.test()
+async def pair_across_wrap(dut):
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    await setup_completion(bench, 4)
+    image = RingImage(bench, 2, 0x30_0000, 3, 1)
+    tail = image.fill(0, [default_desc(job_id=0x800 + i) for i in range(7)])
+    await image.program()
+    await image.post(tail)
+    await bench.wait_until(lambda: len(bench.starts) == 7 and not bench.done_queue)
+    # descriptor in the last slot, extension in slot 0
+    image.fill(7, [default_desc(job_id=0x807, ext=1, op=2)])
+    image.fill(0, [default_ext(fanout=7, replace=1, seed=0x7777_0000_0000_7777),
+                   default_desc(job_id=0x808, ext=1),
+                   default_ext(fanout=64, seed=0x42),
+                   default_desc(job_id=0x809)])
+    await image.post(0)
+    await ClockCycles(dut.clk_i, 150)
+    assert len(bench.starts) == 7
+    assert await bench.read(ring_reg(2, RING_HEAD)) == 7
+    await image.post(4)
+    await check_images(bench, [image], 4)
+    assert [j["ctx"]["ring_index"] for j in bench.starts[7:]] == [7, 1, 3]
+
+
+@cocotb.test()
+async def pair_fetch_errors(dut):
+    bench = Bench(dut, seed=24)
+    bench.done_rule = fetch_error_rule
+    await bench.start()
+    await bench.write(REG["IRQ_ENABLE"], 0xF)
+    await setup_completion(bench, 4)
+    image = RingImage(bench, 3, 0x40_0000, 4, 2)
+    items = [
+        # first line fails: one record, the extension follows silently
+        (default_desc(job_id=0x900, ext=1), True),
+        default_ext(fanout=5),
+        default_desc(job_id=0x901),
+        # second line fails: one record for the pair
+        default_desc(job_id=0x902, ext=1),
+        (default_ext(fanout=6), True),
+        default_desc(job_id=0x903, ext=1),
+        default_ext(fanout=64),
+        # both lines fail: each is a record of its own
+        (default_desc(job_id=0x904, ext=1), True),
+        (default_ext(fanout=7), True),
+        default_desc(job_id=0x905),
+    ]
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    await check_images(bench, [image], 4)
+    fetch = [j["ctx"]["ring_index"] for j in bench.starts if j["ctx"]["fetch_error"]]
+    assert fetch == [0, 3, 7, 8], fetch
+    assert [j["ctx"]["job_id"] for j in bench.starts] == [0, 0x901, 0, 0x903, 0, 0, 0x905]
+    assert await bench.read(ring_reg(3, RING_HEAD)) == 10
+    # done, error and fetch error; the first error is the record of slot 0
+    assert await bench.read(REG["IRQ_STATUS"]) == 0b1011
+    info = await bench.read(REG["ERR_INFO"])
+    assert info & 1 and (info >> 1) & 3 == 3 and (info >> 4) & 0xF == 2
+    assert (info >> 8) & 0xFF == 1 and info >> 16 == 0
+    assert await bench.read(REG["ERR_RING_INDEX"]) == 0
+
+
+@cocotb.test()
+async def two_entry_ring(dut):
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    await setup_completion(bench, 4)
+    image = RingImage(bench, 0, 0x50_0000, 1, 0)
+    await image.program()
+    phases = [
+        default_desc(job_id=0xA00, ext=1),
+        default_desc(job_id=0xA01),
+        default_desc(job_id=0xA02, ext=1, row_len=0),
+        encode_ext(default_ext()),
+        default_desc(job_id=0xA03, ext=1, fence=1),
+        default_desc(job_id=0xA04),
+    ]
+    for n, item in enumerate(phases):
+        image.put(n % 2, item)
+        await image.post(n + 1)
+        count = len(image.expected)
+        await bench.wait_until(lambda: len(bench.starts) == count and not bench.done_queue)
+        await ClockCycles(dut.clk_i, 60)
+        assert await bench.read(ring_reg(0, RING_HEAD)) == (n + 1) % 2
+    await check_images(bench, [image], 4)
+    bad = [j["ctx"]["bad"] for j in bench.starts]
+    ring_bit = 1 << BAD["EXT_RING"]
+    assert bad == [ring_bit, 0, ring_bit | 1 << BAD["ROW_LEN"], ring_bit, 0], bad
+
+
+@cocotb.test()
+async def extension_check_bits(dut):
+    bench = Bench(dut, seed=26)
+    await bench.start()
+    await setup_completion(bench, 6)
+    extensions = [
+        default_ext(fanout=0), default_ext(fanout=65), default_ext(fanout=127),
+        default_ext(fanout=64), default_ext(fanout=1), default_ext(sample=0, fanout=0),
+        default_ext(sample=0, fanout=100, replace=1),
+        default_ext(word0=MARK_WORD | 1), default_ext(word0=MARK_WORD | (1 << 19)),
+        default_ext(word0=MARK_WORD | (1 << 30)), default_ext(word0=0),
+        default_ext(word0=1 << 31), default_ext(word0=(6 << 16) | (1 << 31)),
+        default_ext(word0=7 << 16),
+        default_ext(extra={1: 1 << 2}), default_ext(extra={1: 1 << 7}),
+        default_ext(extra={1: 1 << 15}), default_ext(extra={1: 1 << 31}),
+        default_ext(extra={4: 1}), default_ext(extra={7: 1 << 31}),
+        default_ext(extra={8: 1}), default_ext(extra={15: 1 << 31}),
+        default_ext(fanout=0, extra={12: 0x100}),
+    ]
+    descs = [default_desc(job_id=0xB00 + i, ext=1) for i in range(len(extensions))]
+    # descriptor faults beside the extension's, and op 5 still failing BAD_OP
+    descs.append(default_desc(job_id=0xB80, ext=1, row_len=0))
+    extensions.append(default_ext(fanout=65))
+    descs.append(default_desc(job_id=0xB81, ext=1, op=5))
+    extensions.append(default_ext(fanout=10))
+    descs.append(default_desc(job_id=0xB82, ext=1, op=5, in_fmt=2, out_fmt=2))
+    extensions.append(default_ext(fanout=10))
+    descs.append(default_desc(job_id=0xB83, ext=1, rsvd=1))
+    extensions.append(default_ext())
+    # a plain descriptor where the extension belongs
+    descs.append(default_desc(job_id=0xB84, ext=1))
+    extensions.append(encode_desc(default_desc(job_id=0xB85)))
+    image = RingImage(bench, 1, 0x60_0000, 6, 2)
+    items = [x for pair in zip(descs, extensions) for x in pair]
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    await check_images(bench, [image], 6)
+    bad = [j["ctx"]["bad"] for j in bench.starts]
+    fanout = 1 << BAD["FANOUT"]
+    ext_rsvd = 1 << BAD["EXT_RESERVED"]
+    # the reference's bits, restated for the cases read directly from the table
+    assert bad[:7] == [fanout, fanout, fanout, 0, 0, 0, 0], bad[:7]
+    assert all(b == ext_rsvd for b in bad[7:22]), bad[7:22]
+    assert bad[22] == fanout | ext_rsvd
+    assert bad[23] == 1 << BAD["ROW_LEN"] | fanout
+    assert bad[24] == 1 << BAD["OP"]
+    assert bad[25] == 1 << BAD["OP"] | 1 << BAD["OUT_FMT"]
+    assert bad[26] == 1 << BAD["RESERVED"]
+    assert bad[27] & ext_rsvd
+    assert not any(b >> BAD["SAMPLE_OP"] & 1 for b in bad)
+    assert [j["ctx"]["sampled"] for j in bench.starts[:7]] == [0, 0, 0, 1, 1, 0, 0]
+    assert not any(j["ctx"]["sampled"] for j in bench.starts[7:])
+
+
+@cocotb.test()
+async def marked_slot_consumed_silently(dut):
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    await setup_completion(bench, 4)
+    image = RingImage(bench, 2, 0x70_0000, 3, 0)
+    mark = encode_ext(default_ext())
+    items = [
+        default_desc(job_id=0xC00), mark, default_desc(job_id=0xC01), mark,
+        encode_ext(default_ext(word0=MARK_WORD | 0x1234, extra={9: 5})),
+        default_desc(job_id=0xC02), mark,
+    ]
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    await check_images(bench, [image], 4)
+    assert [j["ctx"]["job_id"] for j in bench.starts] == [0xC00, 0xC01, 0xC02]
+    assert [j["ctx"]["ring_index"] for j in bench.starts] == [0, 2, 5]
+    assert await bench.read(ring_reg(2, RING_HEAD)) == 7
