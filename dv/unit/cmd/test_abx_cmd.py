@@ -729,3 +729,131 @@ async def marked_slot_consumed_silently(dut):
     assert [j["ctx"]["job_id"] for j in bench.starts] == [0xC00, 0xC01, 0xC02]
     assert [j["ctx"]["ring_index"] for j in bench.starts] == [0, 2, 5]
     assert await bench.read(ring_reg(2, RING_HEAD)) == 7
+
+
+def random_desc(rng, job_id, ext=0):
+    fault = rng.random() < 0.15
+    return default_desc(
+        job_id=job_id, ext=ext, op=rng.choice([0, 1, 2, 3, 4, 5]) if fault else rng.randrange(5),
+        row_len=rng.choice([0, 1, 64, 1024, 1025]) if fault else rng.choice([8, 100, 256]),
+        feat_stride=4096, out_stride=4096, feat_lines=100_000,
+        bypass=rng.randrange(2), fence=int(rng.random() < 0.1),
+        invalidate=int(rng.random() < 0.05), rsvd=int(fault and rng.random() < 0.3))
+
+
+def random_ext(rng):
+    e = default_ext(sample=int(rng.random() < 0.8), replace=rng.randrange(2),
+                    fanout=rng.choice([1, 2, 10, 25, 63, 64]), seed=rng.getrandbits(64))
+    fault = rng.random()
+    if fault < 0.08:
+        e["fanout"] = rng.choice([0, 65, 127])
+    elif fault < 0.12:
+        e["word0"] = rng.choice([0, 1 << 31, 7 << 16, MARK_WORD | (1 << rng.randrange(16))])
+    elif fault < 0.18:
+        word = rng.choice([1, 4, 9, 15])
+        bit = rng.choice([2, 7, 15, 31]) if word == 1 else rng.randrange(32)
+        e["extra"] = {word: 1 << bit}
+    return e
+
+
+@cocotb.test()
+async def random_ring_mix(dut):
+    rng = random.Random(28)
+    bench = Bench(dut, seed=28)
+    bench.done_rule = fetch_error_rule
+    await bench.start()
+    await setup_completion(bench, 4)
+    images = []
+    for ring, size_log2 in enumerate(rng.sample([1, 2, 3, 4], 4)):
+        image = RingImage(bench, ring, 0x100_0000 * (ring + 1), size_log2, rng.randrange(4))
+        image.write_at = 0
+        await image.program()
+        images.append(image)
+    job_id = 0x1000
+    kinds = ["plain", "plain", "plain_err", "pair", "pair", "pair", "pair_err1", "pair_err2",
+             "pair_err_both", "pair_plain", "mark"]
+    for phase in range(16):
+        for image in images:
+            size = 1 << image.size_log2
+            free = size - 1 - (image.write_at - image.head) % size
+            items = []
+            while True:
+                kind = rng.choice(kinds + (["ext_alone"] * 3 if size == 2 else []))
+                job_id += 1
+                if kind == "plain":
+                    new = [random_desc(rng, job_id)]
+                elif kind == "plain_err":
+                    new = [(random_desc(rng, job_id), True)]
+                elif kind == "mark":
+                    new = [encode_ext(random_ext(rng))]
+                elif kind == "ext_alone":
+                    new = [random_desc(rng, job_id, ext=1)]
+                elif kind == "pair_plain":
+                    new = [random_desc(rng, job_id, ext=1),
+                           encode_desc(random_desc(rng, job_id + 0x8000))]
+                else:
+                    new = [random_desc(rng, job_id, ext=1), random_ext(rng)]
+                    if kind in ("pair_err1", "pair_err_both"):
+                        new[0] = (new[0], True)
+                    if kind in ("pair_err2", "pair_err_both"):
+                        new[1] = (new[1], True)
+                if len(items) + len(new) > free or rng.random() < 0.2:
+                    break
+                items += new
+            for item in items:
+                image.write_at = image.fill(image.write_at, [item]) % size
+            # now and then the last line written waits for a later doorbell
+            tail = image.write_at
+            if items and rng.random() < 0.35:
+                tail = (tail - 1) % size
+            await image.post(tail)
+            await ClockCycles(dut.clk_i, rng.randrange(30))
+        total = sum(len(image.expected) for image in images)
+        await bench.wait_until(lambda: len(bench.starts) == total and not bench.done_queue,
+                               limit=20000)
+        await bench.write(REG["CPL_CONS"], await bench.read(REG["CPL_PROD"]))
+    for image in images:
+        await image.post(image.write_at)
+    total = sum(len(image.expected) for image in images)
+    assert total > 100, total
+    await bench.wait_until(lambda: len(bench.starts) == total and not bench.done_queue,
+                           limit=20000)
+    await bench.write(REG["CPL_CONS"], await bench.read(REG["CPL_PROD"]))
+    await check_images(bench, images, 4)
+
+
+@cocotb.test()
+async def half_posted_pair_disabled_and_fenced(dut):
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    await setup_completion(bench, 4)
+    image = RingImage(bench, 0, 0x80_0000, 3, 1)
+    tail = image.fill(0, [default_desc(job_id=0xD00, ext=1),
+                          default_ext(fanout=12, seed=0xD00D),
+                          default_desc(job_id=0xD01), default_desc(job_id=0xD02),
+                          default_desc(job_id=0xD03, ext=1, fence=1),
+                          default_ext(fanout=3, replace=1, seed=0xF00D)])
+    await image.program()
+    await image.post(1)
+    await ClockCycles(dut.clk_i, 100)
+    # a disable and an abort each discard the waiting line, which is read again
+    await bench.write(ring_reg(0, RING_CTRL), 0x10)
+    await bench.write(ring_reg(0, RING_CTRL), 0x11)
+    await ClockCycles(dut.clk_i, 100)
+    await bench.write(REG["ABORT"], 0x1)
+    await bench.write(ring_reg(0, RING_CTRL), 0x11)
+    await ClockCycles(dut.clk_i, 100)
+    assert not bench.starts
+    assert await bench.read(ring_reg(0, RING_HEAD)) == 0
+    first = image.base
+    assert [r["addr"] for r in bench.requests] == [first] * 3
+    await image.post(tail)
+    await bench.wait_until(lambda: len(bench.starts) == 4 and not bench.done_queue)
+    await ClockCycles(dut.clk_i, 100)
+    assert [j["ctx"]["job_id"] for j in bench.starts] == [0xD00, 0xD01, 0xD02, 0xD03]
+    for n, (job, want) in enumerate(zip(bench.starts, image.expected)):
+        diff = compare_ctx(job["ctx"], expected_job_ctx(want, want["desc"], 0, n))
+        assert not diff, (n, diff)
+    # the fenced pair waits for the ring's earlier jobs
+    assert 0 not in bench.starts[3]["busy_ring"]
+    assert await bench.read(ring_reg(0, RING_HEAD)) == 6
