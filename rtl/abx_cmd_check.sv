@@ -120,7 +120,7 @@ module abx_cmd_check
     bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0c || desc.rsvd5 != '0
         || desc.rsvd11 != '0 || desc.rsvd15 != '0;
 
-    // extension; op 5 keeps failing BAD_OP above, so BAD_SAMPLE_OP stays 0
+    // extension, with op 5 still failing BAD_OP and BAD_SAMPLE_OP never set
     bad_early[BAD_FANOUT] = has_ext && ext_sample_i
         && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
     bad_early[BAD_EXT_RESERVED] = has_ext && (!ext_mark_i || ext_rsvd_i);
@@ -241,8 +241,11 @@ module abx_cmd_check
   assign out_valid_o = s4_valid_q;
   assign ctx_o = ctx_q;
 
-  `ABX_ASSERT_IMPLIES(ExtHeld, s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q,
-                      $stable({ext_pair_i, ext_mark_i, ext_rsvd_i, ext_sample_i, ext_fanout_i}))
+  `ABX_ASSERT_IMPLIES(ExtPairHeld, s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q,
+                      $stable(ext_pair_i))
+  `ABX_ASSERT_IMPLIES(
+      ExtFieldsHeld, ext_pair_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q),
+      $stable({ext_mark_i, ext_rsvd_i, ext_sample_i, ext_replace_i, ext_fanout_i, ext_seed_i}))
   `ABX_ASSERT_NEVER(SampleOpFlagged, out_valid_o && ctx_o.bad[BAD_SAMPLE_OP])
   `ABX_ASSERT_IMPLIES(SampledValid, out_valid_o && ctx_o.sampled,
                       !ctx_o.invalid && ctx_o.fanout != '0 && ctx_o.fanout <= 7'(MaxFanout))

@@ -357,6 +357,10 @@ module abx_cmd_ring
   `ABX_ASSERT_NEVER(PairWithoutExtension, dispatch_i && head_pair && !next_complete)
   `ABX_ASSERT_NEVER(PairExtensionStale, dispatch_i && head_pair && stale_q[slot_next])
   `ABX_ASSERT_NEVER(MarkMeetsDispatch, dispatch_i && mark_drop)
+  `ABX_ASSERT_NEVER(MarkReady, head_ready_o && head_mark)
+  `ABX_ASSERT_NEVER(DropBoth, head_drop && mark_drop)
+  `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(dispatch_i),
+                      $stable({ext_pair_q, ext_mark_q, ext_rsvd_q}))
   `ABX_ASSERT_IMPLIES(SingleExtOnlyInSmallRing, head_ready_o && head_ext && !head_pair,
                       size_q == 5'd1)
   `ABX_COVER(PairDispatched, dispatch_i && head_pair)
