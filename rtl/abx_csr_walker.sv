@@ -31,6 +31,14 @@ module abx_csr_walker
     input  logic       item_ready_i,
     output slot_item_t item_o,
 
+    output logic       smp_item_valid_o,
+    input  logic       smp_item_ready_i,
+    output slot_item_t smp_item_o,
+
+    output logic     src_valid_o,
+    input  logic     src_ready_i,
+    output job_src_t src_o,
+
     output logic       slot_info_valid_o,
     output slot_t      slot_info_slot_o,
     output slot_info_t slot_info_o,
@@ -45,6 +53,8 @@ module abx_csr_walker
   localparam int unsigned BufIdxW = $clog2(BufLines);
   localparam int unsigned JobQueueDepth = 4;
   localparam int unsigned WordsPerLine = LineBytes / 4;
+  localparam int unsigned ItemDepth = 4;
+  localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
 
   typedef logic [BufIdxW:0] buf_ptr_t;
 
@@ -57,13 +67,16 @@ module abx_csr_walker
   job_tag_t start_tag;
   logic start_reads;
   logic start_weighted;
+  logic start_sampled;
   logic start_one_line;
   logic [3:0] start_final_word;
   logic [3:0] start_first_word;
   logic open_ready;
+  logic src_room;
   logic walk_valid;
   logic walk_ready;
   job_tag_t walk_tag;
+  logic walk_sampled;
 
   logic rc_pop_valid;
   logic rc_pop_ready;
@@ -105,10 +118,11 @@ module abx_csr_walker
       .cons_ptr_i        (cons_ptr_q),
       .req_ptr_o         (req_ptr),
       .start_valid_o     (start_take),
-      .start_ready_i     (open_ready),
+      .start_ready_i     (open_ready && src_room),
       .start_tag_o       (start_tag),
       .start_reads_o     (start_reads),
       .start_weighted_o  (start_weighted),
+      .start_sampled_o   (start_sampled),
       .start_one_line_o  (start_one_line),
       .start_final_word_o(start_final_word),
       .start_first_word_o(start_first_word),
@@ -226,6 +240,7 @@ module abx_csr_walker
       .start_tag_i       (start_tag),
       .start_reads_i     (start_reads),
       .start_weighted_i  (start_weighted),
+      .start_sampled_i   (start_sampled),
       .start_final_ptr_i (req_ptr),
       .start_one_line_i  (start_one_line),
       .start_final_word_i(start_final_word),
@@ -241,7 +256,30 @@ module abx_csr_walker
       .so_o              (so_o),
       .walk_valid_o      (walk_valid),
       .walk_ready_i      (walk_ready),
-      .walk_tag_o        (walk_tag)
+      .walk_tag_o        (walk_tag),
+      .walk_sampled_o    (walk_sampled)
+  );
+
+  // job sources for gather issue, one per started job in start order
+  job_src_t src_push;
+  logic [$clog2(NumJobs+1)-1:0] unused_src_count;
+
+  assign src_push.tag = start_tag;
+  assign src_push.sampled = start_sampled;
+
+  abx_fifo #(
+      .Width($bits(job_src_t)),
+      .Depth(NumJobs)
+  ) u_sources (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(start_take),
+      .push_ready_o(src_room),
+      .push_data_i (src_push),
+      .pop_valid_o (src_valid_o),
+      .pop_ready_i (src_ready_i),
+      .pop_data_o  (src_o),
+      .count_o     (unused_src_count)
   );
 
   // consumer: walks the pointers of one job at a time
@@ -275,6 +313,9 @@ module abx_csr_walker
   node_t c_err_node_q, c_err_node_d;
   logic c_fin_q, c_fin_d;
   logic [31:0] c_buf_left_q, c_buf_left_d;
+  logic c_sampled_q;
+  logic c_replace_q;
+  logic [6:0] c_fanout_q;
   logic c_span_carry_q, c_span_carry_d;
   logic [WordsPerLine-1:0][31:0] final_line_q;
   logic final_load;
@@ -320,8 +361,14 @@ module abx_csr_walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_threshold_q <= 26'd1;
+      c_sampled_q <= 1'b0;
+      c_replace_q <= 1'b0;
+      c_fanout_q <= '0;
     end else if (walk_ready) begin
       c_threshold_q <= job_threshold[walk_tag];
+      c_sampled_q <= walk_sampled;
+      c_replace_q <= job_ctx_i[walk_tag].replace;
+      c_fanout_q <= job_ctx_i[walk_tag].fanout;
     end
   end
 
@@ -331,7 +378,9 @@ module abx_csr_walker
   // than the threshold, which keeps the degree subtract off the decision path.
   // a hub keeps its end pointer and the start and bound of its next segment,
   // so that no arithmetic follows the pointer window's read.
-  assign split_bound = 33'(c_prev_q) + 33'(threshold);
+  // a sampled node is never split: its bound gets bit 32, which no pointer
+  // reaches, so the decision gains no gate.
+  assign split_bound = 33'(c_prev_q) + {c_sampled_q, threshold};
   assign split = c_seg_q ? 34'(c_end_q) > c_bound_q : 33'(word_value) > split_bound;
 
   always_comb begin
@@ -637,52 +686,160 @@ module abx_csr_walker
     end
   end
 
-  // two output entries keep the item ready off the consumer's decisions, at full rate
-  logic [1:0] unused_item_count;
+  // item stage: a sampled node takes its degree d' here, a cycle after the
+  // slot is handed out, so that the cap on the fanout follows no pointer read
+  logic stage_valid_q;
+  slot_item_t stage_item_q;
+  logic stage_sampled_q;
+  logic stage_replace_q;
+  logic [6:0] stage_fanout_q;
+  logic stage_main_q;
+  logic stage_smp_q;
+  logic item_end;
+
+  assign item_end = item_d.kind == ITEM_JOB_END;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_main_q  <= 1'b0;
+      stage_smp_q   <= 1'b0;
+    end else begin
+      stage_valid_q <= item_load;
+      stage_main_q  <= item_load && (!c_sampled_q || item_end);
+      stage_smp_q   <= item_load && (c_sampled_q || item_end);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_load) begin
+      stage_item_q <= item_d;
+      stage_sampled_q <= c_sampled_q;
+      stage_replace_q <= c_replace_q;
+      stage_fanout_q <= c_fanout_q;
+    end
+  end
+
+  // d' = 0 for d = 0, the fanout with replacement, else min(d, fanout)
+  logic [31:0] stage_fanout;
+  logic [31:0] stage_capped;
+  logic [31:0] stage_picks;
+  slot_item_t stage_out;
+
+  assign stage_fanout = 32'(stage_fanout_q);
+  assign stage_capped = (stage_item_q.degree < stage_fanout) ? stage_item_q.degree : stage_fanout;
+
+  always_comb begin
+    if (stage_item_q.degree == '0) begin
+      stage_picks = '0;
+    end else if (stage_replace_q) begin
+      stage_picks = stage_fanout;
+    end else begin
+      stage_picks = stage_capped;
+    end
+  end
+
+  always_comb begin
+    stage_out = stage_item_q;
+    stage_out.graph_degree = stage_item_q.degree;
+    if (stage_sampled_q && stage_item_q.kind == ITEM_NODE) begin
+      stage_out.degree = stage_picks;
+      stage_out.seg_edges = stage_picks;
+    end
+  end
+
+  // one output queue per destination, a job end in both. four entries keep
+  // the item ready on flops alone, with the staged item counted, at full rate.
+  logic [ItemCountW-1:0] main_count;
+  logic [ItemCountW-1:0] smp_count;
+  logic main_push_ready;
+  logic smp_push_ready;
+  logic main_room;
+  logic smp_room;
+  logic end_next;
+
+  assign main_room = 32'(main_count) + 32'(stage_main_q) < ItemDepth;
+  assign smp_room  = 32'(smp_count) + 32'(stage_smp_q) < ItemDepth;
+  assign end_next  = c_state_q == C_END && !c_zero_q;
+  assign item_room = end_next ? main_room && smp_room : (c_sampled_q ? smp_room : main_room);
 
   abx_fifo #(
       .Width($bits(slot_item_t)),
-      .Depth(2)
+      .Depth(ItemDepth)
   ) u_items (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(item_load),
-      .push_ready_o(item_room),
-      .push_data_i (item_d),
+      .push_valid_i(stage_main_q),
+      .push_ready_o(main_push_ready),
+      .push_data_i (stage_out),
       .pop_valid_o (item_valid_o),
       .pop_ready_i (item_ready_i),
       .pop_data_o  (item_o),
-      .count_o     (unused_item_count)
+      .count_o     (main_count)
   );
 
-  // the slot table entry leaves one cycle after the slot is handed out, from
-  // flops, because the load decision comes late in the cycle
+  abx_fifo #(
+      .Width($bits(slot_item_t)),
+      .Depth(ItemDepth)
+  ) u_smp_items (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(stage_smp_q),
+      .push_ready_o(smp_push_ready),
+      .push_data_i (stage_out),
+      .pop_valid_o (smp_item_valid_o),
+      .pop_ready_i (smp_item_ready_i),
+      .pop_data_o  (smp_item_o),
+      .count_o     (smp_count)
+  );
+
+  // the slot table entry leaves from flops as the staged item enters its
+  // queue, so it is written no later than the item leaves
   slot_info_t info_d;
 
   always_comb begin
     info_d = '0;
-    info_d.kind = item_d.kind;
-    info_d.tag = item_d.tag;
-    info_d.node = item_d.node;
-    info_d.degree = item_d.degree;
-    info_d.zero_run = item_d.zero_run;
-    info_d.seg_first = item_d.seg_first;
-    info_d.seg_last = item_d.seg_last;
-    info_d.err = item_d.err;
+    info_d.kind = stage_out.kind;
+    info_d.tag = stage_out.tag;
+    info_d.node = stage_out.node;
+    info_d.degree = stage_out.degree;
+    info_d.zero_run = stage_out.zero_run;
+    info_d.seg_first = stage_out.seg_first;
+    info_d.seg_last = stage_out.seg_last;
+    info_d.err = stage_out.err;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_info_valid_o <= 1'b0;
     end else begin
-      slot_info_valid_o <= item_load;
+      slot_info_valid_o <= stage_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (item_load) begin
-      slot_info_slot_o <= item_d.slot;
+    if (stage_valid_q) begin
+      slot_info_slot_o <= stage_out.slot;
       slot_info_o <= info_d;
+    end
+  end
+
+  // job ends taken by each side, to check that both see them in one order
+  logic [3:0] main_ends_q;
+  logic [3:0] smp_ends_q;
+  logic main_end_take;
+  logic smp_end_take;
+
+  assign main_end_take = item_valid_o && item_ready_i && item_o.kind == ITEM_JOB_END;
+  assign smp_end_take  = smp_item_valid_o && smp_item_ready_i && smp_item_o.kind == ITEM_JOB_END;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_ends_q <= '0;
+      smp_ends_q  <= '0;
+    end else begin
+      main_ends_q <= main_ends_q + 4'(main_end_take);
+      smp_ends_q  <= smp_ends_q + 4'(smp_end_take);
     end
   end
 
@@ -699,5 +856,29 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
+  `ABX_ASSERT_IMPLIES(smp_item_slot_in_range, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
+  `ABX_ASSERT_HANDSHAKE(smp_item_stable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
+  `ABX_ASSERT_HANDSHAKE(src_stable, src_valid_o, src_ready_i, src_o)
+  `ABX_ASSERT_NEVER(main_item_lost, stage_main_q && !main_push_ready)
+  `ABX_ASSERT_NEVER(smp_item_lost, stage_smp_q && !smp_push_ready)
+  `ABX_ASSERT_NEVER(source_lost, start_take && !src_room)
+  `ABX_ASSERT_NEVER(sampled_node_split, item_load && c_sampled_q && split)
+  `ABX_ASSERT_IMPLIES(
+      main_items_unsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
+      !job_ctx_i[item_o.tag].sampled || job_ctx_i[item_o.tag].invalid || job_ctx_i[item_o.tag].fetch_error)
+  `ABX_ASSERT_IMPLIES(
+      smp_items_sampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
+      job_ctx_i[smp_item_o.tag].sampled && !job_ctx_i[smp_item_o.tag].invalid && !job_ctx_i[smp_item_o.tag].fetch_error)
+  `ABX_ASSERT_IMPLIES(
+      sampled_node_whole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
+      smp_item_o.seg_first && smp_item_o.seg_last && smp_item_o.seg_pos == '0 && smp_item_o.seg_edges == smp_item_o.degree && smp_item_o.degree != '0 && smp_item_o.degree <= 32'(job_ctx_i[smp_item_o.tag].fanout) && (job_ctx_i[smp_item_o.tag].replace || smp_item_o.degree <= smp_item_o.graph_degree))
+  `ABX_ASSERT_IMPLIES(main_graph_degree, item_valid_o, item_o.graph_degree == item_o.degree)
+  `ABX_ASSERT_IMPLIES(
+      ends_in_one_order,
+      item_valid_o && smp_item_valid_o && item_o.kind == ITEM_JOB_END && smp_item_o.kind == ITEM_JOB_END && main_ends_q == smp_ends_q,
+      item_o.tag == smp_item_o.tag)
+  `ABX_ASSERT_NEVER(
+      ends_apart,
+      4'(main_ends_q - smp_ends_q) > 4'(ItemDepth) && 4'(smp_ends_q - main_ends_q) > 4'(ItemDepth))
 
 endmodule

@@ -18,6 +18,7 @@ module abx_csr_walker_open
     input  job_tag_t             start_tag_i,
     input  logic                 start_reads_i,
     input  logic                 start_weighted_i,
+    input  logic                 start_sampled_i,
     input  logic     [BufIdxW:0] start_final_ptr_i,
     input  logic                 start_one_line_i,
     input  logic     [      3:0] start_final_word_i,
@@ -37,7 +38,8 @@ module abx_csr_walker_open
 
     output logic     walk_valid_o,
     input  logic     walk_ready_i,
-    output job_tag_t walk_tag_o
+    output job_tag_t walk_tag_o,
+    output logic     walk_sampled_o
 );
 
   typedef logic [BufIdxW:0] buf_ptr_t;
@@ -46,6 +48,7 @@ module abx_csr_walker_open
     job_tag_t tag;
     logic reads;
     logic weighted;
+    logic sampled;
     buf_ptr_t final_ptr;
     logic one_line;
     logic [3:0] final_word;
@@ -62,6 +65,7 @@ module abx_csr_walker_open
   assign start_job.tag = start_tag_i;
   assign start_job.reads = start_reads_i;
   assign start_job.weighted = start_weighted_i;
+  assign start_job.sampled = start_sampled_i;
   assign start_job.final_ptr = start_final_ptr_i;
   assign start_job.one_line = start_one_line_i;
   assign start_job.final_word = start_final_word_i;
@@ -136,7 +140,7 @@ module abx_csr_walker_open
           job_d   = job;
           ptr_d   = job.final_ptr;
           live_d  = 1'b0;
-          state_d = job.reads ? O_FINAL : O_SEND;
+          state_d = (job.reads && !job.sampled) ? O_FINAL : O_SEND;
         end
       end
 
@@ -165,7 +169,8 @@ module abx_csr_walker_open
         end
       end
 
-      // a job that reads nothing or fails on its first two pointers opens an empty range
+      // a job that reads nothing, fails on its first two pointers or is sampled opens an
+      // empty range; the sampler reads a sampled job's edges itself
       O_SEND: begin
         if (!so_busy && walk_push_ready) begin
           so_load  = 1'b1;
@@ -225,23 +230,26 @@ module abx_csr_walker_open
   logic [$clog2(JobQueueDepth+1)-1:0] unused_walk_count;
 
   abx_fifo #(
-      .Width(JobTagW),
+      .Width(JobTagW + 1),
       .Depth(JobQueueDepth)
   ) u_walk_jobs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(walk_push),
       .push_ready_o(walk_push_ready),
-      .push_data_i (job_q.tag),
+      .push_data_i ({job_q.sampled, job_q.tag}),
       .pop_valid_o (walk_valid_o),
       .pop_ready_i (walk_ready_i),
-      .pop_data_o  (walk_tag_o),
+      .pop_data_o  ({walk_sampled_o, walk_tag_o}),
       .count_o     (unused_walk_count)
   );
 
   // checks
   `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
   `ABX_ASSERT_NEVER(start_lost, start_valid_i && !start_ready_o)
+  `ABX_ASSERT_NEVER(sampled_job_reads, state_q != O_IDLE && state_q != O_SEND && job_q.sampled)
+  `ABX_ASSERT_IMPLIES(sampled_range_empty, so_load && job_q.sampled,
+                      so_d.edge_first == '0 && so_d.edge_end == '0 && !so_d.weighted)
   `ABX_ASSERT_NEVER(
       pop_line_before_open,
       cons_pop_i && (state_q == O_FINAL || state_q == O_FIRST) && requested && cons_ptr_i[BufIdxW-1:0] == slot)

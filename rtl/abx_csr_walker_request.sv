@@ -38,6 +38,7 @@ module abx_csr_walker_request
     output job_tag_t       start_tag_o,
     output logic           start_reads_o,
     output logic           start_weighted_o,
+    output logic           start_sampled_o,
     output logic           start_one_line_o,
     output logic     [3:0] start_final_word_o,
     output logic     [3:0] start_first_word_o,
@@ -49,6 +50,11 @@ module abx_csr_walker_request
 );
 
   localparam int unsigned WordsPerLine = LineBytes / 4;
+
+  // a job that failed its fetch or its check is walked as an unsampled one
+  function automatic logic sampled_of(input job_ctx_t ctx);
+    return ctx.sampled && !ctx.invalid && !ctx.fetch_error;
+  endfunction
 
   typedef logic [BufIdxW:0] buf_ptr_t;
   typedef logic [AddrW-7:0] line_addr_t;
@@ -160,6 +166,7 @@ module abx_csr_walker_request
   logic start_one_line_q;
   logic start_reads_q;
   logic start_weighted_q;
+  logic start_sampled_q;
 
   always_ff @(posedge clk_i) begin
     if (start_accept) begin
@@ -176,6 +183,7 @@ module abx_csr_walker_request
       start_reads_q <= !(accept_ctx.invalid || accept_ctx.fetch_error
           || accept_ctx.node_count == '0);
       start_weighted_q <= accept_ctx.op == OP_WSUM;
+      start_sampled_q <= sampled_of(accept_ctx);
     end
   end
 
@@ -214,6 +222,7 @@ module abx_csr_walker_request
   assign start_tag_o = start_tag_q;
   assign start_reads_o = !reads_none;
   assign start_weighted_o = start_weighted_q;
+  assign start_sampled_o = start_sampled_q;
   assign start_one_line_o = start_one_line_q;
   assign start_final_word_o = start_final_word_q;
   assign start_first_word_o = start_first_word_q;
@@ -361,12 +370,9 @@ module abx_csr_walker_request
   assign start_check_final = start_check_first + AddrW'({job_ctx_i[start_tag_q].node_count, 2'b00});
 `endif
 
-  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q,
-                      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2]
-                      && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2]
-                      && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6])
-                      && reads_none == (job_ctx_i[start_tag_q].invalid
-                      || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0)
-                      && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM))
+  `ABX_ASSERT_IMPLIES(
+      start_lines_held, start_valid_q,
+      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2] && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2] && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6]) && reads_none == (job_ctx_i[start_tag_q].invalid || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0) && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM) && start_sampled_q == sampled_of(
+      job_ctx_i[start_tag_q]))
 
 endmodule

@@ -12,18 +12,21 @@ JOB_CTX = [("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), (
            ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
            ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
            ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-           ("invalid", 1), ("bad", 12), ("fetch_error", 1)]
+           ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
+           ("invalid", 1), ("bad", 16), ("fetch_error", 1)]
 SLOT_ITEM = [("kind", 2), ("tag", 2), ("slot", 7), ("node", 32), ("degree", 32),
-             ("edge_base", 32), ("seg_edges", 32), ("seg_pos", 32), ("zero_run", 32),
-             ("seg_first", 1), ("seg_last", 1), ("err", 8)]
+             ("graph_degree", 32), ("edge_base", 32), ("seg_edges", 32), ("seg_pos", 32),
+             ("zero_run", 32), ("seg_first", 1), ("seg_last", 1), ("err", 8)]
 SLOT_INFO = [("kind", 2), ("tag", 2), ("node", 32), ("degree", 32), ("zero_run", 32),
              ("seg_first", 1), ("seg_last", 1), ("err", 8)]
 STREAM_OPEN = [("tag", 2), ("edge_first", 32), ("edge_end", 32), ("weighted", 1)]
+JOB_SRC = [("tag", 2), ("sampled", 1)]
 DESC_REQ = [("addr", 48), ("dest", 8)]
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ERR_NONE, ERR_ROWPTR_BAD, ERR_ABORT = 0, 4, 10
 OP_SUM, OP_WSUM, OP_MEAN = 0, 1, 2
+SIDES = ("main", "smp")
 
 
 def width(layout):
@@ -46,19 +49,56 @@ def unpack(layout, word):
     return out
 
 
-def expected_items(rowptr, first, count, threshold, tag):
-    """items the walker must hand out for one job, slots left out"""
+def picks_of(d, fanout, replace):
+    """d' of a sampled node: no picks for degree 0, K with replacement, else min(d, K)"""
+    if d == 0:
+        return 0
+    return fanout if replace else min(d, fanout)
+
+
+class Job:
+    """one job for the walker: a row pointer array, the node range and its context"""
+
+    def __init__(self, rowptr, first, count, op=OP_SUM, sampled=False, replace=False, fanout=0,
+                 invalid=False, fetch_error=False):
+        self.rowptr = rowptr
+        self.first = first
+        self.count = count
+        self.op = op
+        self.sampled = sampled
+        self.replace = replace
+        self.fanout = fanout
+        self.invalid = invalid
+        self.fetch_error = fetch_error
+
+    @property
+    def walked_sampled(self):
+        # a job that failed its fetch or its check goes the unsampled way
+        return self.sampled and not self.invalid and not self.fetch_error
+
+
+def as_job(job):
+    return job if isinstance(job, Job) else Job(*job)
+
+
+def expected_items(job, threshold):
+    """items the walker must hand out for one job, slots left out, and the edge span"""
+    rowptr, first, count = job.rowptr, job.first, job.count
+    end = dict(kind=ITEM_JOB_END, node=0, err=ERR_NONE, degree=0, graph_degree=0)
+    if job.invalid or job.fetch_error or count == 0:
+        return [end], None
     items = []
     final = rowptr[first + count]
     if rowptr[first] > final:
-        return [dict(kind=ITEM_JOB_END, node=first, err=ERR_ROWPTR_BAD)], None
+        return [dict(end, node=first, err=ERR_ROWPTR_BAD)], None
     zero_node, zero_run = None, 0
     for n in range(first, first + count):
         lo, hi = rowptr[n], rowptr[n + 1]
         if hi < lo or hi > final:
             if zero_run:
-                items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
-            items.append(dict(kind=ITEM_JOB_END, node=n, err=ERR_ROWPTR_BAD))
+                items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run, degree=0,
+                                  graph_degree=0))
+            items.append(dict(end, node=n, err=ERR_ROWPTR_BAD))
             return items, (rowptr[first], final)
         d = hi - lo
         if d == 0:
@@ -67,40 +107,68 @@ def expected_items(rowptr, first, count, threshold, tag):
             zero_run += 1
             continue
         if zero_run:
-            items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
+            items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run, degree=0,
+                              graph_degree=0))
             zero_run = 0
+        if job.sampled:
+            # a sampled node is one item of d' picks, never split
+            picks = picks_of(d, job.fanout, job.replace)
+            items.append(dict(kind=ITEM_NODE, node=n, degree=picks, graph_degree=d,
+                              edge_base=lo, seg_edges=picks, seg_pos=0, seg_first=1,
+                              seg_last=1, zero_run=0))
+            continue
         pos = 0
         while pos < d:
             seg = min(threshold, d - pos)
-            items.append(dict(kind=ITEM_NODE, node=n, degree=d, edge_base=lo + pos,
+            items.append(dict(kind=ITEM_NODE, node=n, degree=d, graph_degree=d, edge_base=lo + pos,
                               seg_edges=seg, seg_pos=pos, seg_first=int(pos == 0),
                               seg_last=int(pos + seg == d)))
             pos += seg
     if zero_run:
-        items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run))
-    items.append(dict(kind=ITEM_JOB_END, node=0, err=ERR_NONE))
+        items.append(dict(kind=ITEM_ZERO, node=zero_node, zero_run=zero_run, degree=0,
+                          graph_degree=0))
+    items.append(end)
     return items, (rowptr[first], final)
 
 
+def routed(job, items):
+    """the items each side must see: a sampled job's nodes and runs go to the sampler, an
+    unsampled job's to the index streamer, and the job end to both"""
+    body = items[:-1]
+    return {"main": ([] if job.walked_sampled else body) + items[-1:],
+            "smp": (body if job.walked_sampled else []) + items[-1:]}
+
+
 class Walker:
-    def __init__(self, dut, rng, memory, max_latency, item_rate=0.8):
+    def __init__(self, dut, rng, memory, max_latency, jobs, item_rate=0.8, smp_rate=0.8,
+                 src_rate=0.8):
         self.dut = dut
         self.rng = rng
         self.memory = memory
         self.max_latency = max_latency
-        self.item_rate = item_rate
-        self.items = []
+        self.jobs = jobs
+        self.rates = {"main": item_rate, "smp": smp_rate}
+        self.src_rate = src_rate
+        self.items = {side: [] for side in SIDES}
+        self.ends = {side: 0 for side in SIDES}
+        self.end_cycles = {side: [] for side in SIDES}
         self.opens = []
-        self.ends = 0
+        self.sources = []
+        self.infos = []
+        self.walked = 0
         self.held = []
         self.requests = 0
         self.lines = []
         self.hold = False
         self.thresholds = []
         self.slot_table = {}
+        self.cycle = 0
 
     def read_word(self, addr):
         return self.memory.get(addr, 0)
+
+    def ended(self):
+        return min(self.ends.values())
 
     async def responder(self):
         dut = self.dut
@@ -131,18 +199,38 @@ class Walker:
                 if p[2] == 2:
                     pending.remove(p)
 
+    def take(self, side, item):
+        # the slot table entry is written no later than the item leaves
+        info = self.slot_table.get(item["slot"])
+        assert info is not None and all(info[k] == item[k] for k in info), (
+            f"{side} slot {item['slot']}: table entry {info} for item {item}")
+        item["cycle"] = self.cycle
+        self.items[side].append(item)
+        if item["kind"] == ITEM_JOB_END:
+            self.ends[side] += 1
+            self.end_cycles[side].append(self.cycle)
+        for held in self.held:
+            if held[1] == item["slot"] and side in held[2]:
+                held[2].discard(side)
+                break
+        else:
+            assert False, f"{side} took slot {item['slot']}, which is not handed out to it"
+
     async def consumer(self):
         dut = self.dut
         while True:
             # as in the index streamer, a job's items wait for its edge range
-            opened = len(self.opens) > self.ends
-            dut.item_ready_i.value = int(opened and self.rng.random() < self.item_rate)
+            opened = len(self.opens) > self.ends["main"]
+            dut.item_ready_i.value = int(opened and self.rng.random() < self.rates["main"])
+            dut.smp_item_ready_i.value = int(self.rng.random() < self.rates["smp"])
+            dut.src_ready_i.value = int(self.rng.random() < self.src_rate)
             dut.so_ready_i.value = int(self.rng.random() < 0.8)
-            # slots retire in the order they were handed out
+            # slots retire in the order they were handed out, once every side took the item
             frees = []
             for held in self.held:
                 held[0] -= 1
-            while self.held and self.held[0][0] <= 0 and len(frees) < 8:
+            while (self.held and self.held[0][0] <= 0 and not self.held[0][2]
+                   and len(frees) < 8):
                 frees.append(self.held.pop(0)[1])
             valid = 0
             value = 0
@@ -153,22 +241,29 @@ class Walker:
             dut.slot_free_i.value = value
             await ReadOnly()
             if int(dut.slot_info_valid_o.value):
-                self.slot_table[int(dut.slot_info_slot_o.value)] = unpack(
-                    SLOT_INFO, int(dut.slot_info_o.value))
+                slot = int(dut.slot_info_slot_o.value)
+                info = unpack(SLOT_INFO, int(dut.slot_info_o.value))
+                self.slot_table[slot] = info
+                self.infos.append(slot)
+                job = self.jobs[self.walked]
+                if info["kind"] == ITEM_JOB_END:
+                    need = {"main", "smp"}
+                    self.walked += 1
+                else:
+                    need = {"smp" if job.walked_sampled else "main"}
+                self.held.append([self.rng.randint(1, 40), slot, need])
             if int(dut.item_valid_o.value) and int(dut.item_ready_i.value):
-                item = unpack(SLOT_ITEM, int(dut.item_o.value))
-                # the slot table entry is written no later than the item leaves
-                info = self.slot_table.get(item["slot"])
-                assert info is not None and all(info[k] == item[k] for k in info), (
-                    f"slot {item['slot']}: table entry {info} for item {item}")
-                self.items.append(item)
-                self.ends += item["kind"] == ITEM_JOB_END
-                self.held.append([self.rng.randint(1, 40), item["slot"]])
+                self.take("main", unpack(SLOT_ITEM, int(dut.item_o.value)))
+            if int(dut.smp_item_valid_o.value) and int(dut.smp_item_ready_i.value):
+                self.take("smp", unpack(SLOT_ITEM, int(dut.smp_item_o.value)))
+            if int(dut.src_valid_o.value) and int(dut.src_ready_i.value):
+                self.sources.append(unpack(JOB_SRC, int(dut.src_o.value)))
             if int(dut.so_valid_o.value) and int(dut.so_ready_i.value):
                 so = unpack(STREAM_OPEN, int(dut.so_o.value))
-                so["items_before"] = len(self.items)
+                so["items_before"] = len(self.items["main"])
                 self.opens.append(so)
             await RisingEdge(dut.clk_i)
+            self.cycle += 1
 
 
 async def setup(dut):
@@ -184,6 +279,8 @@ async def setup(dut):
     dut.rp_rsp_i.value = 0
     dut.so_ready_i.value = 0
     dut.item_ready_i.value = 0
+    dut.smp_item_ready_i.value = 0
+    dut.src_ready_i.value = 0
     dut.slot_free_valid_i.value = 0
     dut.slot_free_i.value = 0
     for _ in range(4):
@@ -203,6 +300,10 @@ def random_graph(rng, nodes, max_degree, hub_every, bad_at=None):
             degrees.append(rng.randint(100, 400))
         else:
             degrees.append(rng.randint(1, max_degree))
+    return graph_of(degrees, bad_at)
+
+
+def graph_of(degrees, bad_at=None):
     rowptr = [0]
     for d in degrees:
         rowptr.append(rowptr[-1] + d)
@@ -225,32 +326,53 @@ def check_aborted(tag, got, want):
     assert len(got) - 1 <= len(want), f"aborted job {tag}: {len(got)} items"
 
 
+def split_jobs(items):
+    """items of one side cut into jobs at the job ends"""
+    by_job = []
+    cut = True
+    for item in items:
+        if cut:
+            by_job.append([])
+        by_job[-1].append(item)
+        cut = item["kind"] == ITEM_JOB_END
+    return by_job
+
+
+def context_of(job, index, base):
+    return pack(JOB_CTX, dict(job_id=index, node_first=job.first, node_count=job.count,
+                              rowptr_base=base, op=job.op, sampled=int(job.sampled),
+                              replace=int(job.replace), fanout=job.fanout,
+                              seed=0x1234_5678_9ABC_DEF0 ^ index, invalid=int(job.invalid),
+                              bad=0x1000 if job.invalid else 0,
+                              fetch_error=int(job.fetch_error)))
+
+
 async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
-                   item_rate=0.8, hold=0, threshold_writes=None):
-    """aborts maps a job to the cycle after its start at which its abort is raised, hold is
-    the number of cycles for which every pointer read is left unanswered, and
-    threshold_writes lists (cycle, threshold) writes from the first start on"""
+                   item_rate=0.8, hold=0, threshold_writes=None, smp_rate=0.8, src_rate=0.8):
+    """jobs start in order, job j on tag j % 4 once job j - 4 has left on both sides. aborts
+    maps a job to the cycle after its start at which its abort is raised, hold is the number
+    of cycles for which every pointer read is left unanswered, and threshold_writes lists
+    (cycle, threshold) writes from the first start on"""
     aborts = aborts or {}
+    jobs = [as_job(job) for job in jobs]
+    if ops:
+        for job, op in zip(jobs, ops):
+            job.op = op
     rng = random.Random(seed)
     await setup(dut)
     dut.split_threshold_i.value = threshold
     memory = {}
-    contexts = 0
+    contexts = [0] * 4
     expect = []
     base = 0x10000
     bases = []
-    for tag, (rowptr, first, count) in enumerate(jobs):
-        job_base = base + 0x100000 * tag + 4 * rng.randint(0, 15)
+    for index, job in enumerate(jobs):
+        job_base = base + 0x100000 * index + 4 * rng.randint(0, 15)
         bases.append(job_base)
-        for i, v in enumerate(rowptr):
+        for i, v in enumerate(job.rowptr):
             memory[job_base + 4 * i] = v & 0xFFFFFFFF
-        op = ops[tag] if ops else OP_SUM
-        ctx = dict(job_id=tag, node_first=first, node_count=count, rowptr_base=job_base, op=op)
-        contexts |= pack(JOB_CTX, ctx) << (width(JOB_CTX) * tag)
-        items, span = expected_items(rowptr, first, count, threshold, tag)
-        expect.append((tag, items, span))
-    dut.job_ctx_i.value = contexts
-    walker = Walker(dut, rng, memory, max_latency, item_rate)
+        expect.append(None)
+    walker = Walker(dut, rng, memory, max_latency, jobs, item_rate, smp_rate, src_rate)
     cocotb.start_soon(walker.responder())
     cocotb.start_soon(walker.consumer())
     aborted = 0
@@ -281,7 +403,15 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         aborted |= 1 << tag
         dut.job_abort_i.value = aborted
 
-    for tag in range(len(jobs)):
+    for index, job in enumerate(jobs):
+        tag = index % 4
+        # a tag is used again once its last job has left the walker on both sides
+        while walker.ended() < index - 3:
+            await RisingEdge(dut.clk_i)
+        aborted &= ~(1 << tag)
+        dut.job_abort_i.value = aborted
+        contexts[tag] = context_of(job, index, bases[index])
+        dut.job_ctx_i.value = sum(c << (width(JOB_CTX) * t) for t, c in enumerate(contexts))
         dut.job_start_tag_i.value = tag
         dut.job_start_valid_i.value = 1
         await ReadOnly()
@@ -290,75 +420,88 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
             await ReadOnly()
         # a job splits its hubs by the threshold in force at its start
         walker.thresholds.append(int(dut.split_threshold_i.value) & ~63 or 64)
-        rowptr, first, count = jobs[tag]
-        expect[tag] = (tag, *expected_items(rowptr, first, count, walker.thresholds[-1], tag))
-        if tag in aborts:
-            cocotb.start_soon(raise_abort(tag, aborts[tag]))
+        expect[index] = expected_items(job, walker.thresholds[-1])
+        if index in aborts:
+            cocotb.start_soon(raise_abort(tag, aborts[index]))
         await RisingEdge(dut.clk_i)
         dut.job_start_valid_i.value = 0
 
-    def ended():
-        return sum(1 for i in walker.items if i["kind"] == ITEM_JOB_END)
-
     for cycle in range(200000):
         await RisingEdge(dut.clk_i)
-        if ended() == len(jobs) and not walker.held:
+        if walker.ended() == len(jobs) and not walker.held and \
+                len(walker.sources) == len(jobs):
             break
     else:
-        for tag, items, span in expect:
-            dut._log.info("job %d expects %d items, last %s", tag, len(items), items[-1])
-        dut._log.info("last items seen: %s", walker.items[-3:])
-        assert False, f"watchdog: {ended()} of {len(jobs)} job ends after 200000 cycles"
+        for index, (items, span) in enumerate(expect):
+            dut._log.info("job %d expects %d items, last %s", index, len(items), items[-1])
+        for side in SIDES:
+            dut._log.info("last %s items seen: %s", side, walker.items[side][-3:])
+        assert False, (f"watchdog: {walker.ends} of {len(jobs)} job ends and "
+                       f"{len(walker.sources)} job sources after 200000 cycles")
     for _ in range(50):
         await RisingEdge(dut.clk_i)
-    assert ended() == len(jobs), "items after the last job end"
+    for side in SIDES:
+        assert walker.ends[side] == len(jobs), f"{side}: items after the last job end"
 
-    # items come in job order, each job closed by exactly one job end
-    by_job = []
-    for item in walker.items:
-        if not by_job or by_job[-1][-1]["kind"] == ITEM_JOB_END:
-            by_job.append([])
-        by_job[-1].append(item)
-    for (tag, items, span), got in zip(expect, by_job):
-        assert all(item["tag"] == tag for item in got), f"job {tag}: items of another tag"
-        if tag in aborts:
-            check_aborted(tag, got, items)
-            continue
-        assert len(got) == len(items), f"job {tag}: {len(got)} items, want {len(items)}"
-        for item, want in zip(got, items):
-            for key, value in want.items():
-                assert item[key] == value, f"job {tag}: {key} {item[key]} != {value} in {item}"
+    # each side gets its items in job order, each job closed by exactly one job end
+    by_job = {side: split_jobs(walker.items[side]) for side in SIDES}
+    for index, (job, (items, span)) in enumerate(zip(jobs, expect)):
+        tag = index % 4
+        want = routed(job, items)
+        for side in SIDES:
+            got = by_job[side][index]
+            assert all(item["tag"] == tag for item in got), (
+                f"job {index} on {side}: items of another tag")
+            if index in aborts:
+                check_aborted(index, got, want[side])
+                continue
+            assert len(got) == len(want[side]), (
+                f"job {index} on {side}: {len(got)} items, want {len(want[side])}")
+            for item, expect_item in zip(got, want[side]):
+                for key, value in expect_item.items():
+                    assert item[key] == value, (
+                        f"job {index} on {side}: {key} {item[key]} != {value} in {item}")
 
-    # exactly one edge range per job, in job order
-    assert [o["tag"] for o in walker.opens] == list(range(len(jobs))), (
+    # exactly one edge range per job, in job order, empty for a sampled job
+    assert [o["tag"] for o in walker.opens] == [k % 4 for k in range(len(jobs))], (
         f"stream opens for tags {[o['tag'] for o in walker.opens]}")
-    opens = {o["tag"]: o for o in walker.opens}
-    for tag, items, span in expect:
-        if tag in aborts:
+    for index, (job, (items, span)) in enumerate(zip(jobs, expect)):
+        opened = walker.opens[index]
+        if job.walked_sampled:
+            assert (opened["edge_first"], opened["edge_end"], opened["weighted"]) == (0, 0, 0), (
+                f"sampled job {index} opened {opened}")
+            continue
+        if index in aborts:
             continue
         if span is not None and items[-1]["err"] == ERR_NONE:
-            assert (opens[tag]["edge_first"], opens[tag]["edge_end"]) == span
+            assert (opened["edge_first"], opened["edge_end"]) == span
         # only a weighted sum opens a weight stream
-        op = ops[tag] if ops else OP_SUM
-        if op != OP_WSUM:
-            assert opens[tag]["weighted"] == 0, f"job {tag}: weight stream opened for op {op}"
+        if job.op != OP_WSUM:
+            assert opened["weighted"] == 0, f"job {index}: weight stream opened for op {job.op}"
         elif span is not None and items[-1]["err"] == ERR_NONE and span[0] != span[1]:
-            assert opens[tag]["weighted"] == 1, f"job {tag}: no weight stream for a weighted sum"
+            assert opened["weighted"] == 1, f"job {index}: no weight stream for a weighted sum"
+
+    # one job source per job, in job order
+    want_sources = [dict(tag=k % 4, sampled=int(job.walked_sampled)) for k, job in enumerate(jobs)]
+    assert walker.sources == want_sources, f"job sources {walker.sources}, want {want_sources}"
+
     # a job that ends normally reads each line of its pointer range exactly once
-    for tag, (rowptr, first, count) in enumerate(jobs):
-        window = base + 0x100000 * tag
+    for index, job in enumerate(jobs):
+        window = base + 0x100000 * index
         got_lines = sorted(a for a in walker.lines if window <= a < window + 0x100000)
-        if expect[tag][1][-1]["err"] != ERR_NONE or tag in aborts:
-            assert len(got_lines) == len(set(got_lines)), f"job {tag} read a line twice"
+        if expect[index][0][-1]["err"] != ERR_NONE or index in aborts:
+            assert len(got_lines) == len(set(got_lines)), f"job {index} read a line twice"
             continue
-        lo = (bases[tag] + 4 * first) & ~63
-        hi = (bases[tag] + 4 * (first + count)) & ~63
-        want_lines = list(range(lo, hi + 64, 64)) if count else []
-        assert got_lines == want_lines, f"job {tag}: lines {got_lines} != {want_lines}"
-    slots = [i["slot"] for i in walker.items]
-    assert slots == [k % 64 for k in range(len(slots))], "slots not handed out in ring order"
-    dut._log.info("%d items, %d line requests", len(walker.items), walker.requests)
-    return walker, by_job
+        reads = job.count and not job.invalid and not job.fetch_error
+        lo = (bases[index] + 4 * job.first) & ~63
+        hi = (bases[index] + 4 * (job.first + job.count)) & ~63
+        want_lines = list(range(lo, hi + 64, 64)) if reads else []
+        assert got_lines == want_lines, f"job {index}: lines {got_lines} != {want_lines}"
+    assert walker.infos == [k % 64 for k in range(len(walker.infos))], (
+        "slots not handed out in ring order")
+    dut._log.info("%d and %d items, %d line requests", len(walker.items["main"]),
+                  len(walker.items["smp"]), walker.requests)
+    return walker, by_job["main"]
 
 
 @cocotb.test()
@@ -458,3 +601,136 @@ async def threshold_written_while_walking(dut):
     walker, _ = await run_jobs(dut, 20, jobs, 64, 40, item_rate=0.9, threshold_writes=writes)
     dut._log.info("thresholds at the starts: %s", walker.thresholds)
     assert len(set(walker.thresholds)) >= 2, f"jobs started with {walker.thresholds} only"
+
+
+def sampled_job(rng, rowptr, first, count, fanout=None, replace=None):
+    return Job(rowptr, first, count, op=rng.choice([OP_SUM, OP_WSUM, OP_MEAN]), sampled=True,
+               replace=rng.random() < 0.5 if replace is None else replace,
+               fanout=rng.randint(1, 64) if fanout is None else fanout)
+
+
+@cocotb.test()
+async def sampled_and_unsampled_back_to_back(dut):
+    """Sampled and unsampled jobs alternate, with hubs over the threshold and an abort of a
+    sampled job, under random backpressure on both item outputs."""
+    rng = random.Random(31)
+    jobs = []
+    for index in range(12):
+        g = random_graph(rng, 150, 80, 9)
+        first = rng.randint(0, 20)
+        count = rng.randint(1, 150 - first)
+        if index % 2:
+            jobs.append(sampled_job(rng, g, first, count))
+        else:
+            jobs.append(Job(g, first, count, op=rng.choice([OP_SUM, OP_WSUM])))
+    await run_jobs(dut, 32, jobs, 64, 60, aborts={7: 40}, item_rate=0.7, smp_rate=0.6)
+
+
+@cocotb.test()
+async def sampled_run_then_unsampled(dut):
+    """Two unsampled jobs, eight sampled ones in a row (an INVALID one, a fetch error and an
+    empty one among them), then three unsampled jobs."""
+    rng = random.Random(33)
+    jobs = [Job(random_graph(rng, 120, 20, 0), 0, 120, op=OP_WSUM),
+            Job(random_graph(rng, 80, 20, 0), 5, 60)]
+    for index in range(8):
+        g = random_graph(rng, 100, 90, 0)
+        job = sampled_job(rng, g, rng.randint(0, 10), rng.randint(1, 90))
+        job.invalid = index == 2
+        job.fetch_error = index == 5
+        if index == 6:
+            job.count = 0
+        jobs.append(job)
+    for _ in range(3):
+        jobs.append(Job(random_graph(rng, 100, 20, 5), 0, 100, op=rng.choice([OP_SUM, OP_WSUM])))
+    await run_jobs(dut, 34, jobs, 64, 50, item_rate=0.8, smp_rate=0.5)
+
+
+@cocotb.test()
+async def fanout_caps(dut):
+    """d' for degrees 0, 1, K-1, K, K+1 and a hub over the split threshold, without and with
+    replacement, at fanouts 1, 10 and 64; the same graph unsampled splits its hub."""
+    jobs = []
+    for fanout in (1, 10, 64):
+        degrees = [0, 1, max(fanout - 1, 0), fanout, fanout + 1, 5000, 0, 0, 3, fanout + 1, 2]
+        g = graph_of(degrees)
+        for replace in (False, True):
+            jobs.append(Job(g, 0, len(degrees), op=OP_MEAN, sampled=True, replace=replace,
+                            fanout=fanout))
+        jobs.append(Job(g, 0, len(degrees), op=OP_MEAN))
+    walker, _ = await run_jobs(dut, 35, jobs, 64, 40)
+    smp = split_jobs(walker.items["smp"])
+    # written out for fanout 10 without replacement: 1, 9, 10, 10, 10, 3, 10, 2 picks
+    nodes = [item for item in smp[3] if item["kind"] == ITEM_NODE]
+    assert [i["degree"] for i in nodes] == [1, 9, 10, 10, 10, 3, 10, 2], nodes
+    assert [i["graph_degree"] for i in nodes] == [1, 9, 10, 11, 5000, 3, 11, 2], nodes
+    # with replacement every node of nonzero degree takes K picks
+    nodes = [item for item in smp[4] if item["kind"] == ITEM_NODE]
+    assert [i["degree"] for i in nodes] == [10] * 8, nodes
+    # the unsampled hub of 5000 edges is cut into segments of 64
+    hub = [item for item in walker.items["main"] if item["kind"] == ITEM_NODE
+           and item["degree"] == 5000]
+    assert len(hub) == 3 * 79 and all(i["graph_degree"] == 5000 for i in hub), len(hub)
+
+
+@cocotb.test()
+async def sampled_zero_runs(dut):
+    """Degree-0 runs at the start, middle and end of sampled jobs, and a job of degree-0
+    nodes only, in both modes."""
+    rng = random.Random(36)
+    jobs = []
+    for replace in (False, True):
+        degrees = [0] * 5 + [7, 0, 0, 0, 40, 1] + [0] * 20 + [2, 65] + [0] * 9
+        jobs.append(Job(graph_of(degrees), 0, len(degrees), sampled=True, replace=replace,
+                        fanout=rng.randint(1, 64)))
+        jobs.append(Job(graph_of([0] * 300), 0, 300, sampled=True, replace=replace, fanout=5))
+    jobs.append(Job(graph_of([0] * 4 + [3, 0, 0]), 0, 7))
+    walker, _ = await run_jobs(dut, 37, jobs, 2048, 40)
+    smp = split_jobs(walker.items["smp"])
+    kinds = [(i["kind"], i.get("zero_run", 0)) for i in smp[0]]
+    assert kinds[0] == (ITEM_ZERO, 5) and kinds[-2] == (ITEM_ZERO, 9), kinds
+    assert [(i["kind"], i["zero_run"]) for i in smp[1]] == [(ITEM_ZERO, 300), (ITEM_JOB_END, 0)]
+
+
+@cocotb.test()
+async def job_ends_apart(dut):
+    """Short sampled and unsampled jobs with random backpressure on each output: the two sides
+    take job ends in different cycles, in either order, and an unsampled job's items pass a
+    sampled job's items still waiting for the sampler."""
+    rng = random.Random(38)
+    jobs = []
+    for index in range(24):
+        g = random_graph(rng, 40, 12, 0)
+        if rng.random() < 0.5:
+            jobs.append(sampled_job(rng, g, 0, rng.randint(1, 40)))
+        else:
+            jobs.append(Job(g, 0, rng.randint(1, 40)))
+    walker, _ = await run_jobs(dut, 39, jobs, 2048, 30, item_rate=0.6, smp_rate=0.3)
+    main_first = sum(m < s for m, s in zip(walker.end_cycles["main"], walker.end_cycles["smp"]))
+    smp_first = sum(m > s for m, s in zip(walker.end_cycles["main"], walker.end_cycles["smp"]))
+    dut._log.info("job ends taken first by the streamer side %d, by the sampler side %d, of %d",
+                  main_first, smp_first, len(jobs))
+    assert main_first and smp_first, "the two sides never took a job end in either order"
+    # an item of a later unsampled job taken before an earlier sampled job's end
+    main_jobs = split_jobs(walker.items["main"])
+    passed = 0
+    for index in range(1, len(jobs)):
+        if jobs[index].walked_sampled or len(main_jobs[index]) < 2:
+            continue
+        first_item = main_jobs[index][0]["cycle"]
+        passed += any(jobs[k].walked_sampled and walker.end_cycles["smp"][k] > first_item
+                      for k in range(index))
+    dut._log.info("%d unsampled jobs started while a sampled job's end waited", passed)
+    assert passed, "no unsampled job ran beside a sampled job held by the sampler side"
+
+
+@cocotb.test()
+async def job_sources_held(dut):
+    """A slow job-source consumer: starts wait for room in the queue, entries stay in order."""
+    rng = random.Random(40)
+    jobs = []
+    for index in range(10):
+        g = random_graph(rng, 30, 10, 0)
+        jobs.append(sampled_job(rng, g, 0, 30) if index % 3 else Job(g, 0, 30))
+    walker, _ = await run_jobs(dut, 41, jobs, 2048, 20, src_rate=0.02)
+    assert len(walker.sources) == len(jobs)
