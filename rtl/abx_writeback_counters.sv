@@ -64,6 +64,12 @@ module abx_writeback_counters
     step[CNT_PF_MF] = StepW'(events_q.pf_mf);
     step[CNT_PF_MP] = StepW'(events_q.pf_mp);
     step[CNT_PF_M] = StepW'(events_q.pf_m);
+    step[CNT_PICKS] = StepW'(events_q.pick);
+    step[CNT_PICK_REPLACE] = StepW'(events_q.pick_replace);
+    step[CNT_PICK_LOOKUP] = StepW'(events_q.pick_lookup);
+    step[CNT_PICK_HIT] = StepW'(events_q.pick_hit);
+    step[CNT_PICK_MISS] = StepW'(events_q.pick_miss);
+    step[CNT_PICK_MERGE] = StepW'(events_q.pick_merge);
   end
 
   // each count is two halves. the step is under 16, so the lower half carries
@@ -86,12 +92,12 @@ module abx_writeback_counters
     end else begin
       for (int i = 0; i < NumCounters; i++) begin
         if (clear_i) begin
-          low_q[i] <= '0;
-          top_q[i] <= 1'b0;
+          low_q[i]  <= '0;
+          top_q[i]  <= 1'b0;
           high_q[i] <= '0;
         end else begin
-          low_q[i] <= low_sum[i][31:0];
-          top_q[i] <= &low_sum[i][31:4];
+          low_q[i]  <= low_sum[i][31:0];
+          top_q[i]  <= &low_sum[i][31:4];
           high_q[i] <= high_q[i] + 32'(carry[i]);
         end
       end

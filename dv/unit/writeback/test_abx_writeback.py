@@ -18,7 +18,8 @@ JOB_CTX = [
     ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
     ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
     ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-    ("invalid", 1), ("bad", 12), ("fetch_error", 1),
+    ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
+    ("invalid", 1), ("bad", 16), ("fetch_error", 1),
 ]
 OUT_PIECE = [
     ("kind", 2), ("tag", 2), ("node", 32), ("row_off", 13), ("nbytes", 7), ("data", 512),
@@ -33,12 +34,15 @@ EVENTS = ([("active", 1), ("edges", 3), ("rows", 4)]
           + [("cache_lookup", 3)]
           + [(n, 4) for n in ("cache_hit", "cache_miss", "cache_merge", "cache_bypass")]
           + [(n, 2) for n in ("pf_n", "pf_p", "pf_a", "pf_alpha", "pf_b", "pf_beta", "pf_d",
-                              "pf_delta", "pf_md", "pf_mf", "pf_mp", "pf_m")])
+                              "pf_delta", "pf_md", "pf_mf", "pf_mp", "pf_m")]
+          + [("pick", 2), ("pick_replace", 2)]
+          + [(n, 3) for n in ("pick_lookup", "pick_hit", "pick_miss", "pick_merge")])
 # counter_e order
 COUNTERS = ["active", "feat_beat0", "feat_beat1", "tree_busy", "index_stall", "edges", "rows",
             "cache_lookup", "cache_hit", "cache_miss", "cache_merge", "cache_bypass", "pf_n",
             "pf_p", "pf_a", "pf_alpha", "pf_b", "pf_beta", "pf_d", "pf_delta", "pf_md", "pf_mf",
-            "pf_mp", "pf_m"]
+            "pf_mp", "pf_m", "pick", "pick_replace", "pick_lookup", "pick_hit", "pick_miss",
+            "pick_merge"]
 STATUS_OK, STATUS_INVALID, STATUS_ERROR, STATUS_ABORTED = range(4)
 ERR_DESC_FETCH, ERR_DESC_CHECK, ERR_FEAT_READ, ERR_OUT_WRITE, ERR_ABORT = 1, 2, 8, 9, 10
 CPL_BASE = 0x7_0000_0000
@@ -72,7 +76,7 @@ class Job:
         self.ctx = dict(job_id=job_id, ring=job_id % 4, ring_index=job_id * 3 % 65536,
                         cpl_index=cpl_index, out_base=base, out_stride=stride,
                         out_row_bytes=row_bytes, invalid=int(invalid),
-                        bad=0x21 if invalid else 0, fetch_error=int(fetch_error))
+                        bad=0x7021 if invalid else 0, fetch_error=int(fetch_error))
         self.first = first
         self.count = 0 if (invalid or fetch_error) else count
         self.rows = {n: bytes(rng.getrandbits(8) for _ in range(row_bytes))
@@ -600,3 +604,46 @@ async def counter_carry(dut):
         assert int(dut.cnt_rd_data_o.value) == totals[i], \
             f"{COUNTERS[i]}: {int(dut.cnt_rd_data_o.value):#x}, want {totals[i]:#x}"
     assert any(t >= 1 << 32 for t in totals), "no counter carried"
+
+
+# counter index of each sampling event field, from the counter table of the specification
+PICK_COUNTERS = {"pick": 24, "pick_replace": 25, "pick_lookup": 26, "pick_hit": 27,
+                 "pick_miss": 28, "pick_merge": 29}
+
+
+@cocotb.test()
+async def pick_counters(dut):
+    """Each sampling counter adds its own event field, up to the field's largest value, and
+    no other counter moves."""
+    bench = Bench(dut, 18, [])
+    await bench.start()
+    widths = dict(EVENTS)
+    totals = {i: 0 for i in range(len(COUNTERS))}
+    for name, index in PICK_COUNTERS.items():
+        top = (1 << widths[name]) - 1
+        for value in [1, top, 0, top - 1, 2, top]:
+            await FallingEdge(dut.clk_i)
+            dut.events_i.value = pack(EVENTS, {name: value})
+            totals[index] += value
+        await FallingEdge(dut.clk_i)
+        dut.events_i.value = 0
+        await ClockCycles(dut.clk_i, 2)
+        for i in range(len(COUNTERS)):
+            await FallingEdge(dut.clk_i)
+            dut.cnt_rd_idx_i.value = i
+            await FallingEdge(dut.clk_i)
+            got = int(dut.cnt_rd_data_o.value)
+            assert got == totals[i], f"after {name}: counter {i} reads {got}, want {totals[i]}"
+    # all six in one cycle, at their largest values
+    await FallingEdge(dut.clk_i)
+    dut.events_i.value = pack(EVENTS, {n: (1 << widths[n]) - 1 for n in PICK_COUNTERS})
+    for name, index in PICK_COUNTERS.items():
+        totals[index] += (1 << widths[name]) - 1
+    await FallingEdge(dut.clk_i)
+    dut.events_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    for name, index in PICK_COUNTERS.items():
+        await FallingEdge(dut.clk_i)
+        dut.cnt_rd_idx_i.value = index
+        await FallingEdge(dut.clk_i)
+        assert int(dut.cnt_rd_data_o.value) == totals[index], name
