@@ -18,6 +18,14 @@ module abx_gather_issue
     output logic       edge_ready_o,
     input  edge_beat_t edge_i,
 
+    input  logic       smp_valid_i,
+    output logic       smp_ready_o,
+    input  edge_beat_t smp_i,
+
+    input  logic     src_valid_i,
+    output logic     src_ready_o,
+    input  job_src_t src_i,
+
     output logic      [EdgesPerBeat-1:0] alloc_valid_o,
     output rob_meta_t [EdgesPerBeat-1:0] alloc_meta_o,
     input  logic      [             3:0] retired_count_i,
@@ -46,6 +54,9 @@ module abx_gather_issue
   // input and address pipeline; a beat is taken only with room for it in the
   // queue behind the pipeline, so the pipeline itself never stalls
   logic edge_fire;
+  logic smp_fire;
+  logic pipe_push;
+  logic room;
   logic [AddrStages-1:0] pipe_valid_q;
   head_t [AddrStages-1:0] pipe_head_q;
   logic [QueueCountW-1:0] queue_count;
@@ -53,6 +64,8 @@ module abx_gather_issue
   logic [Lanes4-1:0][AddrW-1:0] row_addr;
   logic [Lanes4-1:0] in_range;
   head_t in_head;
+  edge_beat_t in_beat;
+  logic [Lanes4-1:0][31:0] in_index;
 
   always_comb begin
     queue_claimed = (QueueCountW + 1)'(queue_count);
@@ -61,22 +74,135 @@ module abx_gather_issue
     end
   end
 
-  assign edge_ready_o = queue_claimed < (QueueCountW + 1)'(QueueDepth);
+  assign room = queue_claimed < (QueueCountW + 1)'(QueueDepth);
+
+  // job sources, one entry per job in job order
+  logic src_head_valid;
+  job_src_t src_head;
+  logic job_done;
+  logic [$clog2(NumJobs+1)-1:0] src_count;
+
+  abx_fifo #(
+      .Width($bits(job_src_t)),
+      .Depth(NumJobs)
+  ) u_sources (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(src_valid_i),
+      .push_ready_o(src_ready_o),
+      .push_data_i (src_i),
+      .pop_valid_o (src_head_valid),
+      .pop_ready_i (job_done),
+      .pop_data_o  (src_head),
+      .count_o     (src_count)
+  );
+
+  // beat sources. only the source that a job's entry names has beats of the
+  // job, and the other one has just its job end, so each source is taken
+  // freely until its job end and then waits for the other's. the readies
+  // then come from flops and the room count alone.
+  logic edge_end_q;
+  logic smp_end_q;
+  job_end_t edge_end_hold_q;
+  job_end_t smp_end_hold_q;
+  logic edge_end_in;
+  logic smp_end_in;
+  logic edge_beat_in;
+  logic smp_beat_in;
+  logic take_smp;
+  logic use_hold;
+  job_end_t end_hold;
+
+  assign edge_ready_o = room && !edge_end_q;
+  assign smp_ready_o = room && !smp_end_q;
   assign edge_fire = edge_valid_i && edge_ready_o;
+  assign smp_fire = smp_valid_i && smp_ready_o;
+  assign edge_end_in = edge_fire && edge_i.kind == ITEM_JOB_END;
+  assign smp_end_in = smp_fire && smp_i.kind == ITEM_JOB_END;
+  assign edge_beat_in = edge_fire && edge_i.kind != ITEM_JOB_END;
+  assign smp_beat_in = smp_fire && smp_i.kind != ITEM_JOB_END;
+
+  // with both job ends in, the one of the named source is passed on
+  assign job_done = src_head_valid && room && (edge_end_q || edge_end_in)
+      && (smp_end_q || smp_end_in);
+  assign use_hold = src_head.sampled ? smp_end_q : edge_end_q;
+  assign end_hold = src_head.sampled ? smp_end_hold_q : edge_end_hold_q;
+  assign take_smp = smp_valid_i && !smp_end_q
+      && (smp_i.kind != ITEM_JOB_END || (src_head_valid && src_head.sampled));
+  assign in_beat = take_smp ? smp_i : edge_i;
+  assign pipe_push = edge_beat_in || smp_beat_in || job_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_end_q <= 1'b0;
+      smp_end_q <= 1'b0;
+      edge_end_hold_q <= '{tag: '0, slot: '0, pos: '0, err: ERR_NONE};
+      smp_end_hold_q <= '{tag: '0, slot: '0, pos: '0, err: ERR_NONE};
+    end else begin
+      if (job_done) begin
+        edge_end_q <= 1'b0;
+        smp_end_q  <= 1'b0;
+      end else begin
+        if (edge_end_in) begin
+          edge_end_q <= 1'b1;
+          edge_end_hold_q <= '{
+              tag: edge_i.tag,
+              slot: edge_i.slot,
+              pos: edge_i.pos,
+              err: edge_i.err
+          };
+        end
+        if (smp_end_in) begin
+          smp_end_q <= 1'b1;
+          smp_end_hold_q <= '{tag: smp_i.tag, slot: smp_i.slot, pos: smp_i.pos, err: smp_i.err};
+        end
+      end
+    end
+  end
+
+  // lane edge numbers are kept raw here, lane 0 holding the beat's edge
+  // number, and formed after the first stage from flops
+  always_comb begin
+    in_head  = '0;
+    in_index = '0;
+    if (job_done && use_hold) begin
+      in_head.kind = ITEM_JOB_END;
+      in_head.tag  = end_hold.tag;
+      in_head.slot = end_hold.slot;
+      in_head.pos  = end_hold.pos;
+      in_head.err  = end_hold.err;
+    end else begin
+      in_head.kind = in_beat.kind;
+      in_head.tag = in_beat.tag;
+      in_head.slot = in_beat.slot;
+      in_head.pos = in_beat.pos;
+      in_head.next_slot = in_beat.next_slot;
+      in_head.next_pos = in_beat.next_pos;
+      in_head.split = in_beat.split;
+      in_head.lane_edge = in_beat.lane_edge;
+      in_head.lane_edge[0] = in_beat.edge_num;
+      in_head.count = in_beat.count;
+      in_head.last = in_beat.last;
+      in_head.err = in_beat.err;
+      in_head.weight = in_beat.weight;
+      in_index = in_beat.index;
+    end
+  end
+
+  // per-lane edge numbers: picks of a sampled job are not consecutive, so
+  // their beats carry one edge number per lane
+  head_t formed_head;
+  logic  formed_sampled;
+
+  assign formed_sampled = job_ctx_i[pipe_head_q[0].tag].sampled && pipe_head_q[0].kind == ITEM_NODE;
 
   always_comb begin
-    in_head.kind = edge_i.kind;
-    in_head.tag = edge_i.tag;
-    in_head.slot = edge_i.slot;
-    in_head.pos = edge_i.pos;
-    in_head.next_slot = edge_i.next_slot;
-    in_head.next_pos = edge_i.next_pos;
-    in_head.split = edge_i.split;
-    in_head.edge_num = edge_i.edge_num;
-    in_head.count = edge_i.count;
-    in_head.last = edge_i.last;
-    in_head.err = edge_i.err;
-    in_head.weight = edge_i.weight;
+    formed_head = pipe_head_q[0];
+    for (int l = 1; l < Lanes4; l++) begin
+      if (!formed_sampled) begin
+        formed_head.lane_edge[l] = pipe_head_q[0].lane_edge[0] + 32'(l);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,8 +210,8 @@ module abx_gather_issue
       pipe_valid_q <= '0;
       pipe_head_q  <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[AddrStages-2:0], edge_fire};
-      pipe_head_q  <= {pipe_head_q[AddrStages-2:0], in_head};
+      pipe_valid_q <= {pipe_valid_q[AddrStages-2:0], pipe_push};
+      pipe_head_q  <= {pipe_head_q[AddrStages-2:1], formed_head, in_head};
     end
   end
 
@@ -101,11 +227,11 @@ module abx_gather_issue
         base_q   <= '0;
         stride_q <= '0;
         rows_q   <= '0;
-      end else if (edge_fire) begin
-        index_q  <= edge_i.index[i];
-        base_q   <= job_ctx_i[edge_i.tag].feat_base;
-        stride_q <= job_ctx_i[edge_i.tag].feat_stride;
-        rows_q   <= job_ctx_i[edge_i.tag].feat_rows;
+      end else if (pipe_push) begin
+        index_q  <= in_index[i];
+        base_q   <= job_ctx_i[in_head.tag].feat_base;
+        stride_q <= job_ctx_i[in_head.tag].feat_stride;
+        rows_q   <= job_ctx_i[in_head.tag].feat_rows;
       end
     end
 
@@ -274,13 +400,41 @@ module abx_gather_issue
       events_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.edges <= (edge_fire && edge_i.kind == ITEM_NODE) ? edge_i.count : 3'd0;
+      events_o.edges <= (pipe_push && in_head.kind == ITEM_NODE) ? in_head.count : 3'd0;
     end
   end
 
   // checks
+  logic unused_src_count;
+
+  assign unused_src_count = ^src_count;
+
   `ABX_ASSERT_HANDSHAKE(EdgeStable, edge_valid_i, edge_ready_o, edge_i)
   `ABX_ASSERT_KNOWN(EdgeReadyKnown, edge_ready_o)
+  `ABX_ASSERT_HANDSHAKE(SmpStable, smp_valid_i, smp_ready_o, smp_i)
+  `ABX_ASSERT_KNOWN(SmpReadyKnown, smp_ready_o)
+  `ABX_ASSERT_KNOWN(SmpValidKnown, smp_valid_i)
+  `ABX_ASSERT_HANDSHAKE(SrcStable, src_valid_i, src_ready_o, src_i)
+  `ABX_ASSERT_KNOWN(SrcReadyKnown, src_ready_o)
+  `ABX_ASSERT_KNOWN(SrcValidKnown, src_valid_i)
+  `ABX_ASSERT_NEVER(BeatsFromBothSources, edge_beat_in && smp_beat_in)
+  `ABX_ASSERT_IMPLIES(EdgeBeatOfUnsampledJob, edge_beat_in, !job_ctx_i[edge_i.tag].sampled)
+  `ABX_ASSERT_IMPLIES(SmpBeatOfSampledJob, smp_beat_in, job_ctx_i[smp_i.tag].sampled)
+  `ABX_ASSERT_IMPLIES(BeatOfHeadJob, (edge_beat_in || smp_beat_in) && src_head_valid,
+                      in_beat.tag == src_head.tag && smp_beat_in == src_head.sampled)
+  `ABX_ASSERT_IMPLIES(
+      SmpLaneZeroEdge,
+      smp_beat_in && smp_i.kind == ITEM_NODE && smp_i.count != '0 && smp_i.err == ERR_NONE,
+      smp_i.lane_edge[0] == smp_i.edge_num)
+  `ABX_ASSERT_IMPLIES(SourceBeforeJobEnd, edge_end_q || smp_end_q, src_head_valid)
+  `ABX_ASSERT_IMPLIES(EdgeEndOfHeadJob, edge_end_in && src_head_valid, edge_i.tag == src_head.tag)
+  `ABX_ASSERT_IMPLIES(SmpEndOfHeadJob, smp_end_in && src_head_valid, smp_i.tag == src_head.tag)
+  `ABX_ASSERT_IMPLIES(HeldEndOfHeadJob, edge_end_q, edge_end_hold_q.tag == src_head.tag)
+  `ABX_ASSERT_IMPLIES(HeldSmpEndOfHeadJob, smp_end_q, smp_end_hold_q.tag == src_head.tag)
+  `ABX_ASSERT_IMPLIES(OnePush, job_done, !edge_beat_in && !smp_beat_in)
+  `ABX_COVER(EndsInOneCycle, job_done && edge_end_in && smp_end_in)
+  `ABX_COVER(NamedEndHeld, job_done && use_hold)
+  `ABX_COVER(OtherEndHeld, job_done && !use_hold && (edge_end_q || smp_end_q))
   `ABX_ASSERT_NEVER(QueueOverflow, pipe_valid_q[AddrStages-1] && !queue_push_ready)
 
 endmodule

@@ -13,7 +13,7 @@ package abx_gather_issue_pkg;
     slot_t next_slot;
     logic [31:0] next_pos;
     logic [2:0] split;
-    edge_idx_t edge_num;
+    edge_idx_t [Lanes4-1:0] lane_edge;
     logic [2:0] count;
     logic last;
     err_e err;
@@ -25,5 +25,13 @@ package abx_gather_issue_pkg;
     logic [Lanes4-1:0][AddrW-1:0] row_addr;
     logic [Lanes4-1:0] in_range;
   } addressed_t;
+
+  // what a job end passes on; its other fields reach no output
+  typedef struct packed {
+    job_tag_t tag;
+    slot_t slot;
+    logic [31:0] pos;
+    err_e err;
+  } job_end_t;
 
 endpackage

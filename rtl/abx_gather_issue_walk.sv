@@ -291,11 +291,11 @@ module abx_gather_issue_walk
       emit_meta[j].slot_last = s_closes_q[lane] && line + EntriesW'(1) == s_entries_q[lane];
       if (s_marker_q[lane]) begin
         emit_meta[j].kind = ENT_MARKER;
-        emit_meta[j].edge_num = s_abort_q ? s_head_q.edge_num + 32'(edge_lane) : s_err_edge_q;
+        emit_meta[j].edge_num = s_abort_q ? s_head_q.lane_edge[edge_lane] : s_err_edge_q;
         emit_meta[j].err = s_err_q;
       end else begin
         emit_meta[j].kind = ENT_DATA;
-        emit_meta[j].edge_num = s_head_q.edge_num + 32'(edge_lane);
+        emit_meta[j].edge_num = s_head_q.lane_edge[edge_lane];
         emit_meta[j].err = ERR_NONE;
         emit_meta[j].weight = s_head_q.weight[edge_lane];
         emit_meta[j].edge_first = line == '0;

@@ -13,6 +13,7 @@ module tb_abx_gather_issue
     input logic [NumJobs-1:0][31:0] feat_rows_i,
     input logic [NumJobs-1:0][RowBytesW-1:0] row_bytes_i,
     input logic [NumJobs-1:0] job_abort_i,
+    input logic [NumJobs-1:0] job_sampled_i,
 
     input  logic         edge_valid_i,
     output logic         edge_ready_o,
@@ -30,6 +31,27 @@ module tb_abx_gather_issue
     input  logic         edge_first_i,
     input  logic         edge_last_i,
     input  logic [  7:0] edge_err_i,
+
+    input  logic         smp_valid_i,
+    output logic         smp_ready_o,
+    input  logic [  1:0] smp_kind_i,
+    input  logic [  1:0] smp_tag_i,
+    input  logic [  6:0] smp_slot_i,
+    input  logic [ 31:0] smp_pos_i,
+    input  logic [  2:0] smp_split_i,
+    input  logic [ 31:0] smp_num_i,
+    input  logic [127:0] smp_lane_edge_i,
+    input  logic [  2:0] smp_count_i,
+    input  logic [127:0] smp_index_i,
+    input  logic [127:0] smp_weight_i,
+    input  logic         smp_first_i,
+    input  logic         smp_last_i,
+    input  logic [  7:0] smp_err_i,
+
+    input  logic       src_valid_i,
+    output logic       src_ready_o,
+    input  logic [1:0] src_tag_i,
+    input  logic       src_sampled_i,
 
     output logic [3:0] alloc_valid_o,
     output logic [3:0][1:0] alloc_kind_o,
@@ -61,6 +83,8 @@ module tb_abx_gather_issue
 
   job_ctx_t [NumJobs-1:0] job_ctx;
   edge_beat_t edge_beat;
+  edge_beat_t smp_beat;
+  job_src_t src;
   rob_meta_t [3:0] meta;
   feat_req_t [1:0] req;
   events_t events;
@@ -73,6 +97,7 @@ module tb_abx_gather_issue
       job_ctx[j].feat_rows = feat_rows_i[j];
       job_ctx[j].row_bytes = row_bytes_i[j];
       job_ctx[j].bypass = 1'b1;
+      job_ctx[j].sampled = job_sampled_i[j];
     end
   end
 
@@ -90,6 +115,27 @@ module tb_abx_gather_issue
   assign edge_beat.first = edge_first_i;
   assign edge_beat.last = edge_last_i;
   assign edge_beat.err = err_e'(edge_err_i);
+  assign edge_beat.lane_edge = '0;
+
+  // the sampler's beats hold one node each, so next_slot and next_pos stay 0
+  assign smp_beat.kind = item_kind_e'(smp_kind_i);
+  assign smp_beat.tag = smp_tag_i;
+  assign smp_beat.slot = smp_slot_i;
+  assign smp_beat.pos = smp_pos_i;
+  assign smp_beat.next_slot = '0;
+  assign smp_beat.next_pos = '0;
+  assign smp_beat.split = smp_split_i;
+  assign smp_beat.edge_num = smp_num_i;
+  assign smp_beat.lane_edge = smp_lane_edge_i;
+  assign smp_beat.count = smp_count_i;
+  assign smp_beat.index = smp_index_i;
+  assign smp_beat.weight = smp_weight_i;
+  assign smp_beat.first = smp_first_i;
+  assign smp_beat.last = smp_last_i;
+  assign smp_beat.err = err_e'(smp_err_i);
+
+  assign src.tag = src_tag_i;
+  assign src.sampled = src_sampled_i;
 
   abx_gather_issue #(
       .FeatPorts (FeatPorts),
@@ -103,6 +149,12 @@ module tb_abx_gather_issue
       .edge_valid_i      (edge_valid_i),
       .edge_ready_o      (edge_ready_o),
       .edge_i            (edge_beat),
+      .smp_valid_i       (smp_valid_i),
+      .smp_ready_o       (smp_ready_o),
+      .smp_i             (smp_beat),
+      .src_valid_i       (src_valid_i),
+      .src_ready_o       (src_ready_o),
+      .src_i             (src),
       .alloc_valid_o     (alloc_valid_o),
       .alloc_meta_o      (meta),
       .retired_count_i   (retired_count_i),

@@ -15,15 +15,18 @@ FIELDS = ["kind", "slot", "pos", "byte_lo", "byte_len", "row_off", "weight", "ed
 
 def marker_beat(kind, slot):
     return dict(kind=kind, slot=slot, pos=0, next_slot=0, next_pos=0, split=0, edge_num=0,
-                count=0, index=[0] * 4, weight=[0] * 4, first=1, last=1, err=ERR_NONE)
+                lane_edge=[0] * 4, count=0, index=[0] * 4, weight=[0] * 4, first=1, last=1,
+                err=ERR_NONE)
 
 
 class Job:
     """Beats of one job; with join set, a beat may carry the end of one node and
     the start of the next."""
 
+    sampled = False
+
     def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, join=0.0,
-                 max_degree=13):
+                 max_degree=13, node_count=None):
         self.tag = tag
         self.aborted = aborted
         elem = rng.choice([1, 2, 4])
@@ -37,7 +40,7 @@ class Job:
         slot = rng.randrange(64)
         # runs of nodes between degree-0 runs, as (slot, degree) lists
         runs = [[]]
-        for _ in range(rng.randrange(40, 120)):
+        for _ in range(node_count if node_count else rng.randrange(40, 120)):
             if rng.random() < 0.15:
                 runs.append(("zero", slot))
                 runs.append([])
@@ -73,12 +76,85 @@ class Job:
                     kind=ITEM_NODE, slot=lanes[0][0], pos=lanes[0][1],
                     next_slot=lanes[split][0] if split < count else 0,
                     next_pos=lanes[split][1] if split < count else 0, split=split,
-                    edge_num=edge + done, count=count, index=index + [0] * (4 - count),
+                    edge_num=edge + done, lane_edge=[0] * 4, count=count,
+                    index=index + [0] * (4 - count),
                     weight=[rng.getrandbits(32) for _ in range(count)] + [0] * (4 - count),
                     first=int(lanes[0][1] == 0), last=int(final[1] == final[2] - 1), err=err))
                 done += count
             edge += len(edges)
         self.beats.append(marker_beat(ITEM_JOB_END, slot))
+
+
+class SampledJob:
+    """Beats of a sampled job as the sampler forms them: up to two picks of one node per
+    beat, never across a node's end, lane l naming edge b + p of its pick. A pick whose
+    line failed starts its own beat. With nodes given, each is (slot, base, picks, indices);
+    the table is then fixed by rows."""
+
+    sampled = True
+
+    def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, nodes=None,
+                 rows=None, node_count=None, beats=None):
+        self.tag = tag
+        self.aborted = aborted
+        elem = rng.choice([1, 2, 4])
+        length = rng.choice([1, 8, 16, 33, 128, 500, 1024])
+        self.row_bytes = elem * length
+        self.stride = self.row_bytes + elem * rng.randrange(0, 40)
+        self.rows = rows if rows is not None else rng.randrange(1, 5000)
+        self.base = 64 * rng.randrange(1 << 20, 1 << 30)
+        self.beats = []
+        slot = rng.randrange(64)
+        if nodes is None:
+            nodes = []
+            base = rng.randrange(0, 1 << 30)
+            for _ in range(node_count if node_count else rng.randrange(20, 60)):
+                if rng.random() < 0.12:
+                    nodes.append((slot, None, None, None))
+                else:
+                    degree = rng.choice([1, 2, 3, 5, 9, 40, 200, 5000])
+                    fanout = rng.choice([1, 2, 3, 10, 25, 64])
+                    if rng.random() < 0.5:
+                        picks = [rng.randrange(degree) for _ in range(fanout)]
+                    else:
+                        picks = rng.sample(range(degree), min(degree, fanout))
+                    indices = [rng.randrange(self.rows, 1 << 32) if rng.random() < bad_rate
+                               else rng.randrange(self.rows) for _ in picks]
+                    nodes.append((slot, base, picks, indices))
+                    base += degree
+                slot = (slot + 1) % 128
+        if beats is not None:
+            self.beats = list(beats)
+            nodes = []
+        for node_slot, base, picks, indices in nodes:
+            if picks is None:
+                self.beats.append(marker_beat(ITEM_ZERO, node_slot))
+                continue
+            errs = [ERR_INDEX_READ if rng.random() < err_rate else ERR_NONE for _ in picks]
+            i = 0
+            while i < len(picks):
+                count = 1 if i + 1 == len(picks) or errs[i + 1] != ERR_NONE else \
+                    rng.choice([1, 2, 2])
+                lanes = [base + p for p in picks[i:i + count]]
+                self.beats.append(dict(
+                    kind=ITEM_NODE, slot=node_slot, pos=i, next_slot=0, next_pos=0,
+                    split=count, edge_num=lanes[0], lane_edge=lanes + [0] * (4 - count),
+                    count=count, index=indices[i:i + count] + [0] * (4 - count),
+                    weight=[rng.getrandbits(32) for _ in range(count)] + [0] * (4 - count),
+                    first=int(i == 0), last=int(i + count == len(picks)), err=errs[i]))
+                i += count
+        self.beats.append(marker_beat(ITEM_JOB_END, slot))
+
+
+def pick_beat(slot, base, picks, first_pick, count, indices, err=ERR_NONE, last=None):
+    """One sampler beat of picks first_pick .. first_pick + count - 1 of a node."""
+    lanes = [base + p for p in picks[first_pick:first_pick + count]]
+    return dict(kind=ITEM_NODE, slot=slot, pos=first_pick, next_slot=0, next_pos=0, split=count,
+                edge_num=lanes[0], lane_edge=lanes + [0] * (4 - count), count=count,
+                index=list(indices[first_pick:first_pick + count]) + [0] * (4 - count),
+                weight=[0x3F80_0000 + first_pick + i for i in range(count)] + [0] * (4 - count),
+                first=int(first_pick == 0),
+                last=int(first_pick + count == len(picks)) if last is None else last, err=err)
 
 
 def expected_entries(jobs_in_order):
@@ -107,7 +183,7 @@ def expected_entries(jobs_in_order):
                 out.append(marker(beat["slot"], 0, ERR_NONE, 0))
             continue
         if beat["kind"] == ITEM_JOB_END:
-            out.append(marker(beat["slot"], 0, beat["err"], 0))
+            out.append(dict(marker(beat["slot"], 0, beat["err"], 0), end_of=job))
             failed.pop(tag, None)
             continue
         count, split = beat["count"], beat["split"]
@@ -117,7 +193,8 @@ def expected_entries(jobs_in_order):
             else:
                 slot, pos = beat["next_slot"], beat["next_pos"] + i - split
             ends = (i == split - 1 and split < count) or (i == count - 1 and beat["last"])
-            edge = beat["edge_num"] + i
+            # picks of a sampled job are not consecutive: each lane names its own edge
+            edge = beat["lane_edge"][i] if job.sampled else beat["edge_num"] + i
             if dropping:
                 dropping = not ends
                 continue
@@ -168,59 +245,113 @@ def known_lane(handle, width, i):
     return int(text, 2)
 
 
-def drive_beat(dut, pending):
-    dut.edge_valid_i.value = int(pending is not None)
+EDGE_PINS = ("kind", "tag", "slot", "pos", "next_slot", "next_pos", "split", "num", "count",
+             "index", "weight", "first", "last", "err")
+SMP_PINS = ("kind", "tag", "slot", "pos", "split", "num", "lane_edge", "count", "index",
+            "weight", "first", "last", "err")
+
+
+def drive_beat(dut, pending, source="edge"):
+    getattr(dut, f"{source}_valid_i").value = int(pending is not None)
     if pending is not None:
         job, beat = pending
-        dut.edge_kind_i.value = beat["kind"]
-        dut.edge_tag_i.value = job.tag
-        dut.edge_slot_i.value = beat["slot"]
-        dut.edge_pos_i.value = beat["pos"]
-        dut.edge_next_slot_i.value = beat["next_slot"]
-        dut.edge_next_pos_i.value = beat["next_pos"]
-        dut.edge_split_i.value = beat["split"]
-        dut.edge_num_i.value = beat["edge_num"]
-        dut.edge_count_i.value = beat["count"]
-        dut.edge_index_i.value = pack(beat["index"], 32)
-        dut.edge_weight_i.value = pack(beat["weight"], 32)
-        dut.edge_first_i.value = beat["first"]
-        dut.edge_last_i.value = beat["last"]
-        dut.edge_err_i.value = beat["err"]
+        values = dict(kind=beat["kind"], tag=job.tag, slot=beat["slot"], pos=beat["pos"],
+                      split=beat["split"], num=beat["edge_num"], count=beat["count"],
+                      index=pack(beat["index"], 32), weight=pack(beat["weight"], 32),
+                      first=beat["first"], last=beat["last"], err=beat["err"])
+        if source == "edge":
+            values.update(next_slot=beat["next_slot"], next_pos=beat["next_pos"])
+        else:
+            values["lane_edge"] = pack(beat["lane_edge"], 32)
+        for name, value in values.items():
+            getattr(dut, f"{source}_{name}_i").value = value
+
+
+class Source:
+    """One beat source: the index streamer (edge) or the sampler (smp). Every job's end
+    comes on both; the other beats of a job come on the source that its entry names.
+
+    stall is the chance that a beat waiting at the head is held back for a cycle, and
+    end_delay bounds a random wait of a job end once it reaches the head."""
+
+    def __init__(self, name, jobs, stall, end_delay, rng):
+        self.name = name
+        self.queue = deque()
+        for job in jobs:
+            mine = job.sampled == (name == "smp")
+            for beat in job.beats:
+                if mine or beat["kind"] == ITEM_JOB_END:
+                    self.queue.append((job, beat))
+        self.stall = stall
+        self.end_delay = end_delay
+        self.rng = rng
+        self.pending = None
+        self.wait = None
+        self.end_cycles = {}
+
+    def choose(self, started):
+        if self.pending is not None or not self.queue or id(self.queue[0][0]) not in started:
+            return
+        if self.end_delay and self.queue[0][1]["kind"] == ITEM_JOB_END:
+            if self.wait is None:
+                self.wait = self.rng.randrange(self.end_delay)
+            if self.wait > 0:
+                self.wait -= 1
+                return
+            self.wait = None
+        elif self.stall and self.rng.random() < self.stall:
+            return
+        self.pending = self.queue.popleft()
+
+
+def install(dut, contexts):
+    """Drive the job context of every tag from the job that holds it."""
+    jobs = [contexts.get(t) for t in range(4)]
+    dut.feat_base_i.value = pack([j.base if j else 0 for j in jobs], 48)
+    dut.feat_stride_i.value = pack([j.stride if j else 0 for j in jobs], 16)
+    dut.feat_rows_i.value = pack([j.rows if j else 0 for j in jobs], 32)
+    dut.row_bytes_i.value = pack([j.row_bytes if j else 0 for j in jobs], 13)
+    dut.job_sampled_i.value = sum(1 << t for t, j in enumerate(jobs) if j and j.sampled)
+    dut.job_abort_i.value = sum(1 << t for t, j in enumerate(jobs) if j and j.aborted)
 
 
 async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, ready=0.8,
               latency=(5, 200), max_cycles=100_000, clock=True, stop_after=None,
-              first_cycle=False, busy_rate=0.0):
+              first_cycle=False, busy_rate=0.0, stall=(0.0, 0.0, 0.0), end_delay=(0, 0)):
     """Reset, then feed the jobs and check every entry and read against the model.
 
-    With stop_after the run ends after that many cycles with traffic still in
-    flight. With first_cycle the first beat is presented in the cycle of the
-    reset release. With busy_rate the cache reports a read presented to each
-    port at that rate, and the setting must not change while the giving port
-    has one.
+    Each job's entry goes to the job-source port once no earlier job of its tag is left,
+    with its context. With stop_after the run ends after that many cycles with traffic
+    still in flight. With first_cycle the first beat and job entry are presented in the
+    cycle of the reset release. With busy_rate the cache reports a read presented to each
+    port at that rate, and the setting must not change while the giving port has one.
+    stall holds back the edge beats, the sampler beats and the job entries at those
+    rates, and end_delay delays the job ends of the two sources. Returns the number of
+    port-1 switches and, per job, the cycles in which its two job ends were taken.
     """
     if two_ports is None:
         two_ports = int(dut.FeatPorts.value) == 2
     rng = random.Random(seed)
+    source_rng = random.Random(seed + 7919)
     if clock:
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     dut.edge_valid_i.value = 0
-    for name in ("edge_kind_i", "edge_tag_i", "edge_slot_i", "edge_pos_i", "edge_next_slot_i",
-                 "edge_next_pos_i", "edge_split_i", "edge_num_i",
-                 "edge_count_i", "edge_index_i", "edge_weight_i", "edge_first_i", "edge_last_i",
-                 "edge_err_i"):
-        getattr(dut, name).value = 0
+    dut.smp_valid_i.value = 0
+    dut.src_valid_i.value = 0
+    for name in EDGE_PINS:
+        getattr(dut, f"edge_{name}_i").value = 0
+    for name in SMP_PINS:
+        getattr(dut, f"smp_{name}_i").value = 0
+    dut.src_tag_i.value = 0
+    dut.src_sampled_i.value = 0
     dut.retired_count_i.value = 0
     dut.req_ready_i.value = 0
     dut.port1_enable_i.value = int(two_ports)
     dut.feat_idle_i.value = 3
     dut.cache_busy_i.value = 0
-    dut.job_abort_i.value = sum(1 << j.tag for j in jobs if j.aborted)
-    dut.feat_base_i.value = pack([j.base for j in jobs[:4]], 48)
-    dut.feat_stride_i.value = pack([j.stride for j in jobs[:4]], 16)
-    dut.feat_rows_i.value = pack([j.rows for j in jobs[:4]], 32)
-    dut.row_bytes_i.value = pack([j.row_bytes for j in jobs[:4]], 13)
+    contexts = {}
+    install(dut, contexts)
     for _ in range(3):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
@@ -230,14 +361,15 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
-    beats = deque((job, beat) for job in jobs for beat in job.beats)
-    expected = expected_entries(list(beats))
+    beats = [(job, beat) for job in jobs for beat in job.beats]
+    expected = expected_entries(beats)
+    sources = [Source("edge", jobs, stall[0], end_delay[0], source_rng),
+               Source("smp", jobs, stall[1], end_delay[1], source_rng)]
     allocated = []
     completed = {}
     requested = set()
     outstanding = [dict(), dict()]
     retired = 0
-    pending = None
     enable = int(two_ports)
     edges_in = 0
     edge_events = 0
@@ -245,21 +377,61 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     active = int(two_ports)
     busy = 0
     want_edges = sum(b["count"] for job in jobs for b in job.beats if b["kind"] == ITEM_NODE)
+    started = set()
+    finished = set()
+    next_job = 0
+    src_pending = None
+
+    def offer_source():
+        nonlocal next_job, src_pending
+        if src_pending is None and next_job < len(jobs):
+            job = jobs[next_job]
+            earlier = [j for j in jobs[:next_job] if j.tag == job.tag]
+            if all(id(j) in finished for j in earlier):
+                if not (stall[2] and source_rng.random() < stall[2]):
+                    src_pending = job
+                    next_job += 1
+                    contexts[job.tag] = job
+                    install(dut, contexts)
+        dut.src_valid_i.value = int(src_pending is not None)
+        if src_pending is not None:
+            dut.src_tag_i.value = src_pending.tag
+            dut.src_sampled_i.value = int(src_pending.sampled)
+
+    def take(cycle):
+        nonlocal src_pending, edges_in
+        if src_pending is not None and int(dut.src_ready_o.value):
+            started.add(id(src_pending))
+            src_pending = None
+        for source in sources:
+            if source.pending is not None and int(getattr(dut, f"{source.name}_ready_o").value):
+                job, beat = source.pending
+                if beat["kind"] == ITEM_NODE:
+                    edges_in += beat["count"]
+                if beat["kind"] == ITEM_JOB_END:
+                    source.end_cycles[id(job)] = cycle
+                source.pending = None
+
     if first_cycle:
-        pending = beats.popleft()
-        drive_beat(dut, pending)
+        offer_source()
+        started.add(id(jobs[0]))
+        for source in sources:
+            source.choose(started)
+        started.discard(id(jobs[0]))
+        drive_beat(dut, sources[0].pending, "edge")
+        drive_beat(dut, sources[1].pending, "smp")
         await ReadOnly()
-        assert int(dut.edge_ready_o.value), "first beat after reset refused"
-        if pending[1]["kind"] == ITEM_NODE:
-            edges_in += pending[1]["count"]
-        pending = None
+        assert int(dut.src_ready_o.value), "first job entry after reset refused"
+        assert sources[0].pending is not None and int(dut.edge_ready_o.value), (
+            "first beat after reset refused")
+        take(-1)
     for cycle in range(max_cycles):
         await RisingEdge(dut.clk_i)
         if cycle == stop_after:
             assert any(outstanding) or len(allocated) < len(expected), "traffic had drained"
             dut._log.info("stopped after %d cycles with %d of %d entries allocated", cycle,
                           len(allocated), len(expected))
-            return 0
+            return 0, {}
         # returns complete their entries
         for p in range(2):
             for entry, due in list(outstanding[p].items()):
@@ -278,19 +450,17 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
         if toggle_every and cycle % toggle_every == toggle_every - 1:
             enable ^= 1
             dut.port1_enable_i.value = enable
-        if pending is None and beats:
-            pending = beats.popleft()
-        drive_beat(dut, pending)
+        offer_source()
+        for source in sources:
+            source.choose(started)
+            drive_beat(dut, source.pending, source.name)
         dut.req_ready_i.value = int(rng.random() < ready) | (int(rng.random() < ready) << 1)
         busy_before = busy
         busy = int(rng.random() < busy_rate) | (int(rng.random() < busy_rate) << 1)
         dut.cache_busy_i.value = busy
 
         await ReadOnly()
-        if pending is not None and int(dut.edge_ready_o.value):
-            if pending[1]["kind"] == ITEM_NODE:
-                edges_in += pending[1]["count"]
-            pending = None
+        take(cycle)
         if int(dut.port1_active_o.value) != active:
             assert not busy_before >> active & 1, (
                 f"cycle {cycle}: switched with a cache read presented")
@@ -321,6 +491,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
             allocated.append(want)
             if want["kind"] == ENT_MARKER:
                 completed[number] = True
+            if "end_of" in want:
+                finished.add(id(want["end_of"]))
             assert number - retired < rob_entries, f"entry {number} past the free space"
         for p in range(2):
             if int(dut.req_valid_o.value) >> p & 1 and int(dut.req_ready_i.value) >> p & 1:
@@ -342,17 +514,20 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
                         f"odd entry {dest} on port {p} while port {1 - p} holds odd entries")
                 requested.add(number)
                 outstanding[p][number] = cycle + rng.randrange(*latency)
-        if not beats and pending is None and retired == len(expected) and \
+        if not any(s.queue or s.pending for s in sources) and retired == len(expected) and \
                 len(allocated) == len(expected):
             break
     assert len(allocated) == len(expected), f"allocated {len(allocated)} of {len(expected)}"
+    assert next_job == len(jobs) and src_pending is None, "job entries left over"
     want_requests = {n for n, e in enumerate(expected) if e["kind"] == ENT_DATA}
     assert requested == want_requests, "data entries not requested exactly once"
     assert edges_in == want_edges
     assert edge_events == want_edges, f"edge events {edge_events}, want {want_edges}"
     dut._log.info("%d entries, %d reads, %d cycles, %d port-1 switches", len(allocated),
                   len(requested), cycle, switches)
-    return switches
+    ends = {id(job): (sources[0].end_cycles.get(id(job)), sources[1].end_cycles.get(id(job)))
+            for job in jobs}
+    return switches, ends
 
 
 @cocotb.test()
@@ -396,7 +571,7 @@ async def port_one_toggle(dut):
     """Port 1 enable toggled during traffic: one port per odd entry at any time."""
     rng = random.Random(23)
     jobs = [Job(rng, t) for t in range(3)]
-    switches = await run(dut, 23, jobs, int(dut.RobEntries.value), toggle_every=300)
+    switches, _ = await run(dut, 23, jobs, int(dut.RobEntries.value), toggle_every=300)
     assert switches >= 4, f"only {switches} port-1 switches took effect"
 
 
@@ -405,7 +580,7 @@ async def port_one_toggle_cache_busy(dut):
     """Port 1 enable toggled while cache reads are presented now and then."""
     rng = random.Random(26)
     jobs = [Job(rng, t) for t in range(3)]
-    switches = await run(dut, 26, jobs, int(dut.RobEntries.value), toggle_every=300,
+    switches, _ = await run(dut, 26, jobs, int(dut.RobEntries.value), toggle_every=300,
                          busy_rate=0.6)
     assert switches >= 4 or int(dut.FeatPorts.value) == 1, (
         f"only {switches} port-1 switches took effect")
@@ -420,3 +595,112 @@ async def reset_mid_traffic(dut):
     await run(dut, 24, first, rob, latency=(100, 300), stop_after=120)
     second = [Job(rng, t) for t in range(3)]
     await run(dut, 25, second, rob, clock=False, first_cycle=True)
+
+
+def mixed_jobs(rng, kinds, **options):
+    """Jobs in the order of kinds ("s" sampled, "u" unsampled), tags in turn."""
+    return [SampledJob(rng, n % 4, **options) if kind == "s" else Job(rng, n % 4, **options)
+            for n, kind in enumerate(kinds)]
+
+
+@cocotb.test()
+async def sampled_and_unsampled_interleaved(dut):
+    """Sampled and unsampled jobs in turn, tags reused, both sources and the job entries
+    stalled at random."""
+    rng = random.Random(31)
+    jobs = mixed_jobs(rng, "susuussus", node_count=25)
+    await run(dut, 31, jobs, int(dut.RobEntries.value), stall=(0.3, 0.3, 0.2),
+              end_delay=(5, 5))
+
+
+@cocotb.test()
+async def sources_in_any_order(dut):
+    """Heavy random stalls on both beat sources, with range and read errors and an abort."""
+    rng = random.Random(32)
+    jobs = [SampledJob(rng, 0, bad_rate=0.01, node_count=30), Job(rng, 1, node_count=30),
+            SampledJob(rng, 2, err_rate=0.02, node_count=30),
+            SampledJob(rng, 3, aborted=True, node_count=10), Job(rng, 0, bad_rate=0.01),
+            SampledJob(rng, 1, node_count=30), Job(rng, 2, err_rate=0.03, node_count=20),
+            SampledJob(rng, 3, bad_rate=0.02, err_rate=0.02, node_count=30)]
+    await run(dut, 32, jobs, int(dut.RobEntries.value), stall=(0.6, 0.6, 0.5),
+              end_delay=(3, 3))
+
+
+@cocotb.test()
+async def job_ends_apart(dut):
+    """Short jobs whose two job ends arrive many cycles apart, in either order."""
+    rng = random.Random(33)
+    jobs = mixed_jobs(rng, "sususssuuusssu" * 2, node_count=3)
+    _, ends = await run(dut, 33, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0),
+                        end_delay=(60, 40))
+    orders = set()
+    for job in jobs:
+        edge_cycle, smp_cycle = ends[id(job)]
+        assert edge_cycle is not None and smp_cycle is not None
+        if edge_cycle != smp_cycle:
+            orders.add((job.sampled, edge_cycle < smp_cycle))
+    assert orders == {(False, False), (False, True), (True, False), (True, True)}, (
+        f"job-end orders seen (sampled, edge first): {sorted(orders)}")
+
+
+@cocotb.test()
+async def sampled_jobs_in_a_row(dut):
+    """Seven sampled jobs back to back, then unsampled jobs, all completing in order."""
+    rng = random.Random(34)
+    jobs = mixed_jobs(rng, "sssssssuuu", node_count=12)
+    _, ends = await run(dut, 34, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.1),
+                        end_delay=(4, 4))
+    assert all(None not in ends[id(job)] for job in jobs)
+
+
+@cocotb.test()
+async def lane_edges_in_rob_meta(dut):
+    """Each lane of a sampled beat names its own edge: the entries carry b + p of their pick,
+    repeats of a pick with replacement included."""
+    rng = random.Random(35)
+    first = (10, 1000, [7, 3, 3, 0, 5], [11, 12, 13, 14, 15])
+    second = (11, 50_000, [63, 1], [21, 22])
+    beats = []
+    for slot, base, picks, indices in (first, second):
+        beats += [pick_beat(slot, base, picks, i, min(2, len(picks) - i), indices)
+                  for i in range(0, len(picks), 2)]
+    job = SampledJob(rng, 1, rows=100, beats=beats)
+    after = Job(rng, 2, node_count=10)
+    want = [1007, 1003, 1003, 1000, 1005, 50_063, 50_001]
+    # the model's first line of every edge, against the positions given above
+    model = [e["edge_num"] for e in expected_entries([(job, b) for b in job.beats])
+             if e["kind"] == ENT_DATA and e["edge_first"]]
+    assert model == want, model
+    await run(dut, 35, [job, after], int(dut.RobEntries.value), stall=(0.3, 0.3, 0.0))
+
+
+@cocotb.test()
+async def sampled_range_error_names_lane_edge(dut):
+    """An out-of-range index on the second lane of a sampled beat names that lane's edge,
+    and of two failing picks the first in pick order is named, not the lowest edge."""
+    rng = random.Random(36)
+    rows = 100
+    # picks 57, 12, 30 of node base 3000: 12 is out of range, on lane 1 of the first beat
+    second_lane = SampledJob(rng, 0, rows=rows, beats=[
+        pick_beat(4, 3000, [57, 12, 30], 0, 2, [5, 100 + 7, 9]),
+        pick_beat(4, 3000, [57, 12, 30], 2, 1, [5, 100 + 7, 9]),
+        pick_beat(5, 3100, [1, 2], 0, 2, [1, 2])])
+    # picks 57 then 12 both out of range: edge 4057 is named
+    both = SampledJob(rng, 1, rows=rows, beats=[
+        pick_beat(6, 4000, [57, 12], 0, 2, [rows, rows + 1]),
+        pick_beat(7, 4100, [3], 0, 1, [3])])
+    # a read error on a pick's line starts its beat: lane 0 is named with ERR_INDEX_READ
+    read = SampledJob(rng, 2, rows=rows, beats=[
+        pick_beat(8, 5000, [40, 9, 2], 0, 1, [1, 2, rows + 5]),
+        pick_beat(8, 5000, [40, 9, 2], 1, 2, [1, 2, rows + 5], err=ERR_INDEX_READ)])
+    after = Job(rng, 3, node_count=10)
+    jobs = [second_lane, both, read, after]
+    named = {}
+    for job in jobs[:3]:
+        entries = expected_entries([(job, b) for b in job.beats])
+        named[job.tag] = next((e["err"], e["edge_num"]) for e in entries
+                              if e["err"] != ERR_NONE)
+    assert named == {0: (ERR_INDEX_RANGE, 3012), 1: (ERR_INDEX_RANGE, 4057),
+                     2: (ERR_INDEX_READ, 5009)}, named
+    await run(dut, 36, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0),
+              end_delay=(3, 3))
