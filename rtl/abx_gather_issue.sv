@@ -65,7 +65,6 @@ module abx_gather_issue
   logic [Lanes4-1:0] in_range;
   head_t in_head;
   edge_beat_t in_beat;
-  logic [Lanes4-1:0][31:0] in_index;
 
   always_comb begin
     queue_claimed = (QueueCountW + 1)'(queue_count);
@@ -125,7 +124,7 @@ module abx_gather_issue
   // with both job ends in, the one of the named source is passed on
   assign job_done = src_head_valid && room && (edge_end_q || edge_end_in)
       && (smp_end_q || smp_end_in);
-  assign use_hold = src_head.sampled ? smp_end_q : edge_end_q;
+  assign use_hold = src_head_valid && (src_head.sampled ? smp_end_q : edge_end_q);
   assign end_hold = src_head.sampled ? smp_end_hold_q : edge_end_hold_q;
   assign take_smp = smp_valid_i && !smp_end_q
       && (smp_i.kind != ITEM_JOB_END || (src_head_valid && src_head.sampled));
@@ -161,11 +160,11 @@ module abx_gather_issue
   end
 
   // lane edge numbers are kept raw here, lane 0 holding the beat's edge
-  // number, and formed after the first stage from flops
+  // number, and formed after the first stage from flops. while the named
+  // job end is held nothing else can enter, so the hold alone picks it.
   always_comb begin
-    in_head  = '0;
-    in_index = '0;
-    if (job_done && use_hold) begin
+    in_head = '0;
+    if (use_hold) begin
       in_head.kind = ITEM_JOB_END;
       in_head.tag  = end_hold.tag;
       in_head.slot = end_hold.slot;
@@ -185,7 +184,6 @@ module abx_gather_issue
       in_head.last = in_beat.last;
       in_head.err = in_beat.err;
       in_head.weight = in_beat.weight;
-      in_index = in_beat.index;
     end
   end
 
@@ -215,6 +213,14 @@ module abx_gather_issue
     end
   end
 
+  // a job end needs no address, so these stages load from the taken source
+  // alone, with the context of each source looked up before the choice
+  job_ctx_t edge_ctx;
+  job_ctx_t smp_ctx;
+
+  assign edge_ctx = job_ctx_i[edge_i.tag];
+  assign smp_ctx  = job_ctx_i[smp_i.tag];
+
   for (genvar i = 0; i < Lanes4; i++) begin : g_addr
     logic [31:0] index_q;
     addr_t base_q;
@@ -227,11 +233,11 @@ module abx_gather_issue
         base_q   <= '0;
         stride_q <= '0;
         rows_q   <= '0;
-      end else if (pipe_push) begin
-        index_q  <= in_index[i];
-        base_q   <= job_ctx_i[in_head.tag].feat_base;
-        stride_q <= job_ctx_i[in_head.tag].feat_stride;
-        rows_q   <= job_ctx_i[in_head.tag].feat_rows;
+      end else if (edge_fire || smp_fire) begin
+        index_q  <= take_smp ? smp_i.index[i] : edge_i.index[i];
+        base_q   <= take_smp ? smp_ctx.feat_base : edge_ctx.feat_base;
+        stride_q <= take_smp ? smp_ctx.feat_stride : edge_ctx.feat_stride;
+        rows_q   <= take_smp ? smp_ctx.feat_rows : edge_ctx.feat_rows;
       end
     end
 
@@ -434,6 +440,7 @@ module abx_gather_issue
   `ABX_ASSERT_IMPLIES(OnePush, job_done, !edge_beat_in && !smp_beat_in)
   `ABX_COVER(EndsInOneCycle, job_done && edge_end_in && smp_end_in)
   `ABX_COVER(NamedEndHeld, job_done && use_hold)
+  `ABX_ASSERT_IMPLIES(HoldAlone, use_hold && pipe_push, job_done)
   `ABX_COVER(OtherEndHeld, job_done && !use_hold && (edge_end_q || smp_end_q))
   `ABX_ASSERT_NEVER(QueueOverflow, pipe_valid_q[AddrStages-1] && !queue_push_ready)
 
