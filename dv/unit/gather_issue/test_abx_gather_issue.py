@@ -272,9 +272,11 @@ class Source:
     comes on both; the other beats of a job come on the source that its entry names.
 
     stall is the chance that a beat waiting at the head is held back for a cycle, and
-    end_delay bounds a random wait of a job end once it reaches the head."""
+    end_delay bounds a random wait of a job end once it reaches the head. With together,
+    a job end waits for the other source's end of the job, so that both come in one
+    cycle."""
 
-    def __init__(self, name, jobs, stall, end_delay, rng):
+    def __init__(self, name, jobs, stall, end_delay, rng, together=False):
         self.name = name
         self.queue = deque()
         for job in jobs:
@@ -288,11 +290,18 @@ class Source:
         self.pending = None
         self.wait = None
         self.end_cycles = {}
+        self.together = together
+        self.partner = None
 
     def choose(self, started):
         if self.pending is not None or not self.queue or id(self.queue[0][0]) not in started:
             return
-        if self.end_delay and self.queue[0][1]["kind"] == ITEM_JOB_END:
+        if self.together and self.queue[0][1]["kind"] == ITEM_JOB_END:
+            job = self.queue[0][0]
+            other = self.partner.pending or (self.partner.queue[0] if self.partner.queue else None)
+            if other is None or other[0] is not job or other[1]["kind"] != ITEM_JOB_END:
+                return
+        elif self.end_delay and self.queue[0][1]["kind"] == ITEM_JOB_END:
             if self.wait is None:
                 self.wait = self.rng.randrange(self.end_delay)
             if self.wait > 0:
@@ -317,7 +326,8 @@ def install(dut, contexts):
 
 async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, ready=0.8,
               latency=(5, 200), max_cycles=100_000, clock=True, stop_after=None,
-              first_cycle=False, busy_rate=0.0, stall=(0.0, 0.0, 0.0), end_delay=(0, 0)):
+              first_cycle=False, busy_rate=0.0, stall=(0.0, 0.0, 0.0), end_delay=(0, 0),
+              together=False):
     """Reset, then feed the jobs and check every entry and read against the model.
 
     Each job's entry goes to the job-source port once no earlier job of its tag is left,
@@ -326,7 +336,8 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     cycle of the reset release. With busy_rate the cache reports a read presented to each
     port at that rate, and the setting must not change while the giving port has one.
     stall holds back the edge beats, the sampler beats and the job entries at those
-    rates, and end_delay delays the job ends of the two sources. Returns the number of
+    rates, end_delay delays the job ends of the two sources, and together presents them
+    in one cycle. Returns the number of
     port-1 switches and, per job, the cycles in which its two job ends were taken.
     """
     if two_ports is None:
@@ -363,8 +374,9 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
 
     beats = [(job, beat) for job in jobs for beat in job.beats]
     expected = expected_entries(beats)
-    sources = [Source("edge", jobs, stall[0], end_delay[0], source_rng),
-               Source("smp", jobs, stall[1], end_delay[1], source_rng)]
+    sources = [Source("edge", jobs, stall[0], end_delay[0], source_rng, together),
+               Source("smp", jobs, stall[1], end_delay[1], source_rng, together)]
+    sources[0].partner, sources[1].partner = sources[1], sources[0]
     allocated = []
     completed = {}
     requested = set()
@@ -704,3 +716,15 @@ async def sampled_range_error_names_lane_edge(dut):
                      2: (ERR_INDEX_READ, 5009)}, named
     await run(dut, 36, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0),
               end_delay=(3, 3))
+
+
+@cocotb.test()
+async def job_ends_together(dut):
+    """Both job ends of every job arrive in one cycle, for sampled and unsampled jobs."""
+    rng = random.Random(37)
+    jobs = mixed_jobs(rng, "ssuusus", node_count=6)
+    _, ends = await run(dut, 37, jobs, int(dut.RobEntries.value), stall=(0.3, 0.3, 0.0),
+                        together=True)
+    for job in jobs:
+        edge_cycle, smp_cycle = ends[id(job)]
+        assert edge_cycle is not None and edge_cycle == smp_cycle, (job.tag, ends[id(job)])
