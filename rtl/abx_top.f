@@ -25,6 +25,12 @@ abx_index_streamer_beat.sv
 abx_index_streamer_lines.sv
 abx_index_streamer_lookup.sv
 abx_index_streamer.sv
+abx_sampler_pkg.sv
+abx_sampler_threefry.sv
+abx_sampler_gen.sv
+abx_sampler_lookup.sv
+abx_sampler_beat.sv
+abx_sampler.sv
 abx_gather_issue_pkg.sv
 abx_gather_issue_addr.sv
 abx_gather_issue_lanes.sv

@@ -1,0 +1,93 @@
+`include "abx_assert.svh"
+
+module abx_sampler_threefry
+  import abx_pkg::*;
+  import abx_sampler_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NumJobs-1:0][63:0] seed_i,
+
+    input logic               in_valid_i,
+    input block_t             in_block_i,
+    input logic   [1:0][31:0] in_counter_i,
+
+    output logic               out_valid_o,
+    output block_t             out_block_o,
+    output logic   [1:0][31:0] out_word_o
+);
+
+  localparam int unsigned Rotation[8] = '{13, 15, 26, 6, 17, 29, 16, 24};
+
+  function automatic logic [31:0] rotl(input logic [31:0] value, input int unsigned amount);
+    return (value << amount) | (value >> (32 - amount));
+  endfunction
+
+  function automatic logic [31:0] key_word(input logic [63:0] seed, input int unsigned index);
+    unique case (index)
+      0: return seed[31:0];
+      1: return seed[63:32];
+      default: return KeyParity ^ seed[31:0] ^ seed[63:32];
+    endcase
+  endfunction
+
+  logic [ThreefryStages:0] valid;
+  block_t [ThreefryStages:0] block;
+  logic [ThreefryStages:0][1:0][31:0] word;
+
+  assign valid[0] = in_valid_i;
+  assign block[0] = in_block_i;
+  assign word[0]  = in_counter_i;
+
+  // one round or one key injection per stage; the injection adds the key word
+  // and its stage number with a carry-save step ahead of a single adder
+  for (genvar s = 0; s < ThreefryStages; s++) begin : g_stage
+    logic [1:0][31:0] next;
+
+    if (s == 0) begin : g_start
+      logic [63:0] seed;
+
+      assign seed = seed_i[block[s].tag];
+      assign next[0] = word[s][0] + key_word(seed, 0);
+      assign next[1] = word[s][1] + key_word(seed, 1);
+    end else if ((s - 1) % 5 < 4) begin : g_round
+      localparam int unsigned Round = 4 * ((s - 1) / 5) + (s - 1) % 5;
+
+      assign next[0] = word[s][0] + word[s][1];
+      assign next[1] = rotl(word[s][1], Rotation[Round%8]) ^ next[0];
+    end else begin : g_inject
+      localparam int unsigned Inject = (s - 1) / 5 + 1;
+
+      logic [63:0] seed;
+
+      assign seed = seed_i[block[s].tag];
+
+      assign next[0] = word[s][0] + key_word(seed, Inject % 3);
+      assign next[1] = word[s][1] + key_word(seed, (Inject + 1) % 3) + 32'(Inject);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid[s+1] <= 1'b0;
+      end else begin
+        valid[s+1] <= valid[s];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid[s]) begin
+        block[s+1] <= block[s];
+        word[s+1]  <= next;
+      end
+    end
+  end
+
+  assign out_valid_o = valid[ThreefryStages];
+  assign out_block_o = block[ThreefryStages];
+  assign out_word_o  = word[ThreefryStages];
+
+  `ABX_ASSERT_KNOWN(InValidKnown, in_valid_i)
+  `ABX_ASSERT_IMPLIES(InBlockKnown, in_valid_i, !$isunknown({in_block_i, in_counter_i}))
+
+endmodule
