@@ -68,8 +68,7 @@ module abx_sampler_beat
   assign go = queue_valid_i && data_ok && end_ok && room;
 
   // a failing second pick of a pair leads a beat of its own
-  assign split = picks && !head.weighted && head.count == 2'd2 && !half_q && !line_bad[0]
-      && line_bad[1];
+  assign split = picks && !head.weighted && head.count == 2'd2 && !half_q && line_bad[1];
 
   // after an abort the rest of a node leaves as one marker, at its last entry
   assign drop = marker && !head.last && head.err == ERR_NONE;
@@ -106,6 +105,9 @@ module abx_sampler_beat
         h_beat.err   = ERR_INDEX_READ;
       end else if (split) begin
         h_beat.count = 3'd1;
+        if (line_bad[0]) begin
+          h_beat.err = ERR_INDEX_READ;
+        end
       end else begin
         h_beat.count = 3'(head.count);
         if (line_bad[0]) begin

@@ -141,9 +141,12 @@ module abx_sampler_gen
   logic [1:0][31:0] m0_word_q;
   logic [1:0][31:0] m0_mult_q;
   logic [31:0] m0_floor_q;
-  logic [7:0] tf_step;
+  logic [2:0][7:0] tf_step;
 
-  assign tf_step = 8'(tf_block.index) - 8'(job_ctx_i[tf_block.tag].fanout);
+  // i - K, i + 1 - K and i + 2 - K, each small and signed
+  for (genvar k = 0; k < 3; k++) begin : g_step
+    assign tf_step[k] = 8'(tf_block.index) + 8'(k) - 8'(job_ctx_i[tf_block.tag].fanout);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,10 +164,10 @@ module abx_sampler_gen
         m0_mult_q[0] <= tf_block.degree;
         m0_mult_q[1] <= tf_block.degree;
       end else begin
-        m0_mult_q[0] <= tf_block.degree + {{24{tf_step[7]}}, tf_step + 8'd1};
-        m0_mult_q[1] <= tf_block.degree + {{24{tf_step[7]}}, tf_step + 8'd2};
+        m0_mult_q[0] <= tf_block.degree + {{24{tf_step[1][7]}}, tf_step[1]};
+        m0_mult_q[1] <= tf_block.degree + {{24{tf_step[2][7]}}, tf_step[2]};
       end
-      m0_floor_q <= tf_block.degree + {{24{tf_step[7]}}, tf_step};
+      m0_floor_q <= tf_block.degree + {{24{tf_step[0][7]}}, tf_step[0]};
     end
   end
 
