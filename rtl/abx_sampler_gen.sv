@@ -63,7 +63,18 @@ module abx_sampler_gen
   assign it_pass = it_mode_q == MODE_PASS || it_abort;
   assign issue_last = it_pass || it_left_q <= PickIdxW'(2);
   assign issue = it_valid_q && credit_ok;
-  assign item_ready_o = !it_valid_q || (credit_ok && issue_last);
+  // no item is taken while the unit is in reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign item_ready_o = out_of_reset_q && (!it_valid_q || (credit_ok && issue_last));
   assign item_load = item_valid_i && item_ready_o;
 
   always_comb begin

@@ -176,25 +176,43 @@ module abx_sampler_lookup
     end
   end
 
-  // two free entries per cycle, the lowest and the highest
+  // two free entries per cycle, the lowest and the highest, as one-hot
+  // vectors so that the reference counts need no decode of an encoded number
+  logic [StoreLines-1:0] free;
+  logic [StoreLines-1:0] free_lo_hot;
+  logic [StoreLines-1:0] free_hi_hot;
+  logic [1:0][StoreLines-1:0] pick_hot;
+
+  assign free = ~ent_valid_q;
+
   always_comb begin
-    free_lo  = '0;
-    free_hi  = '0;
-    free_any = 1'b0;
-    for (int e = StoreLines - 1; e >= 0; e--) begin
-      if (!ent_valid_q[e]) begin
-        free_lo  = StoreIdW'(e);
-        free_any = 1'b1;
-      end
-    end
+    logic below;
+    logic above;
+    below = 1'b0;
+    above = 1'b0;
     for (int e = 0; e < StoreLines; e++) begin
-      if (!ent_valid_q[e]) begin
-        free_hi = StoreIdW'(e);
+      free_lo_hot[e] = free[e] && !below;
+      below = below || free[e];
+    end
+    for (int e = StoreLines - 1; e >= 0; e--) begin
+      free_hi_hot[e] = free[e] && !above;
+      above = above || free[e];
+    end
+    free_lo = '0;
+    free_hi = '0;
+    for (int e = 0; e < StoreLines; e++) begin
+      if (free_lo_hot[e]) begin
+        free_lo = free_lo | StoreIdW'(e);
+      end
+      if (free_hi_hot[e]) begin
+        free_hi = free_hi | StoreIdW'(e);
       end
     end
   end
 
-  assign two_free = free_any && free_lo != free_hi;
+  assign free_any = |free;
+  assign two_free = |(free_lo_hot & ~free_hi_hot);
+
   assign same = b_q.line[0] == b_q.line[1];
   assign joined = need[0] && same;
 
@@ -207,6 +225,8 @@ module abx_sampler_lookup
   assign alloc[1] = l_fire && need[1] && !found[1] && !joined;
   assign id[0] = found[0] ? found_id[0] : free_lo;
   assign id[1] = joined ? id[0] : (found[1] ? found_id[1] : free_hi);
+  assign pick_hot[0] = found[0] ? match[0] : free_lo_hot;
+  assign pick_hot[1] = joined ? pick_hot[0] : (found[1] ? match[1] : free_hi_hot);
 
   assign hit[0] = need[0] && found[0] && !found_pending[0];
   assign merge[0] = need[0] && found[0] && found_pending[0];
@@ -234,13 +254,12 @@ module abx_sampler_lookup
     logic take_lo;
     logic take_hi;
 
-    assign inc[e] = 2'(l_fire && need[0] && id[0] == StoreIdW'(e))
-        + 2'(l_fire && need[1] && id[1] == StoreIdW'(e));
+    assign inc[e] = 2'(l_fire && need[0] && pick_hot[0][e]) + 2'(l_fire && need[1] && pick_hot[1][e]);
     assign dec[e] = 2'(release_i[0] && release_line_i[0] == StoreIdW'(e))
         + 2'(release_i[1] && release_line_i[1] == StoreIdW'(e));
     assign rsp_here[e] = pk_rsp_valid_i && rsp_i.dest == DescDestW'(e);
-    assign take_lo = alloc[0] && free_lo == StoreIdW'(e);
-    assign take_hi = alloc[1] && free_hi == StoreIdW'(e);
+    assign take_lo = alloc[0] && free_lo_hot[e];
+    assign take_hi = alloc[1] && free_hi_hot[e];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -401,6 +420,7 @@ module abx_sampler_lookup
   `ABX_ASSERT_IMPLIES(OneLiveMatch, b_valid_q, $onehot0(match[0]) && $onehot0(match[1]))
   `ABX_ASSERT_NEVER(QueueOverflow, queue_valid_o && !queue_ready_i)
   `ABX_ASSERT_NEVER(TwoAllocsOneEntry, alloc[0] && alloc[1] && free_lo == free_hi)
+  `ABX_ASSERT_IMPLIES(TwoFreeAgrees, free_any, two_free == (free_lo != free_hi))
   `ABX_ASSERT_IMPLIES(PicksNeedLines, need[1], need[0])
 
 endmodule
