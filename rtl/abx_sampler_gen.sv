@@ -242,6 +242,7 @@ module abx_sampler_gen
   // block, which may itself have been replaced by its j
   logic [MaxFanout-1:0][31:0] set_q;
   logic [MaxFanout-1:0] set_live;
+  logic [1:0][MaxFanout-1:0] set_hit;
   logic [1:0] seen;
   logic [1:0] replace;
   logic [1:0][31:0] pick;
@@ -254,13 +255,11 @@ module abx_sampler_gen
     for (int k = 0; k < MaxFanout; k++) begin
       set_live[k] = PickIdxW'(k) < m3_block_q.index;
     end
-    seen = '0;
-    for (int k = 0; k < MaxFanout; k++) begin
-      for (int l = 0; l < 2; l++) begin
-        if (set_live[k] && set_q[k] == m3_cand_q[l]) begin
-          seen[l] = 1'b1;
-        end
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < MaxFanout; k++) begin
+        set_hit[l][k] = set_live[k] && set_q[k] == m3_cand_q[l];
       end
+      seen[l] = |set_hit[l];
     end
     pick_valid[0] = m3_block_q.count != '0;
     pick_valid[1] = m3_block_q.count == 2'd2;

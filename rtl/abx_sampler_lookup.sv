@@ -134,6 +134,19 @@ module abx_sampler_lookup
   logic [StoreLines-1:0][LineNumW-1:0] ent_line_q;
   logic [StoreLines-1:0][RefW-1:0] ent_ref_q;
 
+  // number of a one-hot entry, one reduction per bit so that no chain forms
+  function automatic logic [StoreIdW-1:0] encode(input logic [StoreLines-1:0] hot);
+    logic [  StoreIdW-1:0] number;
+    logic [StoreLines-1:0] mask;
+    for (int b = 0; b < StoreIdW; b++) begin
+      for (int e = 0; e < StoreLines; e++) begin
+        mask[e] = 1'((e >> b) & 1);
+      end
+      number[b] = |(hot & mask);
+    end
+    return number;
+  endfunction
+
   // stage l: associative lookup, allocation and the queue push
   logic abort;
   logic [1:0] need;
@@ -165,15 +178,7 @@ module abx_sampler_lookup
     end
     assign found[l] = |match[l];
     assign found_pending[l] = |(match[l] & ent_pending_q);
-
-    always_comb begin
-      found_id[l] = '0;
-      for (int e = 0; e < StoreLines; e++) begin
-        if (match[l][e]) begin
-          found_id[l] = found_id[l] | StoreIdW'(e);
-        end
-      end
-    end
+    assign found_id[l] = encode(match[l]);
   end
 
   // two free entries per cycle, the lowest and the highest, as one-hot
@@ -185,33 +190,26 @@ module abx_sampler_lookup
 
   assign free = ~ent_valid_q;
 
+  // free entries at or below, and at or above, each entry, as prefix ORs of
+  // logarithmic depth
+  logic [StoreLines-1:0] free_up;
+  logic [StoreLines-1:0] free_down;
+
   always_comb begin
-    logic below;
-    logic above;
-    below = 1'b0;
-    above = 1'b0;
-    for (int e = 0; e < StoreLines; e++) begin
-      free_lo_hot[e] = free[e] && !below;
-      below = below || free[e];
-    end
-    for (int e = StoreLines - 1; e >= 0; e--) begin
-      free_hi_hot[e] = free[e] && !above;
-      above = above || free[e];
-    end
-    free_lo = '0;
-    free_hi = '0;
-    for (int e = 0; e < StoreLines; e++) begin
-      if (free_lo_hot[e]) begin
-        free_lo = free_lo | StoreIdW'(e);
-      end
-      if (free_hi_hot[e]) begin
-        free_hi = free_hi | StoreIdW'(e);
-      end
+    free_up   = free;
+    free_down = free;
+    for (int span = 1; span < StoreLines; span *= 2) begin
+      free_up   = free_up | (free_up << span);
+      free_down = free_down | (free_down >> span);
     end
   end
 
+  assign free_lo_hot = free & ~(free_up << 1);
+  assign free_hi_hot = free & ~(free_down >> 1);
+  assign free_lo = encode(free_lo_hot);
+  assign free_hi = encode(free_hi_hot);
   assign free_any = |free;
-  assign two_free = |(free_lo_hot & ~free_hi_hot);
+  assign two_free = |(free & ~free_lo_hot);
 
   assign same = b_q.line[0] == b_q.line[1];
   assign joined = need[0] && same;
@@ -380,13 +378,14 @@ module abx_sampler_lookup
   assign line_ready_o = ~ent_pending_q;
   assign line_err_o   = ent_err_q;
 
-  always_comb begin
-    job_busy_o = '0;
-    for (int e = 0; e < StoreLines; e++) begin
-      if (ent_pending_q[e]) begin
-        job_busy_o[ent_tag_q[e]] = 1'b1;
-      end
+  for (genvar j = 0; j < NumJobs; j++) begin : g_busy
+    logic [StoreLines-1:0] of_job;
+
+    for (genvar e = 0; e < StoreLines; e++) begin : g_tag
+      assign of_job[e] = ent_tag_q[e] == job_tag_t'(j);
     end
+
+    assign job_busy_o[j] = |(ent_pending_q & of_job);
   end
 
   // lookup events
