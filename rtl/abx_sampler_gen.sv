@@ -41,6 +41,7 @@ module abx_sampler_gen
   pick_mode_e item_mode;
   job_ctx_t item_ctx;
   logic pair_pop;
+  logic out_of_reset_q;
 
   assign item_ctx = job_ctx_i[item_i.tag];
 
@@ -63,9 +64,8 @@ module abx_sampler_gen
   assign it_pass = it_mode_q == MODE_PASS || it_abort;
   assign issue_last = it_pass || it_left_q <= PickIdxW'(2);
   assign issue = it_valid_q && credit_ok;
-  // no item is taken while the unit is in reset
-  logic out_of_reset_q;
 
+  // no item is taken while the unit is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
