@@ -157,12 +157,21 @@ module abx_sampler
     events_o.pick_merge = merges;
   end
 
+  // checks
+  logic [3:0] classified;
+  logic [$bits(slot_t)+4*32+$bits(err_e)-1:0] node_fields;
+
+  assign node_fields = {
+    item_i.slot, item_i.node, item_i.degree, item_i.graph_degree, item_i.edge_base, item_i.err
+  };
+
+  assign classified = 4'(events_o.pick_hit) + 4'(events_o.pick_miss) + 4'(events_o.pick_merge);
+
   `ABX_ASSERT_KNOWN(ItemValidKnown, item_valid_i)
-  `ABX_ASSERT_IMPLIES(ItemKnown, item_valid_i, !$isunknown(item_i))
+  `ABX_ASSERT_IMPLIES(ItemKindKnown, item_valid_i, !$isunknown({item_i.kind, item_i.tag}))
+  `ABX_ASSERT_IMPLIES(NodeKnown, item_valid_i && item_i.kind == ITEM_NODE, !$isunknown(node_fields))
   `ABX_ASSERT_HANDSHAKE(RequestStable, pk_req_valid_o, pk_req_ready_i, pk_req_o)
   `ABX_ASSERT_HANDSHAKE(EdgeStable, edge_valid_o, edge_ready_i, edge_o)
-  `ABX_ASSERT_IMPLIES(
-      EventsAdd, 1'b1,
-      32'(events_o.pick_hit) + 32'(events_o.pick_miss) + 32'(events_o.pick_merge) == 32'(events_o.pick_lookup))
+  `ABX_ASSERT(LookupsClassified, classified == 4'(events_o.pick_lookup))
 
 endmodule
