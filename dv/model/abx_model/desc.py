@@ -1,7 +1,7 @@
 import struct
 from dataclasses import dataclass, fields
 
-OP_SUM, OP_WSUM, OP_MEAN, OP_MAX, OP_MIN = range(5)
+OP_SUM, OP_WSUM, OP_MEAN, OP_MAX, OP_MIN, OP_SAMPLE = range(6)
 IN_FP32, IN_BF16, IN_INT8 = range(3)
 OUT_FP32, OUT_BF16, OUT_INT32 = range(3)
 
@@ -31,12 +31,28 @@ BAD_OUT_ALIGN = 8
 BAD_STREAM_ALIGN = 9
 BAD_WFRAC = 10
 BAD_RESERVED = 11
+BAD_FANOUT = 12
+BAD_EXT_RESERVED = 13
+BAD_EXT_RING = 14
+BAD_SAMPLE_OP = 15
+BAD_BITS = 16
 
 IN_ELEM = {IN_FP32: 4, IN_BF16: 2, IN_INT8: 1}
 OUT_ELEM = {OUT_FP32: 4, OUT_BF16: 2, OUT_INT32: 4}
 
 DESC_BYTES = 64
 LINE = 64
+
+# extension slot: word 0 is the mark and nothing else, word 1 holds sample, replace and K
+EXT_MARK = 0x80070000
+EXT_WORD1_RESERVED = 0xFFFF80FC
+RESERVED0 = 0x00C80000
+MAX_FANOUT = 64
+
+
+def is_ext_mark(word0):
+    """Word 0 of a slot carries the extension mark (bit 31 and op 7)."""
+    return bool(word0 >> 31 & 1) and (word0 >> 16) & 7 == 7
 
 
 @dataclass
@@ -68,13 +84,21 @@ class Descriptor:
     reserved5: int = 0
     reserved11: int = 0
     reserved15: int = 0
+    ext: int = 0
+    sample: int = 0
+    replace: int = 0
+    fanout: int = 0
+    seed: int = 0
+    ext_word0: int = EXT_MARK
+    ext_reserved1: int = 0
+    ext_reserved: tuple = (0,) * 12
 
     def words(self):
         w = [0] * 16
         w[0] = ((self.job_id & 0xFFFF) | (self.op & 7) << 16 | (self.in_fmt & 3) << 20
                 | (self.out_fmt & 3) << 24 | (self.relu & 1) << 26 | (self.bypass & 1) << 27
                 | (self.irq_en & 1) << 28 | (self.invalidate & 1) << 29 | (self.fence & 1) << 30
-                | self.reserved0)
+                | (self.ext & 1) << 31 | self.reserved0 & RESERVED0)
         w[1] = self.int8_scale & 0xFFFFFFFF
         w[2] = self.node_first & 0xFFFFFFFF
         w[3] = self.node_count & 0xFFFFFFFF
@@ -93,13 +117,47 @@ class Descriptor:
         w[15] = (self.out_base >> 32) & 0xFFFF | (self.reserved15 & 0xFFFF) << 16
         return w
 
+    def ext_words(self):
+        w = [0] * 16
+        w[0] = self.ext_word0 & 0xFFFFFFFF
+        w[1] = ((self.sample & 1) | (self.replace & 1) << 1 | (self.fanout & 0x7F) << 8
+                | self.ext_reserved1 & EXT_WORD1_RESERVED)
+        w[2] = self.seed & 0xFFFFFFFF
+        w[3] = (self.seed >> 32) & 0xFFFFFFFF
+        w[4:] = [v & 0xFFFFFFFF for v in self.ext_reserved]
+        return w
+
     def to_bytes(self):
-        return struct.pack("<16I", *self.words())
+        """64 bytes, or 128 (descriptor then extension slot) when ext is set."""
+        data = struct.pack("<16I", *self.words())
+        if self.ext:
+            data += self.ext_bytes()
+        return data
+
+    def ext_bytes(self):
+        return struct.pack("<16I", *self.ext_words())
+
+    @property
+    def sampled(self):
+        return bool(self.ext and self.sample)
+
+    @classmethod
+    def from_pair(cls, first, second):
+        return cls.from_bytes(bytes(first[:DESC_BYTES]) + bytes(second[:DESC_BYTES]))
 
     @classmethod
     def from_bytes(cls, data):
+        """Parse one slot, or a pair when ext is set and 128 bytes are given."""
         w = struct.unpack("<16I", bytes(data[:DESC_BYTES]))
+        extension = {}
+        if w[0] >> 31 and len(data) >= 2 * DESC_BYTES:
+            x = struct.unpack("<16I", bytes(data[DESC_BYTES:2 * DESC_BYTES]))
+            extension = dict(sample=x[1] & 1, replace=(x[1] >> 1) & 1, fanout=(x[1] >> 8) & 0x7F,
+                             seed=x[2] | x[3] << 32, ext_word0=x[0],
+                             ext_reserved1=x[1] & EXT_WORD1_RESERVED, ext_reserved=tuple(x[4:]))
         return cls(
+            ext=w[0] >> 31,
+            **extension,
             job_id=w[0] & 0xFFFF,
             op=(w[0] >> 16) & 7,
             in_fmt=(w[0] >> 20) & 3,
@@ -109,7 +167,7 @@ class Descriptor:
             irq_en=(w[0] >> 28) & 1,
             invalidate=(w[0] >> 29) & 1,
             fence=(w[0] >> 30) & 1,
-            reserved0=w[0] & 0x80C80000,
+            reserved0=w[0] & RESERVED0,
             int8_scale=w[1],
             node_first=w[2],
             node_count=w[3],
@@ -151,9 +209,25 @@ class Descriptor:
         return self.row_len * self.out_elem
 
 
-def check(d):
-    """Descriptor check; returns the bad mask (0 when the descriptor is accepted)."""
+def ext_check(d, ring_entries=None):
+    """Bits of the check that come from ext and the extension slot. In a ring of two entries
+    the extension is never read, so only BAD_EXT_RING can be set."""
+    if not d.ext:
+        return 0
+    if ring_entries == 2:
+        return 1 << BAD_EXT_RING
     bad = 0
+    if d.sample and not 1 <= d.fanout <= MAX_FANOUT:
+        bad |= 1 << BAD_FANOUT
+    if d.ext_word0 != EXT_MARK or d.ext_reserved1 & EXT_WORD1_RESERVED or any(d.ext_reserved):
+        bad |= 1 << BAD_EXT_RESERVED
+    return bad
+
+
+def check(d, ring_entries=None):
+    """Descriptor check; returns the bad mask (0 when the descriptor is accepted).
+    ring_entries is the size of the ring the descriptor came from."""
+    bad = ext_check(d, ring_entries)
     if not 1 <= d.row_len <= 1024:
         bad |= 1 << BAD_ROW_LEN
     if d.op > OP_MIN:
@@ -180,6 +254,6 @@ def check(d):
         bad |= 1 << BAD_STREAM_ALIGN
     if d.wfrac and not (d.in_fmt == IN_INT8 and d.op == OP_WSUM):
         bad |= 1 << BAD_WFRAC
-    if d.reserved0 or d.reserved5 or d.reserved11 or d.reserved15:
+    if d.reserved0 & RESERVED0 or d.reserved5 or d.reserved11 or d.reserved15:
         bad |= 1 << BAD_RESERVED
     return bad

@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from .desc import (DESC_BYTES, ERR_DESC_FETCH, STATUS_OK, Descriptor)
+from .desc import DESC_BYTES, ERR_DESC_FETCH, STATUS_OK, Descriptor, is_ext_mark
 from .job import run_job
 
 IRQ_DONE = 0
@@ -20,11 +20,82 @@ class Ring:
     head: int = 0
     tail: int = 0
 
+    @property
+    def entries(self):
+        return 1 << self.size_log2
+
     def has_work(self):
         return self.enable and self.size_log2 and self.head != self.tail
 
+    def posted(self):
+        return (self.tail - self.head) % self.entries
+
     def slot_addr(self, index):
         return self.base + DESC_BYTES * (index % (1 << self.size_log2))
+
+
+@dataclass
+class Fetch:
+    """What the command processor finds at RING_HEAD: a job (one slot, or two for a pair) or
+    an extension slot consumed without a record."""
+    ring: int
+    index: int
+    slots: int = 1
+    reads: list = field(default_factory=list)  # slot addresses read on the descriptor port
+    mark: bool = False
+    fetch_error: int = 0                       # 1: first line failed, 2: second line of a pair
+    desc: Descriptor = None
+    ring_entries: int = 0
+
+
+def head_slots(memory, ring):
+    """Slots that must be posted before the ring's head can be dispatched: 2 for the
+    descriptor of a pair, else 1 (a failed read shows no ext bit, and in a ring of two
+    entries a pair fails the check with one slot)."""
+    addr = ring.slot_addr(ring.head)
+    if memory is None or memory.read_fails(addr, DESC_BYTES):
+        return 1
+    word0 = memory.u32(addr)
+    if word0 >> 31 and not is_ext_mark(word0) and ring.entries > 2:
+        return 2
+    return 1
+
+
+def fetch_slot(memory, ring_number, ring):
+    """Read the descriptor at RING_HEAD as the command processor does."""
+    index = ring.head
+    addr = ring.slot_addr(index)
+    fetch = Fetch(ring_number, index, 1, [addr], ring_entries=ring.entries)
+    if memory is None:
+        return fetch
+    if memory.read_fails(addr, DESC_BYTES):
+        fetch.fetch_error = 1
+        return fetch
+    data = memory.read(addr, DESC_BYTES)
+    if is_ext_mark(memory.u32(addr)):
+        fetch.mark = True
+        return fetch
+    fetch.desc = Descriptor.from_bytes(data)
+    if fetch.desc.ext and ring.entries > 2:
+        second = ring.slot_addr(index + 1)
+        fetch.slots = 2
+        fetch.reads.append(second)
+        if memory.read_fails(second, DESC_BYTES):
+            fetch.fetch_error = 2
+            return fetch
+        fetch.desc = Descriptor.from_pair(data, memory.read(second, DESC_BYTES))
+    return fetch
+
+
+def run_fetch(memory, fetch, grouping="own"):
+    """Predict the job of a fetch (None for an extension slot consumed silently)."""
+    if fetch.mark:
+        return None
+    desc = fetch.desc if fetch.desc is not None else Descriptor()
+    result = run_job(memory, desc, fetch.ring, fetch.index, bool(fetch.fetch_error), grouping,
+                     fetch.ring_entries)
+    result.slot_reads = list(fetch.reads)
+    return result
 
 
 @dataclass
@@ -57,6 +128,12 @@ class Engine:
     irq_enable: int = 0
     error: ErrorRecord = field(default_factory=ErrorRecord)
     last_at_priority: dict = field(default_factory=dict)
+    # descriptor memory; without it every slot is taken as a descriptor without ext
+    memory: object = None
+
+    def eligible(self, ring):
+        r = self.rings[ring]
+        return r.has_work() and r.posted() >= head_slots(self.memory, r)
 
     def cpl_slot_free(self):
         size = 1 << self.cpl_size_log2
@@ -66,7 +143,7 @@ class Engine:
         """Ring chosen by the next dispatch, or None."""
         if not self.cpl_slot_free():
             return None
-        ready = [r for r in range(NUM_RINGS) if self.rings[r].has_work()]
+        ready = [r for r in range(NUM_RINGS) if self.eligible(r)]
         if not ready:
             return None
         top = max(self.rings[r].priority for r in ready)
@@ -74,29 +151,44 @@ class Engine:
         last = self.last_at_priority.get(top, NUM_RINGS - 1)
         return min(tied, key=lambda r: (r - last - 1) % NUM_RINGS)
 
-    def dispatch(self):
+    def step(self):
+        """One turn of the arbiter: the Fetch taken from the chosen ring, or None. An extension
+        slot at the head takes the turn like a dispatch but reserves no completion slot."""
         ring = self.select()
         if ring is None:
             return None
         r = self.rings[ring]
-        index = r.head
-        r.head = (r.head + 1) % (1 << r.size_log2)
-        self.reserved += 1
+        fetch = fetch_slot(self.memory, ring, r)
+        r.head = (r.head + fetch.slots) % r.entries
+        if not fetch.mark:
+            self.reserved += 1
         self.last_at_priority[r.priority] = ring
-        return ring, index
+        return fetch
 
-    def dispatch_all(self, memory):
-        """Dispatch order and job predictions while every record is consumed at once."""
+    def dispatch(self):
+        """(ring, index) of the next job, extension slots at the head consumed on the way."""
+        while True:
+            fetch = self.step()
+            if fetch is None:
+                return None
+            if not fetch.mark:
+                return fetch.ring, fetch.index
+
+    def dispatch_all(self, memory=None, marks=None):
+        """Dispatch order and job predictions while every record is consumed at once.
+        Extension slots consumed silently are appended to marks as (ring, index)."""
+        if memory is not None:
+            self.memory = memory
         order = []
         while True:
-            picked = self.dispatch()
-            if picked is None:
+            fetch = self.step()
+            if fetch is None:
                 return order
-            ring, index = picked
-            addr = self.rings[ring].slot_addr(index)
-            fetch_error = memory.read_fails(addr, DESC_BYTES)
-            desc = Descriptor.from_bytes(memory.read(addr, DESC_BYTES))
-            result = run_job(memory, desc, ring, index, fetch_error)
+            if fetch.mark:
+                if marks is not None:
+                    marks.append((fetch.ring, fetch.index))
+                continue
+            result = run_fetch(self.memory, fetch)
             self.complete(result)
             self.cpl_cons = self.cpl_prod
             order.append(result)
@@ -127,8 +219,10 @@ class Engine:
 
 
 def predicted_counters(results):
-    """Counters that are a function of the jobs; None where a job leaves the count open."""
-    edges = rows = beats = index = 0
+    """Counters that are a function of the jobs; None where a job leaves the count open.
+    PICK_HIT, PICK_MISS and PICK_MERGE are timing counts and always None (see
+    pick_identities)."""
+    edges = rows = beats = index = picks = replace = lookups = 0
     exact = True
     for result in results:
         rows += result.record.rows_written
@@ -138,9 +232,31 @@ def predicted_counters(results):
         edges += result.edges
         beats += len(result.feature_lines)
         index += result.index_lines + result.weight_lines
+        picks += result.pick_count
+        replace += result.pick_replacements
+        lookups += result.pick_lookups
     return {
         "EDGES": edges if exact else None,
         "ROWS": rows,
         "FEAT_BEATS": beats if exact else None,
         "PF_N": index if exact else None,
+        "PICKS": picks if exact else None,
+        "PICK_REPLACE": replace if exact else None,
+        "PICK_LOOKUP": lookups if exact else None,
+        "PICK_HIT": None,
+        "PICK_MISS": None,
+        "PICK_MERGE": None,
     }
+
+
+def pick_identities(counters, pick_reads=None):
+    """Failed identities of the pick timing counts: hits + misses + merges = lookups, and
+    misses = pick-line reads on the descriptor port when pick_reads is given."""
+    c = counters
+    failed = []
+    if c["PICK_HIT"] + c["PICK_MISS"] + c["PICK_MERGE"] != c["PICK_LOOKUP"]:
+        failed.append(f"PICK_HIT + PICK_MISS + PICK_MERGE = {c['PICK_HIT']} + {c['PICK_MISS']} + "
+                      f"{c['PICK_MERGE']}, PICK_LOOKUP {c['PICK_LOOKUP']}")
+    if pick_reads is not None and c["PICK_MISS"] != pick_reads:
+        failed.append(f"PICK_MISS {c['PICK_MISS']}, pick-line reads {pick_reads}")
+    return failed

@@ -8,6 +8,7 @@ from .desc import (ERR_DESC_CHECK, ERR_DESC_FETCH, ERR_FEAT_READ, ERR_INDEX_RANG
                    ERR_WEIGHT_READ, IN_BF16, IN_FP32, LINE, OP_WSUM, STATUS_ERROR,
                    STATUS_INVALID, STATUS_OK, Descriptor, check)
 from .reduce import output_row, reduce_nodes, row_bytes_of
+from .sample import node_picks
 
 
 class Memory:
@@ -55,7 +56,7 @@ class Record:
         w[2] = self.node & 0xFFFFFFFF
         w[3] = self.edge & 0xFFFFFFFF
         w[4] = self.rows_written & 0xFFFFFFFF
-        w[5] = self.bad & 0xFFF
+        w[5] = self.bad & 0xFFFF
         return struct.pack("<16I", *w)
 
     @classmethod
@@ -63,7 +64,7 @@ class Record:
         w = struct.unpack("<16I", bytes(data[:64]))
         return cls(job_id=w[0] & 0xFFFF, ring=(w[0] >> 16) & 3, status=(w[0] >> 20) & 0xF,
                    err=(w[0] >> 24) & 0xFF, ring_index=w[1] & 0xFFFF, node=w[2], edge=w[3],
-                   rows_written=w[4], bad=w[5] & 0xFFF), w
+                   rows_written=w[4], bad=w[5] & 0xFFFF), w
 
 
 @dataclass
@@ -78,6 +79,13 @@ class JobResult:
     weight_lines: int = 0
     failed_node: int = None
     desc_lines: list = field(default_factory=list)
+    sampled: bool = False
+    picks: dict = field(default_factory=dict)        # node -> NodePicks, nodes handed out
+    pick_count: int = 0
+    pick_replacements: int = 0
+    pick_lookups: int = 0
+    pick_lines: list = field(default_factory=list)   # lines the picks need, each read at least once
+    slot_reads: list = field(default_factory=list)   # ring slots read on the descriptor port
 
     def row_address(self, node):
         return self.desc.out_base + node * self.desc.out_stride
@@ -102,16 +110,19 @@ def stream_lines(base, first, end):
     return (base + 4 * end - 1) // LINE - (base + 4 * first) // LINE + 1
 
 
-def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
+def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", ring_entries=None):
     """Predict one job: its output rows, its completion record and its job-determined counts.
     grouping picks the lane groups of short rows (see reduce.lane_groups); every grouping
-    that the specification allows gives the same rows.
+    that the specification allows gives the same rows. ring_entries is the size of the
+    descriptor's ring (a pair in a ring of two entries fails the check).
 
     Rows are predicted as written when every write is answered OKAY; write faults are
-    resolved by the writeback model from the bursts."""
+    resolved by the writeback model from the bursts. A sampled job aggregates its picks
+    in pick order in place of the node's edges."""
     if fetch_error:
+        # the record of a failed fetch never carries a job ID, on either line of a pair
         return JobResult(desc, Record(0, ring, STATUS_ERROR, ERR_DESC_FETCH, ring_index))
-    bad = check(desc)
+    bad = check(desc, ring_entries)
     record = Record(desc.job_id, ring, STATUS_OK, ERR_NONE, ring_index)
     result = JobResult(desc, record)
     if bad:
@@ -145,9 +156,13 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
             limit = i
             break
 
-    # without the first pointer no edge is handed on, so no index line is read
+    # without the first pointer no edge is handed on, so no index line is read; a sampled
+    # job gives the index streamer an empty range
+    sampled = result.sampled = desc.sampled
     edge_first = pointers[0] if pointers[0] is not None else 0
     edge_last = final if final is not None and pointers[0] is not None else edge_first
+    if sampled:
+        edge_last = edge_first
     result.index_lines = stream_lines(desc.col_base, edge_first, edge_last)
     if desc.op == OP_WSUM:
         result.weight_lines = stream_lines(desc.weight_base, edge_first, edge_last)
@@ -157,13 +172,35 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
             result.desc_lines += list(range((base + 4 * edge_first) // LINE * LINE,
                                             base + 4 * edge_last, LINE))
 
+    # picks of every node handed out, whether or not the job fails later
+    pick_lines = set()
+    weighted = desc.op == OP_WSUM
+    if sampled:
+        for i in range(limit):
+            node = first + i
+            start = pointers[i]
+            picks = node_picks(desc.seed, node, pointers[i + 1] - start, desc.fanout, desc.replace)
+            result.picks[node] = picks
+            result.pick_count += picks.degree
+            result.pick_replacements += picks.replacements
+            result.pick_lookups += picks.degree * (2 if weighted else 1)
+            for p in picks.positions:
+                pick_lines.add((desc.col_base + 4 * (start + p)) // LINE * LINE)
+                if weighted:
+                    pick_lines.add((desc.weight_base + 4 * (start + p)) // LINE * LINE)
+    result.pick_lines = sorted(pick_lines)
+
     rb = desc.row_bytes
     gathered = []
     for i in range(limit):
         node = first + i
         start, end = pointers[i], pointers[i + 1]
+        if sampled:
+            node_edges = [start + p for p in result.picks[node].positions]
+        else:
+            node_edges = range(start, end)
         rows, weights, error = [], [], None
-        for e in range(start, end):
+        for e in node_edges:
             col_addr = desc.col_base + 4 * e
             if mem.read_fails(col_addr, 4):
                 error = (ERR_INDEX_READ, e)
@@ -189,7 +226,7 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own"):
         if error:
             fail(error[0], node, error[1])
             break
-        result.edges += end - start
+        result.edges += len(node_edges)
         gathered.append((node, np.stack(rows) if rows else np.zeros((0, desc.row_len)), weights))
 
     accs = reduce_nodes([g[1] for g in gathered], desc, [g[2] for g in gathered], grouping)
