@@ -7,9 +7,9 @@ import ml_dtypes
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from abx_model import bursts_of, predicted_counters
+from abx_model import bursts_of, pick_identities, predicted_counters
 from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
-from abx_model.desc import (DESC_BYTES, ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_FP32, IN_INT8, LINE,
+from abx_model.desc import (ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_FP32, IN_INT8, LINE,
                             OP_MAX, OP_MEAN, OP_MIN, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32,
                             STATUS_ABORTED, STATUS_OK)
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
@@ -19,6 +19,7 @@ from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, R
 from abx_tb.random_faults import (Faults, abort_delay, empty_region, prefix_problems,
                                   rows_fully_written, tally, truncated)
 from abx_tb.random_job import FORMATS, OPS, Coverage, RandomJobs, describe, split_threshold
+from abx_tb.sampling import pick_reads
 
 SPLIT_VALUES = (0, 64, 128, 192, 320, 2048)
 TINY = {OUT_FP32: 2.0**-149, OUT_BF16: 2.0**-133}
@@ -236,19 +237,23 @@ def burst_problems(env, jobs, first_entry, loose=()):
 def desc_problems(env, jobs, before, loose=(), required_only=False):
     """Descriptor-port reads against the model. In a fault batch only the reads of the jobs
     outside loose are required, because a failed job can read ahead and an abort can cut a
-    descriptor fetch that is then repeated."""
+    descriptor fetch that is then repeated. The pick lines of sampled jobs are read at least
+    once, as often as the sampler needs."""
     want = Counter()
+    picks = set()
     for job in jobs:
         if job in loose:
             continue
-        info = env.rings[job.ring]
-        want[info["base"] + DESC_BYTES * (job.index % (1 << info["size"]))] += 1
+        want.update(job.result.slot_reads)
         want.update(job.result.desc_lines)
+        picks.update(job.result.pick_lines)
     got = env.desc_mem.addresses - before
+    if picks and not required_only:
+        return pick_reads(got, want, picks)[1]
     if got == want:
         return []
     if required_only:
-        missing = want - got
+        missing = want + Counter(picks) - got
         if not missing:
             return []
         return [f"descriptor-port reads missing: {[hex(a) for a in sorted(missing)][:4]}"]
@@ -258,19 +263,23 @@ def desc_problems(env, jobs, before, loose=(), required_only=False):
 
 
 def stream_read_problems(env, jobs, before, infos):
-    """(problems, count) of the batch's index and weight line reads: each line at most once."""
-    ranges = []
+    """(problems, count, pick count) of the batch's index and weight line reads: each line of
+    a stream at most once. The arrays of sampled jobs are read by the sampler, which may read
+    a line again, and their reads are counted apart."""
+    ranges, pick_ranges = [], []
     for job in jobs:
         d, info = job.desc, infos[id(job)]
         if d.node_count and info["edges"]:
             first, last = info["edge_first"], info["edge_first"] + info["edges"]
             bases = [d.col_base] + ([d.weight_base] if d.op == OP_WSUM else [])
-            ranges += [((b + 4 * first) // LINE * LINE, b + 4 * last) for b in bases]
+            (pick_ranges if d.sampled else ranges).extend(
+                ((b + 4 * first) // LINE * LINE, b + 4 * last) for b in bases)
     got = env.desc_mem.addresses - before
     reads = {a: n for a, n in got.items() if any(lo <= a < hi for lo, hi in ranges)}
+    picks = sum(n for a, n in got.items() if any(lo <= a < hi for lo, hi in pick_ranges))
     twice = [hex(a) for a, n in reads.items() if n > 1]
     problems = [f"index or weight lines read more than once: {twice[:4]}"] if twice else []
-    return problems, sum(reads.values())
+    return problems, sum(reads.values()), picks
 
 
 def feature_problems(env, jobs, before, cache_kb, loose=()):
@@ -298,12 +307,13 @@ def feature_problems(env, jobs, before, cache_kb, loose=()):
     return problems
 
 
-def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_reads=None):
-    """Counters against the model and the identities. Jobs in loose leave EDGES, PF_N, PF_DELTA
-    and the cache's line requests open, ROWS then counts the rows that the records report, and
-    PF_A + PF_B must equal the index and weight line reads seen."""
+def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_reads=None,
+                     pick_line_reads=None):
+    """Counters against the model and the identities. Jobs in loose leave EDGES, PF_N, PF_DELTA,
+    the pick counts and the cache's line requests open, ROWS then counts the rows that the
+    records report, and PF_A + PF_B must equal the index and weight line reads seen."""
     want = predicted_counters([j.result for j in jobs])
-    names = ("EDGES", "ROWS", "PF_N")
+    names = ("EDGES", "ROWS", "PF_N", "PICKS", "PICK_REPLACE", "PICK_LOOKUP")
     if loose:
         want = {"ROWS": sum(j.record.rows_written for j in jobs)}
         names = ("ROWS",)
@@ -341,6 +351,7 @@ def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_re
             ("PF_A + PF_B = PF_N", got["PF_A"] + got["PF_B"] == want["PF_N"]),
         ]
     failed = [name for name, ok in checks if not ok]
+    failed += pick_identities(got, pick_line_reads)
     if failed:
         problems.append(f"counter checks fail: {', '.join(failed)} (counters "
                         f"{', '.join(f'{k}={v}' for k, v in got.items() if v)})")
@@ -391,8 +402,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
             continue
         job = env.post(ring, desc, fetch_error=fetch_error)
         if fetch_error:
-            slot = env.rings[ring]["base"] + DESC_BYTES * (job.index % (1 << env.rings[ring]["size"]))
-            faults.fault_lines.add(slot)
+            faults.fault_lines.update(job.fault_slots)
         jobs.append(job)
         infos[id(job)] = info
         kinds[id(job)] = kind
@@ -436,7 +446,8 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
         head = await env.read(REG_RING + RING_STRIDE * abort_ring + RING_HEAD)
         ring_jobs = [j for j in jobs if j.ring == abort_ring]
         size = 1 << env.rings[abort_ring]["size"]
-        cut_candidates = ring_jobs[:(head - ring_jobs[0].index) % size] if ring_jobs else []
+        taken = (head - ring_jobs[0].index) % size if ring_jobs else 0
+        cut_candidates = [j for j in ring_jobs if (j.index - ring_jobs[0].index) % size < taken]
         log(dut, f"batch {number}: abort written at cycle {abort_cycle}, bit clear by "
             f"{env.cycles.now}, RING_HEAD {head}")
         # the descriptors left in the ring run once it is enabled again
@@ -507,12 +518,15 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
                               required_only=faults is not None)
     problems += feature_problems(env, jobs, feat_before, cache_kb, loose)
     stream_reads = None
+    found, batch_stream_reads, batch_pick_reads = stream_read_problems(env, jobs, desc_before, infos)
     if faults is not None:
-        found, stream_reads = stream_read_problems(env, jobs, desc_before, infos)
+        stream_reads = batch_stream_reads
         problems += found
     got = await env.counters()
+    got.update(await env.pick_counters())
     beats_seen = sum(p.r_bursts for p in env.feat_mem) - beats_before
-    problems += counter_problems(got, jobs, cache_kb, ports, beats_seen, loose, stream_reads)
+    problems += counter_problems(got, jobs, cache_kb, ports, beats_seen, loose, stream_reads,
+                                 batch_pick_reads)
     if faults is not None:
         faults.clear()
     log(dut, f"batch {number}: {env.cycles.now} cycles, counters "
@@ -594,6 +608,8 @@ async def test_random_mix(dut):
     batches = int(os.environ.get("ABX_RANDOM_BATCHES", "2"))
     # share of batches that also draw failing jobs and an abort, from a generator of their own
     fault_odds = float(os.environ.get("ABX_RANDOM_FAULTS", "0"))
+    # share of extended jobs, half of them or more sampled; 0 gives the draws without extension
+    ext_odds = float(os.environ.get("ABX_RANDOM_EXT", "0.45"))
     fault_rng = np.random.default_rng([seed, 0x66])
     rng = np.random.default_rng([seed, 0x61])
     low = int(rng.integers(1, 30))
@@ -612,9 +628,9 @@ async def test_random_mix(dut):
         f"{high} cycles, write latency 1 to {write_high}, pause odds {pause:.2f} on every channel, "
         f"ring priorities {priorities}, CACHE_KB {cache_kb}, FEAT_PORTS {ports}, DEST_SLOTS "
         f"{int(dut.DEST_SLOTS.value)}, FEAT_OUTSTANDING {int(dut.FEAT_OUTSTANDING.value)}"
-        f"{f', fault batch odds {fault_odds}' if fault_odds else ''}")
+        f"{f', fault batch odds {fault_odds}' if fault_odds else ''}, extended job odds {ext_odds}")
 
-    gen = RandomJobs(env, rng)
+    gen = RandomJobs(env, rng, ext_odds=ext_odds)
     coverage = Coverage()
     problems = []
     totals = [0, 0, 0, 0, 0]

@@ -94,11 +94,14 @@ class Descriptor:
     ext_reserved: tuple = (0,) * 12
 
     def words(self):
+        if self.reserved0 & ~RESERVED0:
+            raise ValueError(f"reserved0 {self.reserved0:#x} outside the reserved bits of word 0 "
+                             f"({RESERVED0:#x}); bit 31 is ext")
         w = [0] * 16
         w[0] = ((self.job_id & 0xFFFF) | (self.op & 7) << 16 | (self.in_fmt & 3) << 20
                 | (self.out_fmt & 3) << 24 | (self.relu & 1) << 26 | (self.bypass & 1) << 27
                 | (self.irq_en & 1) << 28 | (self.invalidate & 1) << 29 | (self.fence & 1) << 30
-                | (self.ext & 1) << 31 | self.reserved0 & RESERVED0)
+                | (self.ext & 1) << 31 | self.reserved0)
         w[1] = self.int8_scale & 0xFFFFFFFF
         w[2] = self.node_first & 0xFFFFFFFF
         w[3] = self.node_count & 0xFFFFFFFF

@@ -9,12 +9,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
-from abx_model import (Allocator, Engine, Memory, Record, bursts_of, place_job,
-                       rows_in_okay_bursts, run_job)
-from abx_model.desc import DESC_BYTES, LINE, STATUS_OK
+from abx_model import (Allocator, Engine, Fetch, Memory, Record, bursts_of, place_job,
+                       rows_in_okay_bursts, run_fetch)
+from abx_model.desc import DESC_BYTES, EXT_MARK, LINE, STATUS_OK
 
 from .memory import (CycleCounter, Latency, ReadMemory, ReadyMonitor, ResetMonitor, WriteMemory,
                      pauses)
+from .sampling import pick_reads
 
 REG_ID = 0x000
 REG_VERSION = 0x004
@@ -48,6 +49,7 @@ COUNTERS = ["ACTIVE", "FEAT_BEATS0", "FEAT_BEATS1", "TREE_BUSY", "INDEX_STALL", 
             "CACHE_LOOKUP", "CACHE_HIT", "CACHE_MISS", "CACHE_MERGE", "CACHE_BYPASS", "PF_N", "PF_P",
             "PF_A", "PF_ALPHA", "PF_B", "PF_BETA", "PF_D", "PF_DELTA", "PF_MD", "PF_MF", "PF_MP",
             "PF_M"]
+PICK_COUNTERS = ["PICKS", "PICK_REPLACE", "PICK_LOOKUP", "PICK_HIT", "PICK_MISS", "PICK_MERGE"]
 
 # channel order of hold_broken in the testbench top
 HOLD_CHANNELS = ["s_axil_aw", "s_axil_w", "s_axil_b", "s_axil_ar", "s_axil_r", "m_axi_desc_ar",
@@ -63,6 +65,10 @@ class TestFailure(AssertionError):
     pass
 
 
+# a ring slot written before its extension is posted, so that an early read of it is seen
+UNPOSTED = bytes([0x5A]) * DESC_BYTES
+
+
 class Job:
     def __init__(self, ring, index, desc, result):
         self.ring = ring
@@ -70,6 +76,17 @@ class Job:
         self.desc = desc
         self.result = result
         self.record = None
+        self.fault_slots = []
+        self.pending = None
+
+
+class Silent:
+    """An extension slot that the command processor consumes without a record."""
+
+    def __init__(self, ring, index, addr):
+        self.ring = ring
+        self.index = index
+        self.addr = addr
 
 
 class Env:
@@ -93,7 +110,8 @@ class Env:
         self.cpl_seen = 0
         self.records = []
         self.output_regions = []
-        self.engine = Engine()
+        self.engine = Engine(memory=self.memory)
+        self.silent = []
         self.latency = latency or Latency(low=1, high=60, seed=seed)
         self.write_latency = write_latency or Latency(low=1, high=30, seed=seed + 99)
         self.pause = pause
@@ -177,7 +195,8 @@ class Env:
         self.rings = {}
         self.cpl = None
         self.cpl_seen = 0
-        self.engine = Engine()
+        self.engine = Engine(memory=self.memory)
+        self.silent = []
         self.resets += 1
         self.dut.rst_n.value = 1
 
@@ -195,13 +214,16 @@ class Env:
         return struct.unpack("<I", resp.data)[0]
 
     async def counter(self, name):
-        index = COUNTERS.index(name)
+        index = (COUNTERS + PICK_COUNTERS).index(name)
         lo = await self.read(REG_COUNTER + 8 * index)
         hi = await self.read(REG_COUNTER + 8 * index + 4)
         return hi << 32 | lo
 
     async def counters(self):
         return {name: await self.counter(name) for name in COUNTERS}
+
+    async def pick_counters(self):
+        return {name: await self.counter(name) for name in PICK_COUNTERS}
 
     # rings
 
@@ -225,20 +247,89 @@ class Env:
         await self.write(reg + RING_SIZE, size_log2)
         await self.write(reg + RING_CTRL, int(enable) | priority << 4)
 
-    def post(self, ring, desc, fetch_error=False):
-        """Write a descriptor into the ring's next slot and predict the job (no doorbell)."""
+    def slot_addr(self, ring, index):
+        info = self.rings[ring]
+        return info["base"] + DESC_BYTES * (index % (1 << info["size"]))
+
+    def _advance(self, ring, slots):
         info = self.rings[ring]
         index = info["tail"]
-        addr = info["base"] + DESC_BYTES * (index % (1 << info["size"]))
-        self.memory.write(addr, desc.to_bytes())
-        if fetch_error:
+        info["tail"] = (index + slots) % (1 << info["size"])
+        return index
+
+    def post(self, ring, desc, fetch_error=False, parts=None):
+        """Write a descriptor into the ring's next slot, or a pair into the next two (the
+        extension wrapping to slot 0), and predict the job (no doorbell).
+
+        fetch_error fails the read of the first line (True or "first"), the second line of a
+        pair ("second") or both ("both"). parts=1 posts only the first slot of a pair and
+        leaves the other slot holding a pattern that is no extension, for post_second. In a
+        ring of two entries only the first slot of a pair is written, since the check fails
+        the pair with one slot consumed; post_extension can then post the extension."""
+        info = self.rings[ring]
+        entries = 1 << info["size"]
+        pair = bool(desc.ext) and entries > 2
+        index = self._advance(ring, 2 if pair and parts != 1 else 1)
+        first, second = self.slot_addr(ring, index), self.slot_addr(ring, index + 1)
+        self.memory.write(first, desc.to_bytes()[:DESC_BYTES])
+        if pair:
+            self.memory.write(second, desc.ext_bytes() if parts != 1 else UNPOSTED)
+        line = {False: None, True: "first"}.get(fetch_error, fetch_error)
+        faults = {"first": [first], "second": [second], "both": [first, second], None: []}[line]
+        if not pair and line not in (None, "first"):
+            raise ValueError(f"fetch error on line {line} of a descriptor without a pair")
+        for addr in faults:
             self.memory.read_fault_lines.add(addr)
-        info["tail"] = (index + 1) % (1 << info["size"])
-        result = run_job(self.memory, desc, ring, index, fetch_error)
+
+        # the command processor's view of the slots, through the model
+        fetch = Fetch(ring, index, 2 if pair else 1, [first] + ([second] if pair else []),
+                      desc=desc, ring_entries=entries)
+        if line in ("first", "both"):
+            fetch.slots, fetch.reads, fetch.fetch_error = 1, [first], 1
+        elif line == "second":
+            fetch.fetch_error = 2
+        job = self._job(ring, index, desc, run_fetch(self.memory, fetch))
+        job.fault_slots = faults
+        if pair and line == "first":
+            self.silent.append(Silent(ring, (index + 1) % entries, second))
+        elif pair and line == "both":
+            # the extension's mark is never seen, so its slot gives a fetch error of its own
+            again = Fetch(ring, (index + 1) % entries, 1, [second], fetch_error=1,
+                          ring_entries=entries)
+            self._job(ring, again.index, desc, run_fetch(self.memory, again))
+        if pair and parts == 1:
+            job.pending = second
+        return job
+
+    def _job(self, ring, index, desc, result):
         job = Job(ring, index, desc, result)
         self.jobs[(ring, index)] = job
         self.submitted.append(job)
         return job
+
+    def post_second(self, job):
+        """Post the extension of a pair whose first slot was posted alone; it must be the
+        ring's next slot."""
+        info = self.rings[job.ring]
+        if job.pending is None or self.slot_addr(job.ring, info["tail"]) != job.pending:
+            raise ValueError("the extension of this job is not the ring's next slot")
+        self.memory.write(job.pending, job.desc.ext_bytes())
+        self._advance(job.ring, 1)
+        job.pending = None
+
+    def post_extension(self, ring, desc=None, raw=None):
+        """Post an extension slot alone (the extension of desc, or 64 raw bytes carrying the
+        mark); it is consumed at RING_HEAD without a record."""
+        data = raw if raw is not None else desc.ext_bytes()
+        word0 = int.from_bytes(data[:4], "little")
+        if word0 >> 31 != 1 or (word0 >> 16) & 7 != 7:
+            raise ValueError(f"slot word 0 {word0:#x} carries no extension mark ({EXT_MARK:#x})")
+        index = self._advance(ring, 1)
+        addr = self.slot_addr(ring, index)
+        self.memory.write(addr, bytes(data[:DESC_BYTES]))
+        silent = Silent(ring, index, addr)
+        self.silent.append(silent)
+        return silent
 
     async def doorbell(self, ring):
         info = self.rings[ring]
@@ -356,15 +447,38 @@ class Env:
                               f"(e.g. {[hex(a) for a in list(extra)[:3]]}), {len(missing)} missing "
                               f"(e.g. {[hex(a) for a in list(missing)[:3]]})")
 
-    def check_desc_reads(self, jobs=None):
-        """Jobs without fence: one read of each descriptor and of each line of their arrays."""
+    def desc_reads_wanted(self, jobs=None, silent=None):
+        """(Counter of the exact descriptor-port reads, pick lines) of jobs without fence: each
+        ring slot the command processor fetches, extension slots consumed silently, and each
+        line of the jobs' row-pointer and index arrays. The pick lines of sampled jobs are read
+        at least once each, as often as the sampler's line store needs."""
         jobs = self.submitted if jobs is None else jobs
+        silent = self.silent if silent is None else silent
         want = Counter()
+        picks = set()
         for job in jobs:
-            info = self.rings[job.ring]
-            want[info["base"] + DESC_BYTES * (job.index % (1 << info["size"]))] += 1
+            want.update(job.result.slot_reads)
             want.update(job.result.desc_lines)
+            picks.update(job.result.pick_lines)
+        want.update(s.addr for s in silent)
+        return want, picks
+
+    def pick_line_reads(self, jobs=None, silent=None):
+        """Pick-line reads seen on the descriptor port, for PICK_MISS: every read of a line
+        that a pick needs beyond the reads of the other clients."""
+        want, picks = self.desc_reads_wanted(jobs, silent)
+        return pick_reads(self.desc_mem.addresses, want, picks)[0]
+
+    def check_desc_reads(self, jobs=None, silent=None):
+        """Jobs without fence: one read of each descriptor slot and of each line of their
+        arrays, and every pick line read at least once and no other line."""
+        want, picks = self.desc_reads_wanted(jobs, silent)
         got = self.desc_mem.addresses
+        if picks:
+            _, problems = pick_reads(got, want, picks)
+            if problems:
+                raise TestFailure("; ".join(problems))
+            return
         if got != want:
             extra = got - want
             missing = want - got

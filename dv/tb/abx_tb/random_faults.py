@@ -5,17 +5,24 @@ from abx_model.desc import LINE, OP_WSUM
 KINDS = ("index_range", "rowptr_bad", "rowptr_read", "index_read", "weight_read", "feature_read",
          "desc_fetch", "desc_check")
 
-# descriptor changes that the check rejects, each with the fields it sets
+# descriptor changes that the check rejects, each with the fields it sets; the extended
+# ones make any job a pair
 BAD_FIELDS = (
     {"row_len": 0},
     {"row_len": 1025},
     {"op": 5},
     {"op": 7},
     {"in_fmt": 3},
-    {"reserved0": 1 << 31},
+    {"reserved0": 1 << 23},
     {"reserved11": 1},
     {"reserved15": 0x8000},
     {"reserved5": 1},
+    {"ext": 1, "sample": 1, "fanout": 0},
+    {"ext": 1, "sample": 1, "fanout": 65},
+    {"ext": 1, "ext_reserved1": 1 << 15},
+    {"ext": 1, "ext_word0": 0},
+    {"ext": 1, "ext_reserved": (0,) * 11 + (1,)},
+    {"ext": 1, "sample": 1, "fanout": 8, "op": 5},
 )
 
 
@@ -60,7 +67,8 @@ class Faults:
         return kinds
 
     def draw(self, desc, info):
-        """(kind or None, descriptor to post, whether its fetch fails, note for the log)"""
+        """(kind or None, descriptor to post, whether its fetch fails, note for the log). The
+        fetch of a pair fails on its first or its second line ("first" or "second")."""
         if self.rng.random() >= self.job_odds:
             return None, desc, False, ""
         kinds = self.possible(desc, info)
@@ -69,8 +77,13 @@ class Faults:
         edge_first = info["edge_first"]
         nodes, edges = info["nodes"], info["edges"]
         edge = self.between(0, edges - 1) if edges else 0
+        indptr = info.get("graph_indptr", info["indptr"])
+        indices = info.get("graph_indices", info["indices"])
 
         if kind == "desc_fetch":
+            if desc.ext:
+                line = "first" if self.rng.random() < 0.5 else "second"
+                return kind, desc, line, f"descriptor fetch fails on the {line} line of the pair"
             return kind, desc, True, "descriptor fetch fails"
 
         if kind == "desc_check":
@@ -86,8 +99,8 @@ class Faults:
         if kind == "rowptr_bad":
             slot = self.between(1, nodes - 1)
             addr = desc.rowptr_base + 4 * (desc.node_first + slot)
-            final = int(info["indptr"][-1]) + edge_first
-            before = int(info["indptr"][slot - 1]) + edge_first
+            final = int(indptr[-1]) + edge_first
+            before = int(indptr[slot - 1]) + edge_first
             if before > 0 and self.rng.random() < 0.5:
                 value = self.between(max(0, before - 40), before - 1)
             else:
@@ -110,7 +123,7 @@ class Faults:
 
         # a failed fill reaches every request that joined it, whatever its job, so the table
         # is taken out of the generator's list and no later job shares it
-        row = int(info["indices"][edge])
+        row = int(indices[edge])
         start = desc.feat_base + row * desc.feat_stride
         lines = list(range(start // LINE * LINE, start + desc.row_bytes, LINE))
         line = lines[int(self.rng.integers(0, len(lines)))]

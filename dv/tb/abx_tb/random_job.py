@@ -7,6 +7,7 @@ from abx_model.desc import (IN_BF16, IN_ELEM, IN_FP32, IN_INT8, LINE, OP_MAX, OP
                             OP_SUM, OP_WSUM, OUT_BF16, OUT_ELEM, OUT_FP32, OUT_INT32, check)
 
 from .env import FILL
+from .sampling import sampled_graph
 
 FORMATS = {IN_FP32: "fp32", IN_BF16: "bf16", IN_INT8: "int8"}
 OPS = {OP_SUM: "sum", OP_WSUM: "wsum", OP_MEAN: "mean", OP_MAX: "max", OP_MIN: "min"}
@@ -67,12 +68,18 @@ class RandomJobs:
 
     Every job gets its own row-pointer, index, weight and output arrays, and a feature table
     of its own or one of an earlier job of the same format. Output rows never overlap any
-    array that a job reads. line_budget caps the feature line requests of one job."""
+    array that a job reads. line_budget caps the feature line requests of one job.
+
+    A share of the jobs is extended, with sampling on or off. The extension fields come from
+    a generator of their own, spawned from rng without drawing from it, so every other field
+    is drawn as by a generator without extensions. ext_odds 0 draws no extended job."""
 
     def __init__(self, env, rng, line_budget=1500, table_bytes=384 << 10, out_bytes=160 << 10,
-                 out_region=6 << 20):
+                 out_region=6 << 20, ext_odds=0.45):
         self.env = env
         self.rng = rng
+        self.ext_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
+        self.ext_odds = ext_odds
         self.line_budget = line_budget
         self.table_bytes = table_bytes
         self.out_bytes = out_bytes
@@ -140,6 +147,33 @@ class RandomJobs:
         if hub:
             d[self.between(0, nodes - 1)] = hub
         return d.astype(np.int64)
+
+    def extension(self, degrees, edge_cap):
+        """Extension fields of one job, or {} for a job without extension. K takes its ends
+        1 and 64 often. With replacement every node of nonzero degree gets K picks, so K is
+        capped by the job's edge budget, and replacement is dropped where even K = 1 does
+        not fit."""
+        rng = self.ext_rng
+        if rng.random() >= self.ext_odds:
+            return {}
+        seed = int(rng.integers(0, 1 << 32)) << 32 | int(rng.integers(0, 1 << 32))
+        if rng.random() < 0.08:
+            seed = int(rng.choice([0, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF00000000]))
+        if rng.random() < 0.2:
+            # ignored while sampling is off, whatever their values
+            return dict(ext=1, sample=0, replace=int(rng.integers(0, 2)),
+                        fanout=int(rng.integers(0, 128)), seed=seed)
+        kind = rng.random()
+        fanout = 1 if kind < 0.15 else 64 if kind < 0.3 else int(rng.integers(1, 65))
+        replace = int(rng.integers(0, 2))
+        live = int(np.sum(np.asarray(degrees) > 0))
+        if replace and live:
+            most = edge_cap // live
+            if most < 1:
+                replace = 0
+            else:
+                fanout = min(fanout, most)
+        return dict(ext=1, sample=1, replace=replace, fanout=fanout, seed=seed)
 
     # placement
 
@@ -277,7 +311,8 @@ class RandomJobs:
             node_first=node_first, node_count=nodes, rowptr_base=rowptr_phys - 4 * node_first,
             row_len=r, col_base=col_phys - 4 * edge_first, feat_stride=stride,
             out_stride=out_stride, feat_base=feat_base, feat_rows=feat_rows, feat_lines=feat_lines,
-            out_base=out_phys - node_first * out_stride, **fields)
+            out_base=out_phys - node_first * out_stride, **fields,
+            **self.extension(d, edge_cap))
         bad = check(desc)
         if bad:
             raise AssertionError(f"generator drew an illegal descriptor (mask {bad:#x}): {desc}")
@@ -287,7 +322,13 @@ class RandomJobs:
             edge_first=edge_first, max_degree=int(d.max()) if nodes else 0,
             hubs=int(np.sum(d > self.threshold)),
             zero_nodes=int(np.sum(d == 0)), repeated=repeated, reused=reused,
-            indptr=starts, indices=indices, weights=weights)
+            indptr=starts, indices=indices, weights=weights,
+            graph_indptr=starts, graph_indices=indices, graph_weights=weights, picks=None)
+        if desc.sampled:
+            # indptr, indices and weights become the sampled adjacency, drawn by the
+            # independent sampler, for the checks against NumPy and SciPy
+            pointer, columns, picked, _ = sampled_graph(desc, starts, indices, weights)
+            info.update(indptr=pointer, indices=columns, weights=picked, picks=int(pointer[-1]))
         return desc, info
 
 
@@ -310,6 +351,10 @@ def describe(desc, info):
         text += f" wfrac={d.wfrac}"
     if d.in_fmt == IN_INT8 and d.out_fmt != OUT_INT32:
         text += f" scale={d.int8_scale:#010x}"
+    if d.ext:
+        text += f" ext sample={d.sample} replace={d.replace} K={d.fanout} seed={d.seed:#018x}"
+        if d.sample:
+            text += f" picks={info['picks']}"
     return text
 
 
@@ -320,7 +365,7 @@ class Coverage:
         self.counts = {name: Counter() for name in
                        ("in_fmt", "op", "out_fmt", "row_len", "feat_stride", "out_stride",
                         "col_phase", "weight_phase", "out_phase", "node_first", "flags", "degree",
-                        "wfrac", "scale")}
+                        "wfrac", "scale", "sampling")}
 
     def add(self, desc, info):
         c = self.counts
@@ -352,6 +397,17 @@ class Coverage:
             c["wfrac"][desc.wfrac] += 1
         if desc.in_fmt == IN_INT8 and desc.out_fmt != OUT_INT32:
             c["scale"]["special" if desc.int8_scale in SPECIAL_SCALES else "normal"] += 1
+        if not desc.ext:
+            c["sampling"]["no extension"] += 1
+        elif not desc.sample:
+            c["sampling"]["sampling off"] += 1
+        else:
+            c["sampling"]["with replacement" if desc.replace else "without replacement"] += 1
+            c["sampling"]["K=1" if desc.fanout == 1 else "K=64" if desc.fanout == 64 else
+                          "K 2..63"] += 1
+            degree = np.diff(info["graph_indptr"])
+            c["sampling"]["nodes d > K"] += int(np.sum(degree > desc.fanout))
+            c["sampling"]["nodes 0 < d <= K"] += int(np.sum((degree > 0) & (degree <= desc.fanout)))
 
     def lines(self):
         return [f"{name}: {dict(sorted(counter.items(), key=str))}"
