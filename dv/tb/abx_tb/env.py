@@ -78,6 +78,7 @@ class Job:
         self.record = None
         self.fault_slots = []
         self.pending = None
+        self.half_posted = False
 
 
 class Silent:
@@ -299,6 +300,7 @@ class Env:
             self._job(ring, again.index, desc, run_fetch(self.memory, again))
         if pair and parts == 1:
             job.pending = second
+            job.half_posted = True
         return job
 
     def _job(self, ring, index, desc, result):
@@ -448,34 +450,39 @@ class Env:
                               f"(e.g. {[hex(a) for a in list(missing)[:3]]})")
 
     def desc_reads_wanted(self, jobs=None, silent=None):
-        """(Counter of the exact descriptor-port reads, pick lines) of jobs without fence: each
-        ring slot the command processor fetches, extension slots consumed silently, and each
-        line of the jobs' row-pointer and index arrays. The pick lines of sampled jobs are read
-        at least once each, as often as the sampler's line store needs."""
+        """(Counter of descriptor-port reads, pick lines, slots read again) of jobs without
+        fence: each ring slot the command processor fetches, extension slots consumed
+        silently, and each line of the jobs' row-pointer and index arrays. The pick lines of
+        sampled jobs are read at least once each, as often as the sampler's line store needs.
+        The first slot of a pair posted in halves may be read again once the pair is
+        complete, since the interface leaves open whether the descriptor is kept."""
         jobs = self.submitted if jobs is None else jobs
         silent = self.silent if silent is None else silent
         want = Counter()
         picks = set()
+        again = set()
         for job in jobs:
             want.update(job.result.slot_reads)
             want.update(job.result.desc_lines)
             picks.update(job.result.pick_lines)
+            if getattr(job, "half_posted", False):
+                again.add(job.result.slot_reads[0])
         want.update(s.addr for s in silent)
-        return want, picks
+        return want, picks, again
 
     def pick_line_reads(self, jobs=None, silent=None):
         """Pick-line reads seen on the descriptor port, for PICK_MISS: every read of a line
         that a pick needs beyond the reads of the other clients."""
-        want, picks = self.desc_reads_wanted(jobs, silent)
-        return pick_reads(self.desc_mem.addresses, want, picks)[0]
+        want, picks, again = self.desc_reads_wanted(jobs, silent)
+        return pick_reads(self.desc_mem.addresses, want, picks, again)[0]
 
     def check_desc_reads(self, jobs=None, silent=None):
         """Jobs without fence: one read of each descriptor slot and of each line of their
         arrays, and every pick line read at least once and no other line."""
-        want, picks = self.desc_reads_wanted(jobs, silent)
+        want, picks, again = self.desc_reads_wanted(jobs, silent)
         got = self.desc_mem.addresses
-        if picks:
-            _, problems = pick_reads(got, want, picks)
+        if picks or again:
+            _, problems = pick_reads(got, want, picks, again)
             if problems:
                 raise TestFailure("; ".join(problems))
             return
