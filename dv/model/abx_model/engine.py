@@ -151,17 +151,36 @@ class Engine:
         last = self.last_at_priority.get(top, NUM_RINGS - 1)
         return min(tied, key=lambda r: (r - last - 1) % NUM_RINGS)
 
+    def marked_head(self):
+        """Fetch of a marked slot at RING_HEAD of an enabled ring, consumed at once, or None.
+        It takes no turn of the arbiter and no completion slot, since when it happens
+        relative to other dispatches is free."""
+        if self.memory is None:
+            return None
+        for number, r in enumerate(self.rings):
+            if not r.has_work():
+                continue
+            addr = r.slot_addr(r.head)
+            if self.memory.read_fails(addr, DESC_BYTES) or not is_ext_mark(self.memory.u32(addr)):
+                continue
+            fetch = Fetch(number, r.head, 1, [addr], mark=True, ring_entries=r.entries)
+            r.head = (r.head + 1) % r.entries
+            return fetch
+        return None
+
     def step(self):
-        """One turn of the arbiter: the Fetch taken from the chosen ring, or None. An extension
-        slot at the head takes the turn like a dispatch but reserves no completion slot."""
+        """The next marked slot consumed, or the Fetch of the ring that the arbiter chooses,
+        or None."""
+        mark = self.marked_head()
+        if mark is not None:
+            return mark
         ring = self.select()
         if ring is None:
             return None
         r = self.rings[ring]
         fetch = fetch_slot(self.memory, ring, r)
         r.head = (r.head + fetch.slots) % r.entries
-        if not fetch.mark:
-            self.reserved += 1
+        self.reserved += 1
         self.last_at_priority[r.priority] = ring
         return fetch
 

@@ -518,7 +518,7 @@ def test_fetch_errors_on_a_pair(line):
     assert eng.irq_status == 0b1010
 
 
-def test_mark_takes_the_arbiters_turn():
+def test_mark_takes_no_turn_and_no_completion_slot():
     mem, alloc = ring_setup()
     eng = engine_with(mem, [3, 3, 0, 0])
     r0 = eng.rings[0]
@@ -528,4 +528,53 @@ def test_mark_takes_the_arbiters_turn():
     post(mem, eng, 1, plain_job(mem, alloc, 61))
     post(mem, eng, 1, plain_job(mem, alloc, 62))
     order = eng.dispatch_all()
-    assert [x.record.job_id for x in order] == [61, 60, 62]
+    assert [x.record.job_id for x in order] == [60, 61, 62]
+    # with the completion ring full a marked slot is still consumed
+    eng.cpl_cons = (eng.cpl_prod + 1) % 32
+    assert not eng.cpl_slot_free()
+    mem.write(r0.slot_addr(2), Descriptor(ext=1).ext_bytes())
+    r0.tail = 3
+    post(mem, eng, 1, plain_job(mem, alloc, 63))
+    marks = []
+    assert eng.dispatch_all(marks=marks) == [] and marks == [(0, 2)]
+    assert r0.head == 3 and eng.rings[1].head == 2
+
+
+def test_descriptor_with_ext_and_op_7_passes_as_marks():
+    mem, alloc = ring_setup()
+    eng = engine_with(mem, [3, 0, 0, 0])
+    post(mem, eng, 0, plain_job(mem, alloc, 70).copy(op=7, ext=1, sample=1, fanout=4))
+    post(mem, eng, 0, plain_job(mem, alloc, 71))
+    marks = []
+    results = eng.dispatch_all(marks=marks)
+    assert marks == [(0, 0), (0, 1)] and [x.record.job_id for x in results] == [71]
+
+
+# examples of the specification's sampling section
+
+def test_specification_blocks():
+    for seed, node, block, words in ((0, 0, 0, (0x6B200159, 0x99BA4EFE)),
+                                     (0x2222222211111111, 7, 6, (0x36E7F0AB, 0x20BA3A0B))):
+        assert threefry2x32(seed, block, node) == words
+        counter = ((node << 32) | block) - 1 & MASK64
+        assert tuple(int(v) for v in ThreeFry(key=seed, counter=counter, number=2,
+                                              width=32).random_raw(2)) == words
+
+
+@pytest.mark.parametrize("node,degree,fanout,replace,words,picks,replaced", [
+    (7, 100, 5, 0, [0x0FA93B1D, 0x2FB72A85, 0x91CDEC88, 0xF80876B1, 0x1089B681],
+     [5, 18, 55, 95, 6], 0),
+    (7, 100, 5, 1, [0x0FA93B1D, 0x2FB72A85, 0x91CDEC88, 0xF80876B1, 0x1089B681],
+     [6, 18, 56, 96, 6], 0),
+    (7, 3, 5, 0, None, [0, 1, 2], 0),
+    (7, 3, 5, 1, None, [0, 0, 1, 2, 0], 0),
+    (0, 8, 6, 0, [0xF242819B, 0x0E6E85FA, 0x9E8BC6E4, 0x81DA2CD3, 0x18844DAE, 0xD8DED571],
+     [2, 0, 3, 5, 6, 7], 3),
+])
+def test_specification_picks(node, degree, fanout, replace, words, picks, replaced):
+    seed = 0x2222222211111111
+    if words is not None:
+        assert uniforms(seed, node, fanout) == words
+    got = node_picks(seed, node, degree, fanout, replace)
+    assert got.positions == picks and got.replacements == replaced
+    assert reference_picks(seed, node, degree, fanout, replace) == (picks, replaced)

@@ -11,7 +11,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from abx_model import (Allocator, Engine, Fetch, Memory, Record, bursts_of, place_job,
                        rows_in_okay_bursts, run_fetch)
-from abx_model.desc import DESC_BYTES, EXT_MARK, LINE, STATUS_OK
+from abx_model.desc import DESC_BYTES, EXT_MARK, LINE, STATUS_OK, is_ext_mark
 
 from .memory import (CycleCounter, Latency, ReadMemory, ReadyMonitor, ResetMonitor, WriteMemory,
                      pauses)
@@ -78,7 +78,6 @@ class Job:
         self.record = None
         self.fault_slots = []
         self.pending = None
-        self.half_posted = False
 
 
 class Silent:
@@ -266,15 +265,27 @@ class Env:
         pair ("second") or both ("both"). parts=1 posts only the first slot of a pair and
         leaves the other slot holding a pattern that is no extension, for post_second. In a
         ring of two entries only the first slot of a pair is written, since the check fails
-        the pair with one slot consumed; post_extension can then post the extension."""
+        the pair with one slot consumed; post_extension can then post the extension.
+
+        A descriptor with ext = 1 and op 7 carries the extension mark, so it and its
+        extension are consumed without a record. They are kept in silent, and None is
+        returned in place of a job."""
         info = self.rings[ring]
         entries = 1 << info["size"]
         pair = bool(desc.ext) and entries > 2
+        marked = is_ext_mark(desc.words()[0])
+        if marked and (fetch_error or parts == 1):
+            raise ValueError("a marked descriptor is posted whole and without fetch errors")
         index = self._advance(ring, 2 if pair and parts != 1 else 1)
         first, second = self.slot_addr(ring, index), self.slot_addr(ring, index + 1)
         self.memory.write(first, desc.to_bytes()[:DESC_BYTES])
         if pair:
             self.memory.write(second, desc.ext_bytes() if parts != 1 else UNPOSTED)
+        if marked:
+            self.silent.append(Silent(ring, index, first))
+            if pair:
+                self.silent.append(Silent(ring, (index + 1) % entries, second))
+            return None
         line = {False: None, True: "first"}.get(fetch_error, fetch_error)
         faults = {"first": [first], "second": [second], "both": [first, second], None: []}[line]
         if not pair and line not in (None, "first"):
@@ -300,7 +311,6 @@ class Env:
             self._job(ring, again.index, desc, run_fetch(self.memory, again))
         if pair and parts == 1:
             job.pending = second
-            job.half_posted = True
         return job
 
     def _job(self, ring, index, desc, result):
@@ -324,7 +334,7 @@ class Env:
         mark); it is consumed at RING_HEAD without a record."""
         data = raw if raw is not None else desc.ext_bytes()
         word0 = int.from_bytes(data[:4], "little")
-        if word0 >> 31 != 1 or (word0 >> 16) & 7 != 7:
+        if not is_ext_mark(word0):
             raise ValueError(f"slot word 0 {word0:#x} carries no extension mark ({EXT_MARK:#x})")
         index = self._advance(ring, 1)
         addr = self.slot_addr(ring, index)
@@ -450,39 +460,35 @@ class Env:
                               f"(e.g. {[hex(a) for a in list(missing)[:3]]})")
 
     def desc_reads_wanted(self, jobs=None, silent=None):
-        """(Counter of descriptor-port reads, pick lines, slots read again) of jobs without
+        """(Counter of the exact descriptor-port reads, pick lines) of jobs without
         fence: each ring slot the command processor fetches, extension slots consumed
         silently, and each line of the jobs' row-pointer and index arrays. The pick lines of
         sampled jobs are read at least once each, as often as the sampler's line store needs.
-        The first slot of a pair posted in halves may be read again once the pair is
-        complete, since the interface leaves open whether the descriptor is kept."""
+        A slot is read once also when a pair was posted in halves."""
         jobs = self.submitted if jobs is None else jobs
         silent = self.silent if silent is None else silent
         want = Counter()
         picks = set()
-        again = set()
         for job in jobs:
             want.update(job.result.slot_reads)
             want.update(job.result.desc_lines)
             picks.update(job.result.pick_lines)
-            if getattr(job, "half_posted", False):
-                again.add(job.result.slot_reads[0])
         want.update(s.addr for s in silent)
-        return want, picks, again
+        return want, picks
 
     def pick_line_reads(self, jobs=None, silent=None):
         """Pick-line reads seen on the descriptor port, for PICK_MISS: every read of a line
         that a pick needs beyond the reads of the other clients."""
-        want, picks, again = self.desc_reads_wanted(jobs, silent)
-        return pick_reads(self.desc_mem.addresses, want, picks, again)[0]
+        want, picks = self.desc_reads_wanted(jobs, silent)
+        return pick_reads(self.desc_mem.addresses, want, picks)[0]
 
     def check_desc_reads(self, jobs=None, silent=None):
         """Jobs without fence: one read of each descriptor slot and of each line of their
         arrays, and every pick line read at least once and no other line."""
-        want, picks, again = self.desc_reads_wanted(jobs, silent)
+        want, picks = self.desc_reads_wanted(jobs, silent)
         got = self.desc_mem.addresses
-        if picks or again:
-            _, problems = pick_reads(got, want, picks, again)
+        if picks:
+            _, problems = pick_reads(got, want, picks)
             if problems:
                 raise TestFailure("; ".join(problems))
             return

@@ -88,6 +88,9 @@ class Faults:
 
         if kind == "desc_check":
             change = BAD_FIELDS[int(self.rng.integers(0, len(BAD_FIELDS)))]
+            if desc.ext and change.get("op") == 7:
+                # ext with op 7 is the extension mark, which passes without a record
+                change = {"op": 6}
             return kind, desc.copy(**change), False, f"descriptor changed to {change}"
 
         if kind == "index_range":

@@ -49,23 +49,19 @@ def sampled_graph(desc, indptr, indices, weights=None):
             None if weights is None else np.array(picked_weights, np.uint32), positions)
 
 
-def pick_reads(got, want, pick_lines, again=()):
+def pick_reads(got, want, pick_lines):
     """Split descriptor-port reads into pick-line reads and the rest. got and want are
     Counters of line addresses, want holding the reads of every other client. Returns
-    (pick reads, problems): each pick line is read at least once beyond want, the lines in
-    again at least as often as want says, and every other line exactly as often."""
-    pick_lines, again = set(pick_lines), set(again) - set(pick_lines)
+    (pick reads, problems): each pick line is read at least once beyond want, and every
+    other line exactly as often as want says."""
+    pick_lines = set(pick_lines)
     problems = []
     unread = sorted(a for a in pick_lines if got[a] <= want[a])
     if unread:
         problems.append(f"pick lines never read: {[hex(a) for a in unread][:4]}")
-    short = sorted(a for a in again if got[a] < want[a])
-    if short:
-        problems.append(f"descriptor slots not read: {[hex(a) for a in short][:4]}")
     count = sum(max(0, got[a] - want[a]) for a in pick_lines)
-    skip = pick_lines | again
-    rest = Counter({a: n for a, n in got.items() if a not in skip})
-    other = Counter({a: n for a, n in want.items() if a not in skip})
+    rest = Counter({a: n for a, n in got.items() if a not in pick_lines})
+    other = Counter({a: n for a, n in want.items() if a not in pick_lines})
     if rest != other:
         extra, missing = rest - other, other - rest
         problems.append(f"descriptor-port reads differ from the model: extra "
