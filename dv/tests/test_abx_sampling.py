@@ -202,44 +202,45 @@ def independent_result(mem, desc, ext, ring, index, ring_log2, fetch=(False, Fal
             limit = i
             break
 
+    # every node handed out forms its picks, also past a failing pick
     weighted = desc.op == OP_WSUM
-    gathered = []
     for i in range(limit):
-        node = first + i
-        b, d = pointers[i], pointers[i + 1] - pointers[i]
+        node, b, d = first + i, pointers[i], pointers[i + 1] - pointers[i]
         picks, replaced = picks_of(ext.seed, node, d, ext.fanout, ext.replace)
         result.node_picks.append((node, b, d, picks, replaced))
         result.pick_count += len(picks)
         result.pick_replacements += replaced
         result.pick_lookups += len(picks) * (2 if weighted else 1)
+        for p in picks:
+            result.pick_lines.add(line(desc.col_base, b + p))
+            if weighted:
+                result.pick_lines.add(line(desc.weight_base, b + p))
+
+    gathered = []
+    for node, b, d, picks, _ in result.node_picks:
         rows, weights, error = [], [], None
         for p in picks:
             edge = b + p
             col_addr = desc.col_base + 4 * edge
-            result.pick_lines.add(col_addr // LINE * LINE)
-            if weighted:
-                result.pick_lines.add((desc.weight_base + 4 * edge) // LINE * LINE)
-            if error:
-                continue
             if mem.read_fails(col_addr, 4):
                 error = (ERR_INDEX_READ, edge)
-                continue
+                break
             weight = 0
             if weighted:
                 weight_addr = desc.weight_base + 4 * edge
                 if mem.read_fails(weight_addr, 4):
                     error = (ERR_WEIGHT_READ, edge)
-                    continue
+                    break
                 weight = mem.u32(weight_addr)
             column = mem.u32(col_addr)
             if column >= desc.feat_rows:
                 error = (ERR_INDEX_RANGE, edge)
-                continue
+                break
             row_addr = desc.feat_base + column * desc.feat_stride
             result.feature_lines.extend(lines_of(row_addr, desc.row_bytes))
             if mem.read_fails(row_addr, desc.row_bytes):
                 error = (ERR_FEAT_READ, edge)
-                continue
+                break
             rows.append(_codes(mem.read(row_addr, desc.row_bytes), desc.in_fmt))
             weights.append(weight)
         if error:
@@ -247,16 +248,6 @@ def independent_result(mem, desc, ext, ring, index, ring_log2, fetch=(False, Fal
             break
         result.edges += len(picks)
         gathered.append((node, np.stack(rows) if rows else np.zeros((0, desc.row_len)), weights))
-
-    # lines the sampler may read ahead of a failure: every pick of every node with pointers
-    for i in range(count):
-        start, end = pointers[i], pointers[i + 1]
-        if start is None or end is None or end < start:
-            continue
-        for p in picks_of(ext.seed, first + i, end - start, ext.fanout, ext.replace)[0]:
-            result.pick_lines.add((desc.col_base + 4 * (start + p)) // LINE * LINE)
-            if weighted:
-                result.pick_lines.add((desc.weight_base + 4 * (start + p)) // LINE * LINE)
 
     accs = reduce_nodes([g[1] for g in gathered], desc, [g[2] for g in gathered])
     for (node, rows, _), acc in zip(gathered, accs):
@@ -279,9 +270,8 @@ def compare_results(model, mine):
         if bad:
             problems.append(f"model and independent rows differ at {len(bad)} nodes, first "
                             f"{bad[0]}")
-    # a failed job's counts stop at a point the specification leaves to timing
     for name in ("pick_count", "pick_replacements", "pick_lookups"):
-        if mine.record.status == STATUS_OK and getattr(model, name) != getattr(mine, name):
+        if getattr(model, name) != getattr(mine, name):
             problems.append(f"model {name} {getattr(model, name)}, independent "
                             f"{getattr(mine, name)}")
     for node, _, _, picks, _ in getattr(mine, "node_picks", []):
@@ -334,6 +324,14 @@ def post_pair(env, ring, desc, ext, graph=None, fetch=(False, False), tail_only=
     job = SampledJob(ring, index, desc, ext, model, mine, graph)
     env.jobs[(ring, index)] = job
     env.submitted.append(job)
+    if fetch[0] and fetch[1]:
+        # both reads fail: the block cannot see the pair, so the extension's slot is a
+        # descriptor whose fetch failed too
+        second_index = (index + 1) % size
+        failed = independent_result(env.memory, desc, ext, ring, second_index, info["size"], fetch)
+        twin = SampledJob(ring, second_index, desc, ext, failed, failed, None)
+        env.jobs[(ring, second_index)] = twin
+        env.submitted.append(twin)
     return job
 
 
@@ -1007,22 +1005,23 @@ async def test_ds3_ring_pairs(dut):
                         f"{(wrapped.index + 3) % 8}")
 
     # SLVERR on the first line of a pair: one ERROR record, the extension consumed silently;
-    # SLVERR on the second line: one ERROR record for the pair
+    # on the second line: one ERROR record for the pair; on both: one record for each slot
     start = env.rings[2]["tail"]
-    for fetch in ((True, False), (False, True)):
+    for fetch in ((True, False), (False, True), (True, True)):
         desc, ext = small_sampled(env, nodes=10)
         job = post_sampled(env, 2, desc, ext, fetch=fetch)
         stimulus(job.independent.record.err == ERR_DESC_FETCH, "fetch error not predicted")
         env.post(2, small_plain(env))
     await env.doorbell(2)
-    records = await finish(env, 4, problems)
+    records = await finish(env, 7, problems)
     fetch_records = [r for r in records if r.ring == 2 and r.err == ERR_DESC_FETCH]
-    if len(fetch_records) != 2:
-        problems.append(f"{len(fetch_records)} ERR_DESC_FETCH records for two failing pairs")
+    if len(fetch_records) != 4:
+        problems.append(f"{len(fetch_records)} ERR_DESC_FETCH records for three failing pairs, "
+                        f"expected 4")
     head = await ring_head(env, 2)
-    if head != (start + 6) % 32:
-        problems.append(f"ring 2 RING_HEAD {head} after two failing pairs and two jobs, expected "
-                        f"{(start + 6) % 32}")
+    if head != (start + 9) % 32:
+        problems.append(f"ring 2 RING_HEAD {head} after three failing pairs and three jobs, "
+                        f"expected {(start + 9) % 32}")
 
     # a pair in a two-entry ring fails the check with one slot consumed
     desc, ext = small_sampled(env, nodes=10)
@@ -1032,11 +1031,23 @@ async def test_ds3_ring_pairs(dut):
     await finish(env, 1, problems)
     if await ring_head(env, 3) != 1:
         problems.append("two-entry ring: RING_HEAD not 1 after the failed pair")
+
+    # its extension posted later is a marked slot, consumed without a record
+    info = env.rings[3]
+    env.memory.write(info["base"] + DESC_BYTES, lonely.ext.to_bytes())
+    info["tail"] = 0
+    await env.doorbell(3)
+    for _ in range(50):
+        if await ring_head(env, 3) == 0:
+            break
+        await env.wait_cycles(20)
+    else:
+        problems.append("two-entry ring: the marked slot was not consumed")
     env.post(3, small_plain(env))
     await env.doorbell(3)
     await finish(env, 1, problems)
-    if await ring_head(env, 3) != 0:
-        problems.append("two-entry ring: RING_HEAD not 0 after the next job")
+    if await ring_head(env, 3) != 1:
+        problems.append("two-entry ring: RING_HEAD not 1 after the job behind the marked slot")
 
     await drain(env, problems)
     problems += desc_read_problems(env, env.submitted)
