@@ -975,6 +975,9 @@ async def test_ds3_ring_pairs(dut):
         post_sampled(env, ring, desc, ext)
         others += 2
         await env.doorbell(ring)
+    env.post(3, small_plain(env))
+    others += 1
+    await env.doorbell(3)
     await finish(env, others, problems)
     head = await ring_head(env, 0)
     if head != held.index:
@@ -1029,16 +1032,17 @@ async def test_ds3_ring_pairs(dut):
     stimulus(lonely.independent.record.bad & 1 << BAD_EXT_RING, "BAD_EXT_RING not predicted")
     await env.doorbell(3)
     await finish(env, 1, problems)
-    if await ring_head(env, 3) != 1:
-        problems.append("two-entry ring: RING_HEAD not 1 after the failed pair")
+    after = (lonely.index + 1) % 2
+    if await ring_head(env, 3) != after:
+        problems.append(f"two-entry ring: RING_HEAD not {after} after the failed pair")
 
     # its extension posted later is a marked slot, consumed without a record
     info = env.rings[3]
-    env.memory.write(info["base"] + DESC_BYTES, lonely.ext.to_bytes())
-    info["tail"] = 0
+    env.memory.write(info["base"] + DESC_BYTES * after, lonely.ext.to_bytes())
+    info["tail"] = lonely.index
     await env.doorbell(3)
     for _ in range(50):
-        if await ring_head(env, 3) == 0:
+        if await ring_head(env, 3) == lonely.index:
             break
         await env.wait_cycles(20)
     else:
@@ -1046,8 +1050,9 @@ async def test_ds3_ring_pairs(dut):
     env.post(3, small_plain(env))
     await env.doorbell(3)
     await finish(env, 1, problems)
-    if await ring_head(env, 3) != 1:
-        problems.append("two-entry ring: RING_HEAD not 1 after the job behind the marked slot")
+    if await ring_head(env, 3) != after:
+        problems.append(f"two-entry ring: RING_HEAD not {after} after the job behind the marked "
+                        f"slot")
 
     await drain(env, problems)
     problems += desc_read_problems(env, env.submitted)

@@ -1,3 +1,5 @@
+from collections import Counter
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
@@ -43,6 +45,11 @@ class SampledFeeder:
                 self.problems.run(check_record, job)
                 self.done += 1
 
+    def check(self):
+        """Raise the feeder's own failure, such as a record that matches no job."""
+        if self.task.done():
+            self.task.result()
+
     async def finish(self):
         self.stopped = True
         await self.task
@@ -54,7 +61,7 @@ async def check_jobs(env, jobs, problems, name):
         problems.run(env.check_rows, job)
     await drain(env, problems)
     if all(j.desc.bypass for j in env.submitted):
-        problems += feature_read_problems(env, env.submitted, {})
+        problems += feature_read_problems(env, env.submitted, Counter())
     problems.run(env.check_bursts)
     problems += desc_read_problems(env, env.submitted)
     problems += model_problems(jobs)
@@ -85,6 +92,7 @@ async def test_s1_graphsage_mean(dut):
     ports = env.feat_mem
     while sum(p.r_bursts for p in ports) < 2_000:
         await env.wait_cycles(100)
+        feeder.check()
         if env.cycles.now > 50_000:
             raise TestFailure("feature reads did not start")
     first = sum(p.r_bursts for p in ports)
@@ -123,6 +131,9 @@ async def test_s2_max_pooling_replace(dut):
     feeder = SampledFeeder(env, make, 3, problems)
     while feeder.done < 1:
         await env.wait_cycles(50)
+        feeder.check()
+        if env.cycles.now > 50_000:
+            raise TestFailure("no sampled job completed in 50,000 cycles")
     first = await sample(env, "EDGES")
     picks_first = await read_counter(env, CNT_PICKS)
     await ClockCycles(dut.clk, WINDOW)
