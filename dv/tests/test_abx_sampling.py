@@ -737,6 +737,17 @@ async def sampled_errors(env, problems, out_of_order_only=False):
     cases.append((post_sampled(env, 0, desc, ext), ERR_INDEX_READ, node, edge, other))
     desc, ext, (node, edge, other) = read_failure_job(env, weighted=True)
     cases.append((post_sampled(env, 0, desc, ext), ERR_WEIGHT_READ, node, edge, other))
+    if not out_of_order_only:
+        # SLVERR on a feature line that a pick reads
+        desc, ext = small_sampled(env, nodes=30, row_len=32, fanout=5, rows=256)
+        indptr, indices, _ = arrays_of(env, desc)
+        chosen = next((c for c in node_picks(indptr, ext, 0, 30)[10:] if c[3]), None)
+        stimulus(chosen is not None, "no node from 10 on has picks")
+        column = int(indices[chosen[1] + chosen[3][-1]])
+        env.memory.read_fault_lines.add(desc.feat_base + column * desc.feat_stride)
+        job = post_sampled(env, 0, desc, ext)
+        rec = job.independent.record
+        cases.append((job, ERR_FEAT_READ, rec.node, rec.edge, None))
     for job, code, node, edge, _ in cases:
         expect_failure(job, code, node, edge, problems)
     desc, ext = small_sampled(env, nodes=30)
