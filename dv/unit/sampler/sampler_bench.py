@@ -163,19 +163,22 @@ class Memory:
         self.max_outstanding = max_outstanding
         self.epoch = epoch
         self.err_lines = {}
+        self.err_first = {}
         self.pending = []
         self.reads = 0
         self.error_reads = 0
+        self.read_counts = {}
 
     def ready(self):
         return len(self.pending) < self.max_outstanding and self.rng.random() < self.port_ready
 
     def accept(self, addr, dest, job, now):
         due = now + self.rng.randint(*self.latency)
-        mask = self.err_lines.get(addr, 0)
+        mask = self.err_lines.get(addr, 0) | self.err_first.pop(addr, 0)
         self.pending.append([due, addr, dest, 0, mask, job])
         self.reads += 1
         self.error_reads += int(mask != 0)
+        self.read_counts[addr] = self.read_counts.get(addr, 0) + 1
 
     def pick(self, now):
         if self.pause and self.rng.random() < self.pause:
@@ -313,8 +316,11 @@ class Bench:
     def drive_abort(self):
         mask = 0
         for job in self.jobs:
-            if job.abort_at is not None and job.first_item is not None and job.ended is None \
-                    and self.cycles >= job.abort_at:
+            # a negative time raises the abort as soon as the context is loaded
+            start = job.loaded if job.abort_at is not None and job.abort_at < 0 else \
+                job.first_item
+            if job.abort_at is not None and start is not None and job.ended is None \
+                    and self.cycles >= start + max(0, job.abort_at):
                 if job.abort_raised is None:
                     job.abort_raised = self.cycles
                 mask |= 1 << job.tag
@@ -341,22 +347,22 @@ class Bench:
 
     # checking
 
-    def owner(self, addr):
-        for job in self.jobs:
-            if job.loaded is not None and job.ended is None and addr in job.lines:
-                return job
-        return None
+    def owners(self, addr):
+        return [job for job in self.jobs
+                if job.loaded is not None and job.ended is None and addr in job.lines]
 
     def take_request(self, addr, dest):
         now = self.cycles
         if addr % LINE:
             self.error(f"cycle {now}: pick-line read {addr:#x} not on a line boundary")
-        job = self.owner(line_of(addr))
-        if job is None:
+        owners = self.owners(line_of(addr))
+        # a line that two open jobs need cannot be charged to either
+        job = owners[0] if len(owners) == 1 else None
+        if not owners:
             ended = [j for j in self.jobs if line_of(addr) in j.lines]
             what = f"job {ended[0].uid} whose end has left" if ended else "no job's picks"
             self.error(f"cycle {now}: pick-line read {addr:#x} of a line of {what}")
-        else:
+        elif job is not None:
             job.outstanding += 1
             job.reads += 1
         self.mem.accept(addr, dest, job, now)
@@ -618,9 +624,17 @@ class Bench:
             return 0.0
         return self.picks_out / (self.last_pick_cycle - self.first_item_cycle + 1)
 
-    def finish(self):
+    def finish(self, failed=None):
+        """Fail on the errors so far, or with a list given, add them to it and go on."""
         if self.expected:
             self.error(f"{len(self.expected)} items never left the sampler")
         if self.mem.pending:
             self.error(f"{len(self.mem.pending)} pick-line reads never returned")
+        if failed is not None:
+            failed.extend(self.errors)
+            return
         assert not self.errors, f"{len(self.errors)} check(s) failed, first: {self.errors[0]}"
+
+
+def check_all(failed):
+    assert not failed, f"{len(failed)} check(s) failed, first: {failed[0]}"

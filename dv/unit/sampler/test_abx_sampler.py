@@ -8,7 +8,7 @@ from scipy import stats
 import randomgen_sampler
 import sample_ref
 from sampler_bench import (ERR_ROWPTR_READ, MASK32, OP_MAX, OP_MEAN, OP_SUM, OP_WSUM, Bench,
-                           Job, Memory, number_slots, read_signal)
+                           Job, Memory, check_all, line_of, number_slots, read_signal)
 
 
 def walk(n0, b0, degrees):
@@ -45,10 +45,9 @@ async def release_reset(dut, bench):
     await ClockCycles(dut.clk_i, 2)
 
 
-def check_lists(dut, jobs, sampler):
+def check_lists(bench, jobs, sampler):
     """Every node's observed positions against a sampler, returning the picks compared."""
     compared = 0
-    bad = []
     for job in jobs:
         for item in job.items:
             if item["kind"] != 0 or item["err"] or not item["picks"]:
@@ -56,13 +55,10 @@ def check_lists(dut, jobs, sampler):
             want, _ = sampler(job.seed, item["node"], item["graph_degree"], job.fanout,
                               job.replace)
             if item["observed"] != want:
-                bad.append(f"job {job.uid} node {item['node']:#x} d {item['graph_degree']} "
-                           f"K {job.fanout} replace {int(job.replace)}: observed "
-                           f"{item['observed'][:8]}..., want {want[:8]}...")
+                bench.error(f"job {job.uid} node {item['node']:#x} d {item['graph_degree']} "
+                            f"K {job.fanout} replace {int(job.replace)}: observed "
+                            f"{item['observed'][:8]}..., want {want[:8]}...")
             compared += len(item["observed"])
-    for line in bad[:10]:
-        dut._log.error(line)
-    assert not bad, f"{len(bad)} pick lists differ, first: {bad[0]}"
     return compared
 
 
@@ -126,9 +122,10 @@ async def test_generator_against_randomgen(dut):
                     bench.error(f"job {job.uid} node {item['node']:#x} pick {i}: position {p:#x} "
                                 f"means u in [{low:#x}, {high:#x}], randomgen gives {u[i]:#x}")
                 revealed += 1
-    compared = check_lists(dut, jobs, sampler)
+    compared = check_lists(bench, jobs, sampler)
     dut._log.info("%d picks compared with randomgen, %d of them revealing u_i", compared, revealed)
-    assert compared == sum(j.picks for j in jobs) or bench.errors, "picks missing"
+    if compared != sum(j.picks for j in jobs):
+        bench.error(f"{compared} picks compared of {sum(j.picks for j in jobs)}")
     bench.finish()
 
 
@@ -177,10 +174,11 @@ async def test_floyd_against_independent(dut):
     await release_reset(dut, bench)
     await bench.run(200_000)
     bench.check_counters()
-    compared = check_lists(dut, jobs, sampler)
+    compared = check_lists(bench, jobs, sampler)
     replaced = sum(j.replacements for j in jobs)
     dut._log.info("%d picks compared, %d Floyd replacements", compared, replaced)
-    assert replaced > 0, "no Floyd replacement in the run"
+    if not replaced:
+        bench.error("no Floyd replacement in the run")
     bench.finish()
 
 
@@ -266,6 +264,7 @@ async def test_chi_square_uniform(dut):
 async def test_pick_line_errors(dut):
     """SLVERR on pick lines fails the picks that use them, and no other job's."""
     rng = await start(dut, 105)
+    failed = []
     degrees = [rng.choice([rng.randrange(17, 300), rng.randrange(2000, 9000)])
                for _ in range(40)]
     seed = rng.getrandbits(64)
@@ -297,35 +296,79 @@ async def test_pick_line_errors(dut):
         failing += sum(1 for p in item["picks"] if any(poisoned.pick_fails(b + p)))
     dut._log.info("%d of %d picks of the poisoned job on failed lines, %d error reads",
                   failing, poisoned.picks, mem.error_reads)
-    assert failing > 0 and mem.error_reads > 0, "no pick used a failed line"
-    check_lists(dut, jobs, sample_ref.picks)
-    bench.finish()
+    if not failing or not mem.error_reads:
+        bench.error("no pick used a failed line")
+    check_lists(bench, jobs, sample_ref.picks)
+    bench.finish(failed)
+
+    # two jobs at once on the same lines, the second while the first one's reads are in
+    # flight: the first read of some lines fails, and only the job that read it sees it
+    degrees = [rng.randrange(300, 3000) for _ in range(4)]
+    seed = rng.getrandbits(64)
+    first = Job(10, 1, walk(50, 0, degrees), replace=False, fanout=16, seed=seed, op=OP_WSUM)
+    second = Job(11, 2, walk(50, 0, degrees), replace=False, fanout=16, seed=seed, op=OP_WSUM,
+                 col_base=first.col_base, weight_base=first.weight_base)
+    jobs = [first, second]
+    number_slots(jobs)
+    uses = {}
+    for item in first.items:
+        for p in item["picks"]:
+            e = item["edge_base"] + p
+            for addr in (line_of(first.col_addr(e)), line_of(first.weight_addr(e))):
+                uses[addr] = uses.get(addr, 0) + 1
+    once = sorted(a for a, c in uses.items() if c == 1)
+    chosen = rng.sample(once, len(once) // 4)
+    mem = Memory(rng, latency=(100, 160), interleave=True, pause=0.0, port_ready=1.0)
+    for addr in chosen:
+        first.err_lines[addr] = 3
+        mem.err_first[addr] = 3
+    bench = Bench(dut, rng, jobs, mem, edge_ready=1.0, item_rate=1.0)
+    bench.drive_idle()
+    bench.preload()
+    await bench.run(50_000)
+    bench.check_counters()
+    if mem.err_first:
+        bench.error(f"{len(mem.err_first)} poisoned lines never read")
+    shared = sorted(first.lines)
+    once_each = [a for a in shared if mem.read_counts.get(a, 0) < 2]
+    dut._log.info("%d lines needed by both jobs, %d first reads failed, %d lines read fewer "
+                  "than twice", len(shared), len(chosen), len(once_each))
+    if once_each:
+        bench.error(f"{len(once_each)} lines that both jobs need were read once, so one job "
+                    f"used the other's line (first {once_each[0]:#x})")
+    check_lists(bench, jobs, sample_ref.picks)
+    bench.finish(failed)
+    check_all(failed)
 
 
-@cocotb.test()
-async def test_abort_and_reset(dut):
-    """Abort in the middle of a hub job, then a reset in mid traffic."""
-    rng = await start(dut, 106)
-    hub = Job(0, 0, walk(70, 0, [100_000] * 40), replace=False, fanout=64,
-              seed=rng.getrandbits(64), op=OP_WSUM, abort_at=600)
-    later = Job(1, 1, walk(200, 5_000_000, [rng.randrange(0, 200) for _ in range(20)]),
+async def abort_hub(dut, rng, uid, latency, edge_ready, abort_at, op, failed):
+    """A job of 100,000-edge hubs aborted in flight, then a job that waits for its end."""
+    hub = Job(uid, uid % 4, walk(70, 0, [100_000] * 40), replace=False, fanout=64,
+              seed=rng.getrandbits(64), op=op, abort_at=abort_at)
+    later = Job(uid + 1, (uid + 1) % 4, walk(200, 5_000_000,
+                                             [rng.randrange(0, 200) for _ in range(20)]),
                 replace=True, fanout=20, seed=rng.getrandbits(64), op=OP_SUM, after=hub)
     jobs = [hub, later]
     number_slots(jobs)
-    mem = Memory(rng, latency=(60, 140), interleave=True, pause=0.05, port_ready=0.9)
-    bench = Bench(dut, rng, jobs, mem, edge_ready=0.5, item_rate=1.0)
-    await release_reset(dut, bench)
+    mem = Memory(rng, latency=latency, interleave=True, pause=0.05, port_ready=0.9)
+    bench = Bench(dut, rng, jobs, mem, edge_ready=edge_ready, item_rate=1.0)
+    bench.drive_idle()
+    bench.preload()
     await bench.run(100_000)
     bench.check_counters(exact=False)
     raised = hub.abort_raised
     end = hub.ended
-    late = [(c, n) for c, n in bench.pick_events if raised + bench.abort_slack < c <= end]
-    dut._log.info("abort raised at %s, job end at %s, %d of %d picks left in beats, %d markers, "
-                  "last pick event of the window %s", raised, end, hub.picks_out, hub.picks,
-                  hub.markers, max((c for c, _ in bench.pick_events if c <= end), default=None))
     if raised is None or end is None:
         bench.error("the hub job was not aborted in flight")
     else:
+        formed = [(c, n) for c, n in bench.pick_events if c <= end]
+        late = [(c, n) for c, n in formed if c > raised + bench.abort_slack]
+        dut._log.info("abort raised at cycle %d, %d picks formed before it and %d after, last at "
+                      "cycle %s; job end at %d; %d of %d picks left in beats, %d markers",
+                      raised, sum(n for c, n in formed if c <= raised),
+                      sum(n for c, n in formed if c > raised),
+                      formed[-1][0] if formed else None, end, hub.picks_out, hub.picks,
+                      hub.markers)
         if late:
             bench.error(f"{sum(n for _, n in late)} picks formed more than "
                         f"{bench.abort_slack} cycles after the abort (first at cycle "
@@ -334,8 +377,22 @@ async def test_abort_and_reset(dut):
             bench.error("the aborted hub job delivered every pick")
         if hub.markers == 0:
             bench.error("no marker beat for the aborted job's remaining nodes")
-    check_lists(dut, [later], sample_ref.picks)
-    bench.finish()
+    check_lists(bench, [later], sample_ref.picks)
+    bench.finish(failed)
+
+
+@cocotb.test()
+async def test_abort_and_reset(dut):
+    """Abort in the middle of a hub job, then a reset in mid traffic."""
+    rng = await start(dut, 106)
+    failed = []
+    bench = Bench(dut, rng, [], Memory(rng))
+    await release_reset(dut, bench)
+
+    # abort with the pick queue full behind slow reads, and with the generator running
+    await abort_hub(dut, rng, 0, (60, 140), 0.5, 600, OP_WSUM, failed)
+    await abort_hub(dut, rng, 2, (10, 30), 1.0, 90, OP_SUM, failed)
+    await abort_hub(dut, rng, 4, (10, 30), 1.0, 37, OP_WSUM, failed)
 
     # reset with reads outstanding, beats queued and items offered
     traffic = [Job(10 + k, k, walk(1000 * k, 100_000 * k, [rng.randrange(0, 3000)
@@ -353,7 +410,8 @@ async def test_abort_and_reset(dut):
     bench = Bench(dut, rng, traffic, mem, edge_ready=0.6, item_rate=1.0)
     bench.preload()
     await bench.run(100_000, stop_at=400)
-    assert bench.mem.pending and bench.expected, "no traffic in flight at the reset"
+    if not bench.mem.pending or not bench.expected:
+        bench.error("no traffic in flight at the reset")
     dut._log.info("reset with %d reads outstanding and %d items in flight",
                   len(bench.mem.pending), len(bench.expected) - len(bench.items))
     await RisingEdge(dut.clk_i)
@@ -378,7 +436,6 @@ async def test_abort_and_reset(dut):
     number_slots(after)
     mem = Memory(rng, latency=(60, 140), interleave=True, pause=0.05, port_ready=0.9)
     fresh = Bench(dut, rng, after, mem, edge_ready=0.6, item_rate=1.0, epoch=1)
-    fresh.errors = bench.errors
     fresh.drive_idle()
     fresh.preload()
     dut.rst_ni.value = 1
@@ -386,29 +443,117 @@ async def test_abort_and_reset(dut):
     first = after[0].first_item
     dut._log.info("first item after the reset taken at edge %s", first)
     fresh.check_counters()
-    check_lists(dut, after, sample_ref.picks)
-    fresh.finish()
+    check_lists(fresh, after, sample_ref.picks)
+    failed.extend(bench.errors)
+    fresh.finish(failed)
+    check_all(failed)
 
 
 @cocotb.test()
 async def test_backpressure_rate(dut):
     """Fanout 20 with replacement on lines that hit: at least 1.8 picks per cycle."""
     rng = await start(dut, 107)
-    degrees = [rng.randrange(4, 17) for _ in range(400)]
-    jobs = [Job(0, 0, walk(0, 0, degrees[:200]), replace=True, fanout=20,
-                seed=rng.getrandbits(64)),
-            Job(1, 1, walk(200, sum(degrees[:200]), degrees[200:]), replace=True, fanout=20,
-                seed=rng.getrandbits(64))]
-    number_slots(jobs)
-    mem = Memory(rng, latency=(8, 12), interleave=False, pause=0.0, port_ready=1.0)
-    bench = Bench(dut, rng, jobs, mem, edge_ready=1.0, item_rate=1.0)
+    failed = []
+    bench = Bench(dut, rng, [], Memory(rng))
     await release_reset(dut, bench)
-    await bench.run(100_000)
-    bench.check_counters()
-    rate = bench.rate()
-    dut._log.info("%d picks from cycle %s to %s: %.3f picks per cycle, %d pick-line reads",
-                  bench.picks_out, bench.first_item_cycle, bench.last_pick_cycle, rate,
-                  mem.reads)
-    if rate < 1.8:
-        bench.error(f"{rate:.3f} picks per cycle, below 1.8")
-    bench.finish()
+    uid = 0
+    node = 0
+    edge = 0
+    # short reads, reads at the descriptor port's round trip, and random backpressure
+    for latency, edge_ready, target in (((8, 12), 1.0, 1.8), ((140, 170), 1.0, 1.8),
+                                        ((8, 12), 0.5, None)):
+        degrees = [rng.randrange(4, 17) for _ in range(400)]
+        jobs = []
+        for half in (degrees[:200], degrees[200:]):
+            jobs.append(Job(uid, uid % 4, walk(node, edge, half), replace=True, fanout=20,
+                            seed=rng.getrandbits(64)))
+            uid += 1
+            node += len(half)
+            edge += sum(half)
+        number_slots(jobs)
+        mem = Memory(rng, latency=latency, interleave=False, pause=0.0, port_ready=1.0)
+        bench = Bench(dut, rng, jobs, mem, edge_ready=edge_ready, item_rate=1.0)
+        bench.drive_idle()
+        bench.preload()
+        await bench.run(100_000)
+        bench.check_counters()
+        rate = bench.rate()
+        dut._log.info("latency %s, edge ready %.1f: %d picks from cycle %s to %s, %.3f picks "
+                      "per cycle, %d pick-line reads", latency, edge_ready, bench.picks_out,
+                      bench.first_item_cycle, bench.last_pick_cycle, rate, mem.reads)
+        if target is not None and rate < target:
+            bench.error(f"latency {latency}: {rate:.3f} picks per cycle, below {target}")
+        bench.finish(failed)
+    check_all(failed)
+
+
+def random_degrees(rng, fanout, count):
+    out = []
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.15:
+            out.extend([0] * rng.randrange(1, 4))
+        elif kind < 0.45:
+            out.append(rng.randrange(1, 2 * fanout + 2))
+        elif kind < 0.6:
+            out.append(rng.choice([max(1, fanout - 1), fanout, fanout + 1]))
+        elif kind < 0.9:
+            out.append(rng.randrange(1, 400))
+        else:
+            out.append(rng.randrange(1000, 200_000))
+    return out
+
+
+@cocotb.test()
+async def test_random_jobs(dut):
+    """Random jobs, line errors, walker errors, aborts and pressure on every port."""
+    rng = await start(dut, 108)
+    failed = []
+    bench = Bench(dut, rng, [], Memory(rng))
+    await release_reset(dut, bench)
+    uid = 0
+    node = 0
+    edge = 0
+    for run in range(4):
+        aborts = run >= 2
+        jobs = []
+        for k in range(14):
+            fanout = rng.choice([1, 2, rng.randrange(3, 64), 64])
+            if rng.random() < 0.1:
+                jobs.append(Job(uid, uid % 4, sampled=False))
+            else:
+                degrees = random_degrees(rng, fanout, rng.randrange(1, 25))
+                entries = walk(node, edge, degrees)
+                if rng.random() < 0.2:
+                    entries.append(("err", node + len(degrees), ERR_ROWPTR_READ))
+                job = Job(uid, uid % 4, entries, replace=rng.random() < 0.5, fanout=fanout,
+                          seed=rng.getrandbits(64),
+                          op=rng.choice([OP_SUM, OP_WSUM, OP_MEAN, OP_MAX]),
+                          phase=(rng.randrange(16), rng.randrange(16)),
+                          abort_at=rng.randrange(-1, 600) if aborts and rng.random() < 0.3
+                          else None)
+                lines = sorted(job.lines)
+                for addr in rng.sample(lines, int(len(lines) * rng.choice([0, 0, 0.05, 0.2]))):
+                    job.err_lines[addr] = rng.choice([3, 3, 1, 2])
+                node += len(degrees) + 1
+                edge += sum(degrees)
+                jobs.append(job)
+            uid += 1
+        number_slots(jobs, rng.randrange(64))
+        mem = Memory(rng, latency=(rng.randrange(1, 40), rng.randrange(40, 300)),
+                     interleave=rng.random() < 0.7, pause=rng.choice([0.0, 0.1, 0.3]),
+                     port_ready=rng.choice([0.3, 0.7, 1.0]),
+                     max_outstanding=rng.choice([4, 16, 64]))
+        for job in jobs:
+            mem.err_lines.update(job.err_lines)
+        bench = Bench(dut, rng, jobs, mem, edge_ready=rng.choice([0.2, 0.6, 1.0]),
+                      item_rate=rng.choice([0.3, 0.8, 1.0]))
+        bench.drive_idle()
+        bench.preload()
+        await bench.run(300_000)
+        bench.check_counters(exact=not aborts)
+        dut._log.info("run %d: %d jobs, %d picks out, %d reads, %d cycles", run, len(jobs),
+                      bench.picks_out, mem.reads, bench.cycles)
+        check_lists(bench, [j for j in jobs if j.abort_at is None], sample_ref.picks)
+        bench.finish(failed)
+    check_all(failed)
