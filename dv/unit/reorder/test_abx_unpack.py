@@ -29,8 +29,12 @@ CTX_FIELDS = [
     ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
     ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
     ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-    ("invalid", 1), ("bad", 12), ("fetch_error", 1),
+    ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
+    ("invalid", 1), ("bad", 16), ("fetch_error", 1),
 ]
+
+# fields that unpack never reads, left at 0 so that the draws of the others stay as they were
+UNREAD_FIELDS = {"sampled", "replace", "fanout", "seed"}
 CTX_W = sum(w for _, w in CTX_FIELDS)
 META_W = sum(w for _, w in META_FIELDS)
 INFO_W = sum(w for _, w in INFO_FIELDS)
@@ -433,7 +437,8 @@ class Checker:
 
 
 def make_ctx(rng, fmt, length, op=OP_SUM):
-    ctx = {name: rng.getrandbits(width) for name, width in CTX_FIELDS}
+    ctx = {name: 0 if name in UNREAD_FIELDS else rng.getrandbits(width if name != "bad" else 12)
+           for name, width in CTX_FIELDS}
     ctx["in_fmt"] = fmt
     ctx["row_len"] = length
     ctx["op"] = op
