@@ -19,7 +19,10 @@ def image_with_rows(env, jobs):
 
 
 def repredict(job, image):
+    # the ring slots read for the job do not depend on the memory image
+    slot_reads = job.result.slot_reads
     job.result = run_job(image, job.desc, job.ring, job.index)
+    job.result.slot_reads = slot_reads
     return job
 
 
