@@ -19,7 +19,9 @@ def image_with_rows(env, jobs):
 
 
 def repredict(job, image):
+    reads = job.result.slot_reads
     job.result = run_job(image, job.desc, job.ring, job.index)
+    job.result.slot_reads = reads
     return job
 
 

@@ -470,11 +470,21 @@ class Env:
         want = Counter()
         picks = set()
         for job in jobs:
-            want.update(job.result.slot_reads)
+            want.update(self.slot_reads_of(job))
             want.update(job.result.desc_lines)
             picks.update(job.result.pick_lines)
         want.update(s.addr for s in silent)
         return want, picks
+
+    def slot_reads_of(self, job):
+        """Ring slots read for a job: as the model's fetch gave them, or for a result
+        predicted without the fetch, the descriptor's slot and its extension's."""
+        if job.result.slot_reads:
+            return job.result.slot_reads
+        reads = [self.slot_addr(job.ring, job.index)]
+        if job.desc is not None and job.desc.ext and self.rings[job.ring]["size"] > 1:
+            reads.append(self.slot_addr(job.ring, job.index + 1))
+        return reads
 
     def pick_line_reads(self, jobs=None, silent=None):
         """Pick-line reads seen on the descriptor port, for PICK_MISS: every read of a line

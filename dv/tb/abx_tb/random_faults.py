@@ -5,8 +5,7 @@ from abx_model.desc import LINE, OP_WSUM
 KINDS = ("index_range", "rowptr_bad", "rowptr_read", "index_read", "weight_read", "feature_read",
          "desc_fetch", "desc_check")
 
-# descriptor changes that the check rejects, each with the fields it sets; the extended
-# ones make any job a pair
+# descriptor changes that the check rejects, each with the fields it sets
 BAD_FIELDS = (
     {"row_len": 0},
     {"row_len": 1025},
@@ -17,6 +16,10 @@ BAD_FIELDS = (
     {"reserved11": 1},
     {"reserved15": 0x8000},
     {"reserved5": 1},
+)
+
+# the same for the extension, making any job a pair
+BAD_EXT_FIELDS = (
     {"ext": 1, "sample": 1, "fanout": 0},
     {"ext": 1, "sample": 1, "fanout": 65},
     {"ext": 1, "ext_reserved1": 1 << 15},
@@ -87,7 +90,9 @@ class Faults:
             return kind, desc, True, "descriptor fetch fails"
 
         if kind == "desc_check":
-            change = BAD_FIELDS[int(self.rng.integers(0, len(BAD_FIELDS)))]
+            # a generator without extended jobs draws no extended fault either
+            fields = BAD_FIELDS + (BAD_EXT_FIELDS if self.gen.ext_odds else ())
+            change = fields[int(self.rng.integers(0, len(fields)))]
             if desc.ext and change.get("op") == 7:
                 # ext with op 7 is the extension mark, which passes without a record
                 change = {"op": 6}
