@@ -240,7 +240,7 @@ def desc_problems(env, jobs, before, loose=(), required_only=False):
     descriptor fetch that is then repeated. The pick lines of sampled jobs are read at least
     once, as often as the sampler needs."""
     want = Counter()
-    picks = set()
+    picks = Counter()
     for job in jobs:
         if job in loose:
             continue
@@ -253,7 +253,7 @@ def desc_problems(env, jobs, before, loose=(), required_only=False):
     if got == want:
         return []
     if required_only:
-        missing = want + Counter(picks) - got
+        missing = want + picks - got
         if not missing:
             return []
         return [f"descriptor-port reads missing: {[hex(a) for a in sorted(missing)][:4]}"]

@@ -460,15 +460,16 @@ class Env:
                               f"(e.g. {[hex(a) for a in list(missing)[:3]]})")
 
     def desc_reads_wanted(self, jobs=None, silent=None):
-        """(Counter of the exact descriptor-port reads, pick lines) of jobs without
+        """(Counter of the exact descriptor-port reads, Counter of pick lines) of jobs without
         fence: each ring slot the command processor fetches, extension slots consumed
         silently, and each line of the jobs' row-pointer and index arrays. The pick lines of
-        sampled jobs are read at least once each, as often as the sampler's line store needs.
-        A slot is read once also when a pair was posted in halves."""
+        sampled jobs are read at least once for each job that needs them, as often as the
+        sampler's line store needs. A slot is read once also when a pair was posted in
+        halves."""
         jobs = self.submitted if jobs is None else jobs
         silent = self.silent if silent is None else silent
         want = Counter()
-        picks = set()
+        picks = Counter()
         for job in jobs:
             want.update(self.slot_reads_of(job))
             want.update(job.result.desc_lines)

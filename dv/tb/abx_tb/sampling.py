@@ -49,19 +49,21 @@ def sampled_graph(desc, indptr, indices, weights=None):
             None if weights is None else np.array(picked_weights, np.uint32), positions)
 
 
-def pick_reads(got, want, pick_lines):
+def pick_reads(got, want, picks):
     """Split descriptor-port reads into pick-line reads and the rest. got and want are
-    Counters of line addresses, want holding the reads of every other client. Returns
-    (pick reads, problems): each pick line is read at least once beyond want, and every
-    other line exactly as often as want says."""
-    pick_lines = set(pick_lines)
+    Counters of line addresses, want holding the reads of every other client, and picks
+    counts for each pick line the jobs that need it, since each job reads its own lines.
+    Returns (pick reads, problems): each pick line is read at least once for each such job
+    beyond want, and every other line exactly as often as want says."""
+    picks = Counter(picks)
     problems = []
-    unread = sorted(a for a in pick_lines if got[a] <= want[a])
+    unread = sorted(a for a, jobs in picks.items() if got[a] < want[a] + jobs)
     if unread:
-        problems.append(f"pick lines never read: {[hex(a) for a in unread][:4]}")
-    count = sum(max(0, got[a] - want[a]) for a in pick_lines)
-    rest = Counter({a: n for a, n in got.items() if a not in pick_lines})
-    other = Counter({a: n for a, n in want.items() if a not in pick_lines})
+        problems.append(f"pick lines read fewer times than their jobs need: "
+                        f"{[hex(a) for a in unread][:4]}")
+    count = sum(max(0, got[a] - want[a]) for a in picks)
+    rest = Counter({a: n for a, n in got.items() if a not in picks})
+    other = Counter({a: n for a, n in want.items() if a not in picks})
     if rest != other:
         extra, missing = rest - other, other - rest
         problems.append(f"descriptor-port reads differ from the model: extra "
