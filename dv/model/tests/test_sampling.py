@@ -212,7 +212,8 @@ def test_extension_check_bits(fields, bits):
     assert not check(parsed) >> BAD_SAMPLE_OP & 1
     res = run_job(Memory(0x10000), parsed)
     if bits:
-        assert (res.record.status, res.record.err, res.record.bad) == (STATUS_INVALID, ERR_DESC_CHECK, bits)
+        rec = res.record
+        assert (rec.status, rec.err, rec.bad) == (STATUS_INVALID, ERR_DESC_CHECK, bits)
         assert res.record.to_bytes()[20:24] == struct.pack("<I", bits)
         assert not res.picks and not res.rows
 
@@ -252,7 +253,8 @@ def sampled_csr(desc, indptr, indices, weights=None):
         if weights is not None:
             wts += [int(weights[b + p]) for p in positions]
         ptr.append(len(cols))
-    return np.array(ptr), np.array(cols, np.int64), (np.array(wts, np.uint32) if weights is not None else None)
+    picked = np.array(wts, np.uint32) if weights is not None else None
+    return np.array(ptr), np.array(cols, np.int64), picked
 
 
 @pytest.mark.parametrize("op", [OP_SUM, OP_MEAN, OP_MAX, OP_WSUM])
@@ -261,7 +263,9 @@ def test_sampled_job_equals_unsampled_job_on_the_picks(op, replace):
     degree = [0, 1, 9, 10, 11, 40, 0, 0, 300, 3, 10]
     indptr = np.concatenate([[0], np.cumsum(degree)])
     indices = rng.integers(0, 40, indptr[-1])
-    weights = fp.bits32(rng.standard_normal(indptr[-1]).astype(np.float32)) if op == OP_WSUM else None
+    weights = None
+    if op == OP_WSUM:
+        weights = fp.bits32(rng.standard_normal(indptr[-1]).astype(np.float32))
     mem, alloc, codes, desc = make_sampled(indptr, indices, op=op, weights=weights)
     desc = desc.copy(ext=1, sample=1, replace=replace, fanout=10, seed=0x5EED0000CAFE)
     res = run_job(mem, desc)
@@ -409,7 +413,8 @@ def plain_job(mem, alloc, job_id, **kw):
     indptr = np.array([0, 30, 31, 100])
     indices = rng.integers(0, 40, 100)
     codes = fp.bits32(rng.standard_normal((40, 16)).astype(np.float32))
-    return place_job(mem, alloc, indptr, indices, codes, Descriptor(job_id=job_id, row_len=16, **kw))
+    desc = Descriptor(job_id=job_id, row_len=16, **kw)
+    return place_job(mem, alloc, indptr, indices, codes, desc)
 
 
 def ring_setup():
@@ -503,7 +508,8 @@ def test_fetch_errors_on_a_pair(line):
         mem.read_fault_lines.add(r.slot_addr(index + 1))
     marks = []
     results = eng.dispatch_all(marks=marks)
-    records = [(x.record.job_id, x.record.ring_index, x.record.status, x.record.err) for x in results]
+    records = [(x.record.job_id, x.record.ring_index, x.record.status, x.record.err)
+               for x in results]
     fetch = (0, index, STATUS_ERROR, ERR_DESC_FETCH)
     if line == "first":
         assert records == [(49, 0, 0, 0), fetch, (51, 3, 0, 0)]

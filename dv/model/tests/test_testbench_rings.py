@@ -8,8 +8,8 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 
 from abx_model import Descriptor, node_picks  # noqa: E402
-from abx_model.desc import (BAD_EXT_RING, ERR_DESC_CHECK, ERR_DESC_FETCH, STATUS_ERROR,  # noqa: E402
-                            STATUS_INVALID, STATUS_OK)
+from abx_model.desc import (BAD_EXT_RING, ERR_DESC_CHECK, ERR_DESC_FETCH,  # noqa: E402
+                            STATUS_ERROR, STATUS_INVALID, STATUS_OK)
 from abx_tb import graphs  # noqa: E402
 from abx_tb.env import Env  # noqa: E402
 from abx_tb.jobs import make_job  # noqa: E402
