@@ -52,12 +52,13 @@ def run(env, marks):
 def test_posted_pairs_predict_the_engines_records():
     env = bench({0: (3, 0), 1: (1, 0), 2: (3, 1)})
     marks, got = [], []
-    for _ in range(5):
+    for _ in range(7):
         env.post(0, job(env))
     doorbell(env, 0)
     got += run(env, marks)
     wrap = env.post(0, job(env, ext=1, sample=1, fanout=5, seed=77))
-    assert (wrap.index, wrap.result.slot_reads) == (5, [env.slot_addr(0, 5), env.slot_addr(0, 6)])
+    assert (wrap.index, wrap.result.slot_reads) == (7, [env.slot_addr(0, 7), env.slot_addr(0, 0)])
+    assert env.memory.read(env.slot_addr(0, 0), 64) == wrap.desc.ext_bytes()
     env.post(0, job(env, ext=1, sample=1, fanout=5, seed=78, replace=1), fetch_error="first")
     doorbell(env, 0)
     got += run(env, marks)
