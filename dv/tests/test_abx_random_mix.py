@@ -308,15 +308,16 @@ def feature_problems(env, jobs, before, cache_kb, loose=()):
 
 
 def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_reads=None,
-                     pick_line_reads=None):
-    """Counters against the model and the identities. Jobs in loose leave EDGES, PF_N, PF_DELTA,
-    the pick counts and the cache's line requests open, ROWS then counts the rows that the
-    records report, and PF_A + PF_B must equal the index and weight line reads seen."""
+                     pick_line_reads=None, aborted=()):
+    """Counters against the model and the identities. Jobs in loose leave EDGES, PF_N, PF_DELTA
+    and the cache's line requests open, ROWS then counts the rows that the records report, and
+    PF_A + PF_B must equal the index and weight line reads seen. The pick counts are exact
+    unless a job was aborted."""
     want = predicted_counters([j.result for j in jobs])
     names = ("EDGES", "ROWS", "PF_N", "PICKS", "PICK_REPLACE", "PICK_LOOKUP")
     if loose:
-        want = {"ROWS": sum(j.record.rows_written for j in jobs)}
-        names = ("ROWS",)
+        want["ROWS"] = sum(j.record.rows_written for j in jobs)
+        names = ("ROWS",) + (() if aborted else ("PICKS", "PICK_REPLACE", "PICK_LOOKUP"))
     problems = [f"{name} {got[name]}, model {want[name]}" for name in names
                 if got[name] != want[name]]
     direct = sum(len(j.result.feature_lines) for j in jobs if j.desc.bypass or not cache_kb)
@@ -526,7 +527,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     got.update(await env.pick_counters())
     beats_seen = sum(p.r_bursts for p in env.feat_mem) - beats_before
     problems += counter_problems(got, jobs, cache_kb, ports, beats_seen, loose, stream_reads,
-                                 batch_pick_reads)
+                                 batch_pick_reads, aborted)
     if faults is not None:
         faults.clear()
     log(dut, f"batch {number}: {env.cycles.now} cycles, counters "

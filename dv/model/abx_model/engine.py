@@ -239,29 +239,30 @@ class Engine:
 
 def predicted_counters(results):
     """Counters that are a function of the jobs; None where a job leaves the count open.
-    PICK_HIT, PICK_MISS and PICK_MERGE are timing counts and always None (see
-    pick_identities)."""
+    The pick counts hold for failing jobs too, but not for an aborted job, which the model
+    does not predict, so a test leaves them out when a job was aborted. PICK_HIT, PICK_MISS
+    and PICK_MERGE are timing counts and always None (see pick_identities)."""
     edges = rows = beats = index = picks = replace = lookups = 0
     exact = True
     for result in results:
         rows += result.record.rows_written
+        picks += result.pick_count
+        replace += result.pick_replacements
+        lookups += result.pick_lookups
         if result.record.status != STATUS_OK:
             exact = False
             continue
         edges += result.edges
         beats += len(result.feature_lines)
         index += result.index_lines + result.weight_lines
-        picks += result.pick_count
-        replace += result.pick_replacements
-        lookups += result.pick_lookups
     return {
         "EDGES": edges if exact else None,
         "ROWS": rows,
         "FEAT_BEATS": beats if exact else None,
         "PF_N": index if exact else None,
-        "PICKS": picks if exact else None,
-        "PICK_REPLACE": replace if exact else None,
-        "PICK_LOOKUP": lookups if exact else None,
+        "PICKS": picks,
+        "PICK_REPLACE": replace,
+        "PICK_LOOKUP": lookups,
         "PICK_HIT": None,
         "PICK_MISS": None,
         "PICK_MERGE": None,

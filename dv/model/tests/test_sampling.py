@@ -369,6 +369,7 @@ def test_error_names_first_failing_pick_in_pick_order(kind):
     assert res.record.edge == early
     assert res.record.rows_written == 0
     assert res.pick_count == 20
+    assert predicted_counters([res])["PICKS"] == 20 and predicted_counters([res])["EDGES"] is None
 
 
 def test_error_stays_in_csr_order_of_nodes():
