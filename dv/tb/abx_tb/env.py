@@ -460,21 +460,32 @@ class Env:
                               f"(e.g. {[hex(a) for a in list(missing)[:3]]})")
 
     def desc_reads_wanted(self, jobs=None, silent=None):
-        """(Counter of the exact descriptor-port reads, pick lines) of jobs without
+        """(Counter of the exact descriptor-port reads, Counter of pick lines) of jobs without
         fence: each ring slot the command processor fetches, extension slots consumed
         silently, and each line of the jobs' row-pointer and index arrays. The pick lines of
-        sampled jobs are read at least once each, as often as the sampler's line store needs.
-        A slot is read once also when a pair was posted in halves."""
+        sampled jobs are read at least once for each job that needs them, as often as the
+        sampler's line store needs. A slot is read once also when a pair was posted in
+        halves."""
         jobs = self.submitted if jobs is None else jobs
         silent = self.silent if silent is None else silent
         want = Counter()
-        picks = set()
+        picks = Counter()
         for job in jobs:
-            want.update(job.result.slot_reads)
+            want.update(self.slot_reads_of(job))
             want.update(job.result.desc_lines)
             picks.update(job.result.pick_lines)
         want.update(s.addr for s in silent)
         return want, picks
+
+    def slot_reads_of(self, job):
+        """Ring slots read for a job: as the model's fetch gave them, or for a result
+        predicted without the fetch, the descriptor's slot and its extension's."""
+        if job.result.slot_reads:
+            return job.result.slot_reads
+        reads = [self.slot_addr(job.ring, job.index)]
+        if job.desc is not None and job.desc.ext and self.rings[job.ring]["size"] > 1:
+            reads.append(self.slot_addr(job.ring, job.index + 1))
+        return reads
 
     def pick_line_reads(self, jobs=None, silent=None):
         """Pick-line reads seen on the descriptor port, for PICK_MISS: every read of a line
