@@ -336,7 +336,8 @@ module abx_sampler_gen
 
   assign pair_pop = pair_valid_o && pair_ready_i;
 
-  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_i, item_ready_o, item_i)
+  // an item may change in the cycle the reset ends, so the check starts a cycle later
+  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_i && out_of_reset_q, item_ready_o, item_i)
   `ABX_ASSERT_KNOWN(ItemReadyKnown, item_ready_o)
   `ABX_ASSERT_NEVER(PairOverflow, f_valid_q && !f_push_ready)
   `ABX_ASSERT_NEVER(CreditOverflow, credit_q > CreditW'(GenDepth))

@@ -51,8 +51,8 @@ module abx_sampler_lookup
   logic pair_second;
   logic b_take;
 
-  assign pair_weighted = job_ctx_i[pair_i.tag].op == OP_WSUM && pair_i.kind == ITEM_NODE
-      && pair_i.count != '0;
+  assign pair_weighted = pair_valid_i && job_ctx_i[pair_i.tag].op == OP_WSUM
+      && pair_i.kind == ITEM_NODE && pair_i.count != '0;
   assign pair_split = pair_weighted && pair_i.count == 2'd2;
   assign pair_second = pair_split && a_half_q;
   assign a_ready = !a_valid_q || b_take;
