@@ -407,6 +407,34 @@ module abx_sampler_lookup
 
   assign unused_rsp_dest = ^rsp_i.dest[DescDestW-1:StoreIdW];
 
+`ifndef SYNTHESIS
+  // reads on the port, for the checks only
+  logic [StoreLines-1:0] issued_q;
+  logic req_fire;
+  logic rsp_last;
+
+  assign req_fire = pk_req_valid_o && pk_req_ready_i;
+  assign rsp_last = pk_rsp_valid_i && ent_got_q[rsp_i.dest[StoreIdW-1:0]][!rsp_i.beat];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      if (rsp_last) begin
+        issued_q[rsp_i.dest[StoreIdW-1:0]] <= 1'b0;
+      end
+      if (req_fire) begin
+        issued_q[req_q.id] <= 1'b1;
+      end
+    end
+  end
+
+  `ABX_ASSERT_NEVER(ReadIssuedTwice, req_fire && issued_q[req_q.id])
+  `ABX_ASSERT_IMPLIES(ReadOfPendingLine, req_fire, ent_pending_q[req_q.id])
+  `ABX_ASSERT_IMPLIES(ReturnWasIssued, pk_rsp_valid_i, issued_q[rsp_i.dest[StoreIdW-1:0]])
+  `ABX_ASSERT_IMPLIES(IssuedIsPending, 1'b1, (issued_q & ~ent_pending_q) == '0)
+`endif
+
   `ABX_ASSERT_HANDSHAKE(PairStable, pair_valid_i, pair_ready_o, pair_i)
   `ABX_ASSERT_HANDSHAKE(RequestStable, pk_req_valid_o, pk_req_ready_i, pk_req_o)
   `ABX_ASSERT_KNOWN(RequestValidKnown, pk_req_valid_o)
