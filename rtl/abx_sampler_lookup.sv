@@ -40,7 +40,10 @@ module abx_sampler_lookup
     output logic [2:0] merges_o
 );
 
-  // stage a: split the two picks of a weighted sum, edge numbers
+  // stage a: edge numbers. a pick of a weighted sum needs its index line and
+  // its weight line, so the two picks of such a block go on one at a time and
+  // each leaves in a beat of its own. this keeps two lookups and two word
+  // reads per cycle.
   logic a_valid_q;
   pick_head_t a_q;
   logic a_half_q;
@@ -291,6 +294,8 @@ module abx_sampler_lookup
         if (ent_ref_q[e] == '0 && !ent_pending_q[e] && inc[e] == '0) begin
           ent_valid_q[e] <= 1'b0;
         end
+        // a line of a finished job stays until its last pick leaves but never
+        // matches again, so a later job with the same tag reads its own copy
         if (job_end) begin
           ent_live_q[e] <= 1'b0;
         end

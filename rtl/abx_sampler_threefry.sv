@@ -40,8 +40,8 @@ module abx_sampler_threefry
   assign block[0] = in_block_i;
   assign word[0]  = in_counter_i;
 
-  // one round or one key injection per stage; the injection adds the key word
-  // and its stage number with a carry-save step ahead of a single adder
+  // one round or one key injection per stage, since two rounds with their
+  // adds and xors do not fit one cycle
   for (genvar s = 0; s < ThreefryStages; s++) begin : g_stage
     logic [1:0][31:0] next;
 
