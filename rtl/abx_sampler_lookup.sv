@@ -279,7 +279,7 @@ module abx_sampler_lookup
         ent_got_q[e] <= '0;
         ent_err_q[e] <= 1'b0;
         ent_tag_q[e] <= b_q.head.tag;
-        ent_line_q[e] <= b_q.line[take_lo?0 : 1];
+        ent_line_q[e] <= take_lo ? b_q.line[0] : b_q.line[1];
         ent_ref_q[e] <= RefW'(inc[e]);
       end else begin
         ent_ref_q[e] <= ent_ref_q[e] + RefW'(inc[e]) - RefW'(dec[e]);
