@@ -40,7 +40,10 @@ module abx_sampler_lookup
     output logic [2:0] merges_o
 );
 
-  // stage a: split the two picks of a weighted sum, edge numbers
+  // stage a: edge numbers. a pick of a weighted sum needs its index line and
+  // its weight line, so the two picks of such a block go on one at a time and
+  // each leaves in a beat of its own. this keeps two lookups and two word
+  // reads per cycle.
   logic a_valid_q;
   pick_head_t a_q;
   logic a_half_q;
@@ -51,8 +54,8 @@ module abx_sampler_lookup
   logic pair_second;
   logic b_take;
 
-  assign pair_weighted = job_ctx_i[pair_i.tag].op == OP_WSUM && pair_i.kind == ITEM_NODE
-      && pair_i.count != '0;
+  assign pair_weighted = pair_valid_i && job_ctx_i[pair_i.tag].op == OP_WSUM
+      && pair_i.kind == ITEM_NODE && pair_i.count != '0;
   assign pair_split = pair_weighted && pair_i.count == 2'd2;
   assign pair_second = pair_split && a_half_q;
   assign a_ready = !a_valid_q || b_take;
@@ -276,7 +279,7 @@ module abx_sampler_lookup
         ent_got_q[e] <= '0;
         ent_err_q[e] <= 1'b0;
         ent_tag_q[e] <= b_q.head.tag;
-        ent_line_q[e] <= b_q.line[take_lo?0 : 1];
+        ent_line_q[e] <= take_lo ? b_q.line[0] : b_q.line[1];
         ent_ref_q[e] <= RefW'(inc[e]);
       end else begin
         ent_ref_q[e] <= ent_ref_q[e] + RefW'(inc[e]) - RefW'(dec[e]);
@@ -291,6 +294,8 @@ module abx_sampler_lookup
         if (ent_ref_q[e] == '0 && !ent_pending_q[e] && inc[e] == '0) begin
           ent_valid_q[e] <= 1'b0;
         end
+        // a line of a finished job stays until its last pick leaves but never
+        // matches again, so a later job with the same tag reads its own copy
         if (job_end) begin
           ent_live_q[e] <= 1'b0;
         end
@@ -406,6 +411,34 @@ module abx_sampler_lookup
   logic unused_rsp_dest;
 
   assign unused_rsp_dest = ^rsp_i.dest[DescDestW-1:StoreIdW];
+
+`ifndef SYNTHESIS
+  // reads on the port, for the checks only
+  logic [StoreLines-1:0] issued_q;
+  logic req_fire;
+  logic rsp_last;
+
+  assign req_fire = pk_req_valid_o && pk_req_ready_i;
+  assign rsp_last = pk_rsp_valid_i && ent_got_q[rsp_i.dest[StoreIdW-1:0]][!rsp_i.beat];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      if (rsp_last) begin
+        issued_q[rsp_i.dest[StoreIdW-1:0]] <= 1'b0;
+      end
+      if (req_fire) begin
+        issued_q[req_q.id] <= 1'b1;
+      end
+    end
+  end
+
+  `ABX_ASSERT_NEVER(ReadIssuedTwice, req_fire && issued_q[req_q.id])
+  `ABX_ASSERT_IMPLIES(ReadOfPendingLine, req_fire, ent_pending_q[req_q.id])
+  `ABX_ASSERT_IMPLIES(ReturnWasIssued, pk_rsp_valid_i, issued_q[rsp_i.dest[StoreIdW-1:0]])
+  `ABX_ASSERT_IMPLIES(IssuedIsPending, 1'b1, (issued_q & ~ent_pending_q) == '0)
+`endif
 
   `ABX_ASSERT_HANDSHAKE(PairStable, pair_valid_i, pair_ready_o, pair_i)
   `ABX_ASSERT_HANDSHAKE(RequestStable, pk_req_valid_o, pk_req_ready_i, pk_req_o)
