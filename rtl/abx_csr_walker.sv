@@ -365,7 +365,7 @@ module abx_csr_walker
       c_replace_q <= 1'b0;
       c_fanout_q <= '0;
     end else if (walk_ready) begin
-      c_threshold_q <= job_threshold[walk_tag];
+      c_threshold_q <= walk_sampled ? '0 : job_threshold[walk_tag];
       c_sampled_q <= walk_sampled;
       c_replace_q <= job_ctx_i[walk_tag].replace;
       c_fanout_q <= job_ctx_i[walk_tag].fanout;
@@ -378,8 +378,8 @@ module abx_csr_walker
   // than the threshold, which keeps the degree subtract off the decision path.
   // a hub keeps its end pointer and the start and bound of its next segment,
   // so that no arithmetic follows the pointer window's read.
-  // a sampled node is never split: its bound gets bit 32, which no pointer
-  // reaches, so the decision gains no gate.
+  // a sampled node is never split: its job takes a threshold of 2^32, so its
+  // bound has bit 32 set, which no pointer reaches, and the decision gains no gate
   assign split_bound = 33'(c_prev_q) + {c_sampled_q, threshold};
   assign split = c_seg_q ? 34'(c_end_q) > c_bound_q : 33'(word_value) > split_bound;
 
@@ -748,8 +748,9 @@ module abx_csr_walker
     end
   end
 
-  // one output queue per destination, a job end in both. four entries keep
-  // the item ready on flops alone, with the staged item counted, at full rate.
+  // one output queue per destination, a job end in both. the item ready comes
+  // from flops alone, counting the staged item, so three entries hold full rate.
+  // a fourth is kept because the queue's count check is constant at a depth of three.
   logic [ItemCountW-1:0] main_count;
   logic [ItemCountW-1:0] smp_count;
   logic main_push_ready;
@@ -863,6 +864,7 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(smp_item_lost, stage_smp_q && !smp_push_ready)
   `ABX_ASSERT_NEVER(source_lost, start_take && !src_room)
   `ABX_ASSERT_NEVER(sampled_node_split, item_load && c_sampled_q && split)
+  `ABX_ASSERT_IMPLIES(sampled_bound_high, c_sampled_q, split_bound[32] && c_threshold_q == '0)
   `ABX_ASSERT_IMPLIES(
       main_items_unsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
       !job_ctx_i[item_o.tag].sampled || job_ctx_i[item_o.tag].invalid || job_ctx_i[item_o.tag].fetch_error)
