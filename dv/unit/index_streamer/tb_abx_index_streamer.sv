@@ -52,6 +52,7 @@ module tb_abx_index_streamer
     output logic [ 31:0] edge_next_pos_o,
     output logic [  2:0] edge_split_o,
     output logic [ 31:0] edge_num_o,
+    output logic [127:0] edge_lane_edge_o,
     output logic [  2:0] edge_count_o,
     output logic [127:0] edge_index_o,
     output logic [127:0] edge_weight_o,
@@ -153,6 +154,7 @@ module tb_abx_index_streamer
   assign edge_next_pos_o = edge_beat.next_pos;
   assign edge_split_o = edge_beat.split;
   assign edge_num_o = edge_beat.edge_num;
+  assign edge_lane_edge_o = edge_beat.lane_edge;
   assign edge_count_o = edge_beat.count;
   assign edge_index_o = edge_beat.index;
   assign edge_weight_o = edge_beat.weight;

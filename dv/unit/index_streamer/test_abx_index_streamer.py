@@ -142,6 +142,8 @@ class Bench:
         assert beat["kind"] == item["kind"], f"{where}: kind {beat['kind']}"
         assert beat["tag"] == item["tag"], f"{where}: tag {beat['tag']}"
         assert beat["slot"] == item["slot"], f"{where}: slot {beat['slot']}"
+        # per-lane edge numbers are the sampler's; the streamer's beats carry none
+        assert beat["lane_edge"] == 0, f"{where}: lane_edge {beat['lane_edge']:#x}"
         if item["kind"] != ITEM_NODE:
             assert beat["count"] == 0 and beat["split"] == 0 and beat["first"] and beat["last"], (
                 f"{where}: marker {beat}")
@@ -322,6 +324,7 @@ class Bench:
                     next_slot=int(dut.edge_next_slot_o.value),
                     next_pos=int(dut.edge_next_pos_o.value), split=int(dut.edge_split_o.value),
                     edge_num=int(dut.edge_num_o.value), count=int(dut.edge_count_o.value),
+                    lane_edge=int(dut.edge_lane_edge_o.value),
                     first=int(dut.edge_first_o.value), last=int(dut.edge_last_o.value),
                     err=int(dut.edge_err_o.value),
                     index=[(index_bits >> (32 * i)) & 0xFFFFFFFF for i in range(4)],
@@ -638,3 +641,65 @@ async def empty_job_end_before_record_backpressure(dut):
     """Early job ends of empty and short jobs at random, with backpressure and late items."""
     await empty_ends_early(dut, 22, None, edge_ready=0.7, item_rate=0.9, latency=6, jitter=40,
                            gaps=(0, 0, 1, 2, 4))
+
+
+def with_sampled_runs(rng, pattern):
+    """Ordinary jobs (O) and sampled ones (S) by a pattern. The walker sends a sampled job's
+    nodes to the sampler, so the streamer sees an empty range at edge 0 and the job end alone,
+    whose slot comes after the slots of the job's nodes."""
+    full = make_jobs(rng, len(pattern), sequential=False, weighted_mix=0.5, mean_degree=4,
+                     zero_fraction=0.1, threshold=6, edges_per_job=24)
+    jobs = []
+    for job, kind in zip(full, pattern):
+        if kind == "S":
+            job = Job(tag=0, col_base=job.col_base, weight_base=job.weight_base,
+                      weighted=job.weighted, edge_first=0, degrees=[])
+        jobs.append(job)
+    slot = 0
+    for j, job in enumerate(jobs):
+        job.tag = j % 4
+        if pattern[j] == "S":
+            slot = (slot + rng.randrange(0, 40)) % 64
+        slot = build_items(job, slot)
+    return jobs
+
+
+async def sampled_runs(dut, seed, early, edge_ready, item_rate, latency, jitter):
+    pattern = "OO" + "S" * 7 + "OO" + "S" * 6 + "O" + "S" * 9 + "OSOSSO" + "S" * 12 + "OO"
+    rng = await start(dut, seed)
+    jobs = with_sampled_runs(rng, pattern)
+    bench = Bench(dut, jobs, rng, latency=latency, jitter=jitter, interleave=True,
+                  edge_ready=edge_ready, item_rate=item_rate, early_items=early,
+                  early_ends=early, open_rate=0.3 if early else 1.0,
+                  early_gaps=(0, 1, 3) if early else (200,))
+    await release_reset(dut, bench)
+    await bench.run(60_000)
+    bench.check_accounting()
+    bench.check_beats(exact=not early)
+    assert bench.jobs_done == len(jobs), f"{bench.jobs_done} of {len(jobs)} job ends delivered"
+    # exactly one job-end beat per job: nothing follows the last one
+    await RisingEdge(dut.clk_i)
+    dut.edge_ready_i.value = 1
+    for _ in range(100):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        assert not int(dut.edge_valid_o.value), "a beat after the last job end"
+    dut._log.info("%d jobs, %d of them sampled, %d beats, %d items taken early", len(jobs),
+                  pattern.count("S"), bench.beats, bench.early_taken)
+    return bench
+
+
+@cocotb.test()
+async def sampled_job_ends(dut):
+    """Runs of six to twelve sampled jobs, each an empty range and its job end, between
+    ordinary jobs: one job-end beat per job, no read for a sampled job, records in step."""
+    await sampled_runs(dut, 23, early=False, edge_ready=1.0, item_rate=1.0, latency=30, jitter=10)
+
+
+@cocotb.test()
+async def sampled_job_ends_early(dut):
+    """The same runs with job ends that arrive before their range, late opens and
+    backpressure from gather issue."""
+    bench = await sampled_runs(dut, 24, early=True, edge_ready=0.6, item_rate=0.9, latency=6,
+                               jitter=40)
+    assert bench.early_ends_taken > 0, "no job end was taken before its range"
