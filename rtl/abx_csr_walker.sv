@@ -333,6 +333,7 @@ module abx_csr_walker
   logic item_load;
   slot_item_t item_d;
   logic [31:0] seg_rest;
+  logic [32:0] split_sum;
   logic [32:0] split_bound;
   logic split;
   logic emit;
@@ -378,9 +379,11 @@ module abx_csr_walker
   // than the threshold, which keeps the degree subtract off the decision path.
   // a hub keeps its end pointer and the start and bound of its next segment,
   // so that no arithmetic follows the pointer window's read.
-  // a sampled node is never split: its job takes a threshold of 2^32, so its
-  // bound has bit 32 set, which no pointer reaches, and the decision gains no gate
-  assign split_bound = 33'(c_prev_q) + {c_sampled_q, threshold};
+  // a sampled node is never split: its job takes a zero threshold and its bound
+  // gets bit 32, which no pointer reaches. the carry enters the compare at its
+  // last level, so the OR there does not lengthen the decision.
+  assign split_sum = 33'(c_prev_q) + 33'(threshold);
+  assign split_bound = {split_sum[32] || c_sampled_q, split_sum[31:0]};
   assign split = c_seg_q ? 34'(c_end_q) > c_bound_q : 33'(word_value) > split_bound;
 
   always_comb begin

@@ -154,6 +154,8 @@ class Walker:
         self.end_cycles = {side: [] for side in SIDES}
         self.opens = []
         self.sources = []
+        self.source_cycles = []
+        self.start_cycles = []
         self.infos = []
         self.walked = 0
         self.held = []
@@ -258,6 +260,7 @@ class Walker:
                 self.take("smp", unpack(SLOT_ITEM, int(dut.smp_item_o.value)))
             if int(dut.src_valid_o.value) and int(dut.src_ready_i.value):
                 self.sources.append(unpack(JOB_SRC, int(dut.src_o.value)))
+                self.source_cycles.append(self.cycle)
             if int(dut.so_valid_o.value) and int(dut.so_ready_i.value):
                 so = unpack(STREAM_OPEN, int(dut.so_o.value))
                 so["items_before"] = len(self.items["main"])
@@ -418,6 +421,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         while not int(dut.job_start_ready_o.value):
             await RisingEdge(dut.clk_i)
             await ReadOnly()
+        walker.start_cycles.append(walker.cycle)
         # a job splits its hubs by the threshold in force at its start
         walker.thresholds.append(int(dut.split_threshold_i.value) & ~63 or 64)
         expect[index] = expected_items(job, walker.thresholds[-1])
@@ -733,4 +737,8 @@ async def job_sources_held(dut):
         g = random_graph(rng, 30, 10, 0)
         jobs.append(sampled_job(rng, g, 0, 30) if index % 3 else Job(g, 0, 30))
     walker, _ = await run_jobs(dut, 41, jobs, 2048, 20, src_rate=0.02)
-    assert len(walker.sources) == len(jobs)
+    # four sources wait in the queue and a fifth start in its register, no more
+    ahead = max(sum(c <= cycle for c in walker.start_cycles)
+                - sum(c < cycle for c in walker.source_cycles) for cycle in walker.start_cycles)
+    dut._log.info("at most %d starts ahead of the job sources taken", ahead)
+    assert ahead == 5, f"{ahead} starts ahead of the job sources taken, want 5"
