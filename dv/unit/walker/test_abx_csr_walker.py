@@ -269,8 +269,19 @@ class Walker:
             self.cycle += 1
 
 
-async def setup(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+# helpers started by the run in progress, so that a reset in mid-traffic can stop them
+RUNNING = []
+
+
+def start_helper(coroutine):
+    RUNNING.append(cocotb.start_soon(coroutine))
+
+
+async def setup(dut, clock=True, settle=2):
+    """reset with every input idle; settle is the number of cycles left after the reset
+    before the first job start is offered"""
+    if clock:
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     dut.job_ctx_i.value = 0
     dut.job_abort_i.value = 0
@@ -289,7 +300,7 @@ async def setup(dut):
     for _ in range(4):
         await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
-    for _ in range(2):
+    for _ in range(settle):
         await RisingEdge(dut.clk_i)
 
 
@@ -351,7 +362,8 @@ def context_of(job, index, base):
 
 
 async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
-                   item_rate=0.8, hold=0, threshold_writes=None, smp_rate=0.8, src_rate=0.8):
+                   item_rate=0.8, hold=0, threshold_writes=None, smp_rate=0.8, src_rate=0.8,
+                   clock=True, settle=2):
     """jobs start in order, job j on tag j % 4 once job j - 4 has left on both sides. aborts
     maps a job to the cycle after its start at which its abort is raised, hold is the number
     of cycles for which every pointer read is left unanswered, and threshold_writes lists
@@ -362,7 +374,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         for job, op in zip(jobs, ops):
             job.op = op
     rng = random.Random(seed)
-    await setup(dut)
+    await setup(dut, clock, settle)
     dut.split_threshold_i.value = threshold
     memory = {}
     contexts = [0] * 4
@@ -376,8 +388,8 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
             memory[job_base + 4 * i] = v & 0xFFFFFFFF
         expect.append(None)
     walker = Walker(dut, rng, memory, max_latency, jobs, item_rate, smp_rate, src_rate)
-    cocotb.start_soon(walker.responder())
-    cocotb.start_soon(walker.consumer())
+    start_helper(walker.responder())
+    start_helper(walker.consumer())
     aborted = 0
 
     async def release():
@@ -388,7 +400,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         walker.hold = False
 
     if hold:
-        cocotb.start_soon(release())
+        start_helper(release())
 
     async def write_thresholds():
         for delay, value in threshold_writes:
@@ -397,7 +409,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
             dut.split_threshold_i.value = value
 
     if threshold_writes:
-        cocotb.start_soon(write_thresholds())
+        start_helper(write_thresholds())
 
     async def raise_abort(tag, delay):
         nonlocal aborted
@@ -426,7 +438,7 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         walker.thresholds.append(int(dut.split_threshold_i.value) & ~63 or 64)
         expect[index] = expected_items(job, walker.thresholds[-1])
         if index in aborts:
-            cocotb.start_soon(raise_abort(tag, aborts[index]))
+            start_helper(raise_abort(tag, aborts[index]))
         await RisingEdge(dut.clk_i)
         dut.job_start_valid_i.value = 0
 
@@ -742,3 +754,39 @@ async def job_sources_held(dut):
                 - sum(c < cycle for c in walker.source_cycles) for cycle in walker.start_cycles)
     dut._log.info("at most %d starts ahead of the job sources taken", ahead)
     assert ahead == 5, f"{ahead} starts ahead of the job sources taken, want 5"
+
+
+@cocotb.test()
+async def reset_under_sampling(dut):
+    """A reset while sampled and unsampled jobs are walked, then a fresh run whose first job
+    start is offered in the first cycle after the reset."""
+    rng = random.Random(42)
+
+    def mixed(count):
+        jobs = []
+        for index in range(count):
+            g = random_graph(rng, 200, 70, 8)
+            jobs.append(sampled_job(rng, g, 0, 200) if index % 2 else Job(g, 0, 200))
+        return jobs
+
+    RUNNING.clear()
+    cut = cocotb.start_soon(run_jobs(dut, 43, mixed(8), 64, 80, item_rate=0.5, smp_rate=0.5))
+    for _ in range(700):
+        await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    busy = int(dut.item_valid_o.value) + int(dut.smp_item_valid_o.value) + \
+        int(dut.rp_req_valid_o.value)
+    assert busy, "no traffic when the reset came"
+    cut.cancel()
+    for task in RUNNING:
+        task.cancel()
+    RUNNING.clear()
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    for name in ("item_valid_o", "smp_item_valid_o", "src_valid_o", "so_valid_o",
+                 "rp_req_valid_o", "slot_info_valid_o"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await RisingEdge(dut.clk_i)
+    await run_jobs(dut, 44, mixed(6), 64, 40, clock=False, settle=0)
