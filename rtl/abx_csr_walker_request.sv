@@ -362,17 +362,29 @@ module abx_csr_walker_request
   `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_i) > buf_ptr_t'(BufLines))
 `ifndef SYNTHESIS
   // pointer addresses of the started job as two plain adds on the live context
+  job_ctx_t start_check_ctx;
   addr_t start_check_first;
   addr_t start_check_final;
+  logic start_check_lines;
+  logic start_check_flags;
+  logic start_check_none;
+  logic start_check_sampled;
 
-  assign start_check_first = job_ctx_i[start_tag_q].rowptr_base
-      + AddrW'({job_ctx_i[start_tag_q].node_first, 2'b00});
-  assign start_check_final = start_check_first + AddrW'({job_ctx_i[start_tag_q].node_count, 2'b00});
+  assign start_check_ctx = job_ctx_i[start_tag_q];
+  assign start_check_first = start_check_ctx.rowptr_base
+      + AddrW'({start_check_ctx.node_first, 2'b00});
+  assign start_check_final = start_check_first + AddrW'({start_check_ctx.node_count, 2'b00});
+  assign start_check_lines = {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2]
+      && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2]
+      && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6]);
+  assign start_check_none = start_check_ctx.invalid || start_check_ctx.fetch_error
+      || start_check_ctx.node_count == '0;
+  assign start_check_sampled = sampled_of(start_check_ctx);
+  assign start_check_flags = reads_none == start_check_none
+      && start_weighted_q == (start_check_ctx.op == OP_WSUM)
+      && start_sampled_q == start_check_sampled;
 `endif
 
-  `ABX_ASSERT_IMPLIES(
-      start_lines_held, start_valid_q,
-      {start_first_line, start_first_word_q} == start_check_first[AddrW-1:2] && {start_final_line, start_final_word_q} == start_check_final[AddrW-1:2] && start_one_line_q == (start_check_first[AddrW-1:6] == start_check_final[AddrW-1:6]) && reads_none == (job_ctx_i[start_tag_q].invalid || job_ctx_i[start_tag_q].fetch_error || job_ctx_i[start_tag_q].node_count == '0) && start_weighted_q == (job_ctx_i[start_tag_q].op == OP_WSUM) && start_sampled_q == sampled_of(
-      job_ctx_i[start_tag_q]))
+  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q, start_check_lines && start_check_flags)
 
 endmodule
