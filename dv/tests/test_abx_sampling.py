@@ -282,73 +282,48 @@ def compare_results(model, mine):
     return problems
 
 
-class SampledJob:
-    """A posted job with its extension, the model's and the independent prediction."""
-
-    def __init__(self, ring, index, desc, ext, result, independent, graph):
-        self.ring = ring
-        self.index = index
-        self.desc = desc
-        self.ext = ext
-        self.result = result
-        self.independent = independent
-        self.graph = graph
-        self.record = None
-
-
-def model_result(desc, ext, ring, index, ring_log2, fetch, memory):
-    """The reference model's prediction of the pair as the two slots hold it."""
+def full_descriptor(desc, ext):
+    """The pair as the two slots hold it, parsed by the model."""
     full = Descriptor.from_pair(extended(desc).to_bytes()[:DESC_BYTES], ext.to_bytes())
-    return run_job(memory, full, ring, index, fetch[0] or fetch[1], ring_entries=1 << ring_log2)
+    if full.ext_bytes() != ext.to_bytes():
+        raise TestFailure(f"the model encodes the extension {ext} differently")
+    return full
+
+
+FETCH_LINES = {(False, False): False, (True, False): "first", (False, True): "second",
+               (True, True): "both"}
 
 
 def post_pair(env, ring, desc, ext, graph=None, fetch=(False, False), tail_only=False):
-    """Write an extended descriptor and its extension into the ring's next two slots and
-    predict the job (no doorbell). With tail_only the extension slot is left unwritten and
-    the tail not moved past it, for a half-posted pair."""
+    """Post an extended descriptor and its extension into the ring's next two slots (no
+    doorbell). The environment predicts the job through the model, and the independent
+    prediction and the sampled adjacency go with it. With tail_only only the first slot is
+    posted, for a half-posted pair or a ring of two entries."""
     info = env.rings[ring]
-    size = 1 << info["size"]
-    index = info["tail"]
-    first = info["base"] + DESC_BYTES * (index % size)
-    second = info["base"] + DESC_BYTES * ((index + 1) % size)
-    env.memory.write(first, extended(desc).to_bytes()[:DESC_BYTES])
-    if not tail_only:
-        env.memory.write(second, ext.to_bytes())
-    for addr, failing in zip((first, second), fetch):
-        if failing:
-            env.memory.read_fault_lines.add(addr)
-    steps = 1 if tail_only or info["size"] == 1 else 2
-    info["tail"] = (index + steps) % size
-    mine = independent_result(env.memory, desc, ext, ring, index, info["size"], fetch)
-    model = model_result(desc, ext, ring, index, info["size"], fetch, env.memory)
-    job = SampledJob(ring, index, desc, ext, model, mine, graph)
-    env.jobs[(ring, index)] = job
-    env.submitted.append(job)
+    job = env.post(ring, full_descriptor(desc, ext), fetch_error=FETCH_LINES[tuple(fetch)],
+                   parts=1 if tail_only else None)
+    job.ext = ext
+    job.graph = graph
+    job.independent = independent_result(env.memory, desc, ext, ring, job.index, info["size"],
+                                         fetch)
     if fetch[0] and fetch[1]:
-        # both reads fail: the block cannot see the pair, so the extension's slot is a
-        # descriptor whose fetch failed too
-        second_index = (index + 1) % size
-        failed = independent_result(env.memory, desc, ext, ring, second_index, info["size"], fetch)
-        twin = SampledJob(ring, second_index, desc, ext, failed, failed, None)
-        env.jobs[(ring, second_index)] = twin
-        env.submitted.append(twin)
+        # the extension's slot gives a fetch error of its own
+        twin = env.jobs[(ring, (job.index + 1) % (1 << info["size"]))]
+        twin.ext, twin.graph = ext, None
+        twin.independent = independent_result(env.memory, desc, ext, ring, twin.index,
+                                              info["size"], fetch)
     return job
 
 
-def write_extension(env, job):
-    """Post the second half of a half-posted pair."""
-    info = env.rings[job.ring]
-    size = 1 << info["size"]
-    second = info["base"] + DESC_BYTES * ((job.index + 1) % size)
-    env.memory.write(second, job.ext.to_bytes())
-    info["tail"] = (job.index + 2) % size
+def sampled(job):
+    return hasattr(job, "independent")
 
 
 def model_problems(jobs):
     """The model's predictions against the independent ones."""
     problems = []
     for job in jobs:
-        if isinstance(job, SampledJob):
+        if sampled(job):
             problems += [f"job {job.desc.job_id}: {p}" for p in compare_results(job.result,
                                                                                 job.independent)]
     return problems
@@ -404,25 +379,21 @@ def pick_reads(env, before, jobs):
 
 
 def desc_read_problems(env, jobs, before=None):
-    """Every line a completed sampled job needs was read, and every read line is a ring
-    slot, a row-pointer line or a pick line of some job. Lines may be read more than once
-    by a sampled job, so counts are not compared."""
+    """Every line a completed job needs was read, and every line read is a ring slot, a
+    row-pointer line or a pick line of some job. Failed sampled jobs may stop reading pick
+    lines at any point, so this is the check for batches with failures, and counts are
+    compared by the environment's own check on clean batches."""
     got = env.desc_mem.addresses - (before or Counter())
-    allowed = set()
+    allowed = {s.addr for s in env.silent}
     needed = set()
     for job in jobs:
-        info = env.rings.get(job.ring)
-        if info is None:
-            continue
-        size = 1 << info["size"]
-        for k in range(2 if isinstance(job, SampledJob) else 1):
-            allowed.add(info["base"] + DESC_BYTES * ((job.index + k) % size))
-        allowed.update(job.result.desc_lines)
-        lines = job.independent.pick_lines if isinstance(job, SampledJob) else set()
-        allowed.update(lines)
+        lines = job.independent.pick_lines if sampled(job) else set()
+        allowed.update(job.result.slot_reads, job.result.desc_lines, lines)
+        if sampled(job) and job.result.slot_reads:
+            # a failed fetch of the first line leaves the extension to be read as a slot
+            allowed.add(env.slot_addr(job.ring, job.index + 1))
         if job.result.record.status == STATUS_OK:
-            needed.update(job.result.desc_lines)
-            needed.update(lines)
+            needed.update(job.result.slot_reads, job.result.desc_lines, lines)
     extra = [a for a in got if a not in allowed]
     missing = [a for a in needed if a not in got]
     problems = []
@@ -433,6 +404,12 @@ def desc_read_problems(env, jobs, before=None):
         problems.append(f"{len(missing)} lines needed by completed jobs never read, e.g. "
                         f"{[hex(a) for a in sorted(missing)[:3]]}")
     return problems
+
+
+def exact_desc_reads(env, problems):
+    """The environment's check of a clean batch: every slot and row-pointer line read
+    exactly once, every pick line at least once and no other line."""
+    problems.run(env.check_desc_reads)
 
 
 def feature_read_problems(env, jobs, before):
@@ -548,7 +525,7 @@ def independent_rows(env, job):
     """Rows of a completed sampled job against NumPy and SciPy on the sampled adjacency."""
     if job.result.record.status != STATUS_OK or not job.desc.node_count:
         return [], "no rows"
-    graph = job.graph if isinstance(job, SampledJob) else None
+    graph = job.graph if sampled(job) else None
     if graph is None:
         indptr, indices, weights = arrays_of(env, job.desc)
         graph = dict(indptr=indptr, indices=indices, weights=weights)
@@ -868,6 +845,7 @@ async def test_s6_determinism(dut):
     await finish(env, len(env.submitted), problems)
     await drain(env, problems)
     problems += desc_read_problems(env, env.submitted)
+    exact_desc_reads(env, problems)
     problems.run(env.check_bursts)
 
     digests = [digest(env, j.desc) for j in jobs]
@@ -919,6 +897,7 @@ async def test_weighted_sampled(dut):
                  f"{job.ext.fanout} replace {job.ext.replace}: {job.independent.pick_count} "
                  f"picks, {how}")
     problems += desc_read_problems(env, jobs)
+    exact_desc_reads(env, problems)
     problems.run(env.check_bursts)
     problems += model_problems(jobs)
     problems.done("weighted sampled")
@@ -950,8 +929,9 @@ async def test_ds1_back_to_back(dut):
     await finish(env, len(kinds), problems)
     await drain(env, problems)
     problems += desc_read_problems(env, env.submitted)
+    exact_desc_reads(env, problems)
     problems.run(env.check_bursts)
-    plain_jobs = [j for j in env.submitted if not isinstance(j, SampledJob)]
+    plain_jobs = [j for j in env.submitted if not sampled(j)]
     problems += feature_read_problems(env, env.submitted, Counter())
     problems += model_problems(env.submitted)
     log(dut, f"ds1: {len(kinds)} jobs ({kinds.count('sampled')} sampled, {len(plain_jobs)} "
@@ -976,8 +956,8 @@ async def test_ds3_ring_pairs(dut):
 
     # a half-posted pair at the head of the highest ring blocks no lower ring
     desc, ext = small_sampled(env, nodes=20)
-    held = post_pair(env, 0, desc, ext, tail_only=True)
-    held.graph = sampled_graph(*arrays_of(env, desc), ext)
+    held = post_pair(env, 0, desc, ext, graph=sampled_graph(*arrays_of(env, desc), ext),
+                     tail_only=True)
     await env.doorbell(0)
     others = 0
     for ring in (1, 2):
@@ -994,7 +974,7 @@ async def test_ds3_ring_pairs(dut):
     if head != held.index:
         problems.append(f"ring 0 RING_HEAD {head} with only the first slot of a pair posted, "
                         f"expected {held.index}")
-    write_extension(env, held)
+    env.post_second(held)
     await env.doorbell(0)
     await finish(env, 1, problems)
     head = await ring_head(env, 0)
@@ -1048,9 +1028,7 @@ async def test_ds3_ring_pairs(dut):
         problems.append(f"two-entry ring: RING_HEAD not {after} after the failed pair")
 
     # its extension posted later is a marked slot, consumed without a record
-    info = env.rings[3]
-    env.memory.write(info["base"] + DESC_BYTES * after, lonely.ext.to_bytes())
-    info["tail"] = lonely.index
+    env.post_extension(3, lonely.desc)
     await env.doorbell(3)
     for _ in range(50):
         if await ring_head(env, 3) == lonely.index:
@@ -1067,6 +1045,7 @@ async def test_ds3_ring_pairs(dut):
 
     await drain(env, problems)
     problems += desc_read_problems(env, env.submitted)
+    exact_desc_reads(env, problems)
     problems += model_problems(env.submitted)
     problems.done("DS-3")
 
@@ -1085,6 +1064,7 @@ async def counter_batch(env, label, specs, problems):
     want = predicted_counters([j.result for j in jobs])
     mine = predicted_counters([j.independent for j in jobs])
     reads = sum(pick_reads(env, before, jobs).values())
+    exact_desc_reads(env, problems)
     stimulus(mine["PICK_REPLACE"] > 0, f"{label}: no Floyd replacement in the jobs")
     for name in ("PICKS", "PICK_REPLACE", "PICK_LOOKUP"):
         if got[name] != want[name] or got[name] != mine[name]:

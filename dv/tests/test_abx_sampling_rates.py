@@ -7,9 +7,10 @@ from cocotb.triggers import ClockCycles
 from abx_model.desc import IN_BF16, OP_MAX, OP_MEAN, OUT_BF16, OUT_FP32
 from abx_tb import TestFailure, graphs
 from abx_tb.jobs import degrees, make_job
-from test_abx_sampling import (CNT_PICKS, Ext, Problems, RoundTrip, desc_read_problems, drain,
-                               feature_read_problems, independent_rows, log, model_problems,
-                               new_seed, post_sampled, read_counter, wait_records, check_record)
+from test_abx_sampling import (CNT_PICKS, Ext, Problems, RoundTrip, check_record,
+                               desc_read_problems, drain, exact_desc_reads, feature_read_problems,
+                               independent_rows, log, model_problems, new_seed, post_sampled,
+                               read_counter, wait_records)
 from test_abx_usecases import PoolingTable, clear_counters, rate, report, sample, start
 
 WINDOW = 20_000
@@ -64,6 +65,7 @@ async def check_jobs(env, jobs, problems, name):
         problems += feature_read_problems(env, env.submitted, Counter())
     problems.run(env.check_bursts)
     problems += desc_read_problems(env, env.submitted)
+    exact_desc_reads(env, problems)
     problems += model_problems(jobs)
     worst = []
     for job in jobs:
