@@ -357,27 +357,6 @@ async def pick_counters(env):
     return {name: await read_counter(env, index) for name, index in PICK_COUNTERS.items()}
 
 
-def stream_regions(jobs):
-    """Byte ranges of the column-index and weight arrays of the given jobs."""
-    regions = []
-    for job in jobs:
-        d = job.desc
-        final = max((b + dd for _, b, dd, _, _ in getattr(job.independent, "node_picks", [])),
-                    default=0)
-        size = 4 * max(final, 1) + LINE
-        regions.append((d.col_base // LINE * LINE, d.col_base + size))
-        if d.op == OP_WSUM:
-            regions.append((d.weight_base // LINE * LINE, d.weight_base + size))
-    return regions
-
-
-def pick_reads(env, before, jobs):
-    """Descriptor-port reads since the snapshot that fall in the jobs' index and weight arrays."""
-    regions = stream_regions(jobs)
-    got = env.desc_mem.addresses - before
-    return Counter({a: n for a, n in got.items() if any(lo <= a < hi for lo, hi in regions)})
-
-
 def desc_read_problems(env, jobs, before=None):
     """Every line a completed job needs was read, and every line read is a ring slot, a
     row-pointer line or a pick line of some job. Failed sampled jobs may stop reading pick
@@ -1054,7 +1033,6 @@ async def test_ds3_ring_pairs(dut):
 
 async def counter_batch(env, label, specs, problems):
     await clear_counters(env)
-    before = Counter(env.desc_mem.addresses)
     jobs = [post_sampled(env, 0, d, e) for d, e in specs]
     await env.doorbell(0)
     await finish(env, len(jobs), problems)
@@ -1063,7 +1041,8 @@ async def counter_batch(env, label, specs, problems):
     plain = await env.counters()
     want = predicted_counters([j.result for j in jobs])
     mine = predicted_counters([j.independent for j in jobs])
-    reads = sum(pick_reads(env, before, jobs).values())
+    # reads of the batch's pick lines beyond the row-pointer reads that share a line
+    reads = env.pick_line_reads(jobs, silent=[])
     exact_desc_reads(env, problems)
     stimulus(mine["PICK_REPLACE"] > 0, f"{label}: no Floyd replacement in the jobs")
     for name in ("PICKS", "PICK_REPLACE", "PICK_LOOKUP"):
