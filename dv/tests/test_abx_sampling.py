@@ -18,9 +18,9 @@ from abx_model.desc import (BAD_EXT_RESERVED, BAD_EXT_RING, BAD_FANOUT, DESC_BYT
 from abx_model.job import lines_of
 from abx_model.reduce import output_row, reduce_nodes, row_bytes_of
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
-from abx_tb.env import (FILL, REG_ABORT, REG_COUNTER, REG_CPL_PROD, REG_CTRL, REG_ERR_EDGE,
-                        REG_ERR_INFO, REG_ERR_NODE, REG_ERR_RING_INDEX, REG_ID, REG_RING,
-                        REG_STATUS, RING_HEAD, RING_STRIDE)
+from abx_tb.env import (COUNTERS, FILL, REG_ABORT, REG_COUNTER, REG_CPL_PROD, REG_CTRL,
+                        REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE, REG_ERR_RING_INDEX, REG_ID,
+                        REG_RING, REG_STATUS, RING_HEAD, RING_STRIDE)
 from abx_tb.jobs import degrees, make_job
 from abx_tb.output import check_partial_prefix
 from test_abx_random_mix import independent_check
@@ -1059,9 +1059,12 @@ async def counter_batch(env, label, specs, problems):
     for name in ("EDGES", "ROWS", "PF_N"):
         if plain[name] != counts[name]:
             problems.append(f"{label}: {name} {plain[name]}, prediction {counts[name]}")
-    if plain["PF_N"] != 0:
-        problems.append(f"{label}: PF_N {plain['PF_N']} for sampled jobs alone, whose index "
-                        f"streams are empty")
+    # sampled jobs open empty index streams and count their edges as picks
+    streams = {name: plain[name] for name in COUNTERS[12:24] if plain[name]}
+    if streams:
+        problems.append(f"{label}: index stream counters {streams} for sampled jobs alone")
+    if plain["EDGES"] != got["PICKS"]:
+        problems.append(f"{label}: EDGES {plain['EDGES']}, PICKS {got['PICKS']}")
     log(env.dut, f"ds5 {label}: counters {got}, pick-line reads {reads}, prediction "
                  f"{ {k: want[k] for k in ('PICKS', 'PICK_REPLACE', 'PICK_LOOKUP')} }")
     return jobs
