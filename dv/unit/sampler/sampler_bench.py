@@ -168,6 +168,7 @@ class Memory:
         self.reads = 0
         self.error_reads = 0
         self.read_counts = {}
+        self.round_trips = []
 
     def ready(self):
         return len(self.pending) < self.max_outstanding and self.rng.random() < self.port_ready
@@ -175,7 +176,7 @@ class Memory:
     def accept(self, addr, dest, job, now):
         due = now + self.rng.randint(*self.latency)
         mask = self.err_lines.get(addr, 0) | self.err_first.pop(addr, 0)
-        self.pending.append([due, addr, dest, 0, mask, job])
+        self.pending.append([due, addr, dest, 0, mask, job, now])
         self.reads += 1
         self.error_reads += int(mask != 0)
         self.read_counts[addr] = self.read_counts.get(addr, 0) + 1
@@ -190,12 +191,13 @@ class Memory:
             entry = self.rng.choice(ready)
         else:
             entry = min(ready, key=lambda p: p[0])
-        _, addr, dest, beat, mask, job = entry
+        _, addr, dest, beat, mask, job, issued = entry
         data = 0
         for k in range(8):
             data |= word_at(addr + 32 * beat + 4 * k, self.epoch) << (32 * k)
         if beat == 1:
             self.pending.remove(entry)
+            self.round_trips.append(now - issued + 1)
         else:
             entry[3] = 1
         return job, dest, beat, data, bool(mask >> beat & 1)

@@ -62,6 +62,29 @@ def check_lists(bench, jobs, sampler):
     return compared
 
 
+def floyd_cases(jobs):
+    """Floyd replacements whose candidate is the other pick of its block, and whose
+    candidate is an earlier replacement."""
+    partner = repeat = 0
+    for job in jobs:
+        if job.replace:
+            continue
+        for item in job.items:
+            d = item["graph_degree"]
+            if not item["picks"] or d <= job.fanout:
+                continue
+            u = sample_ref.words(job.seed, item["node"], job.fanout)
+            picks = item["picks"]
+            for i in range(1, len(picks)):
+                j = d - job.fanout + i
+                t = (u[i] * (j + 1)) >> 32
+                if i % 2 and t == picks[i - 1]:
+                    partner += 1
+                if t in picks[:i] and t >= d - job.fanout:
+                    repeat += 1
+    return partner, repeat
+
+
 @cocotb.test()
 async def test_generator_against_randomgen(dut):
     """Picks of nodes of huge degree reveal u_i, compared with randomgen's ThreeFry."""
@@ -177,8 +200,11 @@ async def test_floyd_against_independent(dut):
     compared = check_lists(bench, jobs, sampler)
     replaced = sum(j.replacements for j in jobs)
     dut._log.info("%d picks compared, %d Floyd replacements", compared, replaced)
-    if not replaced:
-        bench.error("no Floyd replacement in the run")
+    partner, repeat = floyd_cases(jobs)
+    dut._log.info("Floyd candidates equal to the other pick of their block %d, equal to an "
+                  "earlier replacement %d", partner, repeat)
+    if not replaced or not partner or not repeat:
+        bench.error("the run lacks a kind of Floyd replacement")
     bench.finish()
 
 
@@ -414,21 +440,7 @@ async def test_abort_and_reset(dut):
         bench.error("no traffic in flight at the reset")
     dut._log.info("reset with %d reads outstanding and %d items in flight",
                   len(bench.mem.pending), len(bench.expected) - len(bench.items))
-    await RisingEdge(dut.clk_i)
-    dut.rst_ni.value = 0
-    dut.item_valid_i.value = 1
-    dut.pk_rsp_valid_i.value = 0
-    dut.edge_ready_i.value = 1
-    dut.pk_req_ready_i.value = 1
-    for cycle in range(5):
-        await ReadOnly()
-        for name in ("item_ready_o", "edge_valid_o", "pk_req_valid_o"):
-            if read_signal(getattr(dut, name)) != 0:
-                bench.error(f"reset cycle {cycle}: {name} is {getattr(dut, name).value}")
-        await RisingEdge(dut.clk_i)
-
-    # the same tags, lines and slots again with other seeds and memory contents; the
-    # first item is offered at the first edge after the reset
+    # the same tags, lines and slots again with other seeds and memory contents
     after = [Job(10 + k, k, walk(1000 * k, 100_000 * k, [rng.randrange(0, 3000)
                                                         for _ in range(30)]),
                  replace=bool(k % 2), fanout=rng.randrange(8, 65), seed=rng.getrandbits(64),
@@ -436,8 +448,27 @@ async def test_abort_and_reset(dut):
     number_slots(after)
     mem = Memory(rng, latency=(60, 140), interleave=True, pause=0.05, port_ready=0.9)
     fresh = Bench(dut, rng, after, mem, edge_ready=0.6, item_rate=1.0, epoch=1)
+
+    # an item offered in the last reset cycles and held into the first edge after it,
+    # which the sampler must not take before the reset ends
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
     fresh.drive_idle()
     fresh.preload()
+    dut.edge_ready_i.value = 1
+    dut.pk_req_ready_i.value = 1
+    first_item = after[0].items[0]
+    for cycle in range(5):
+        if cycle == 3:
+            dut.item_valid_i.value = 1
+            for field in ["kind", "tag", "slot", "node", "degree", "graph_degree", "edge_base",
+                          "seg_edges", "seg_pos", "zero_run", "seg_first", "seg_last", "err"]:
+                getattr(dut, f"item_{field}_i").value = first_item[field]
+        await ReadOnly()
+        for name in ("item_ready_o", "edge_valid_o", "pk_req_valid_o"):
+            if read_signal(getattr(dut, name)) != 0:
+                bench.error(f"reset cycle {cycle}: {name} is {getattr(dut, name).value}")
+        await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
     await fresh.run(200_000, start_now=True)
     first = after[0].first_item
@@ -484,6 +515,29 @@ async def test_backpressure_rate(dut):
         if target is not None and rate < target:
             bench.error(f"latency {latency}: {rate:.3f} picks per cycle, below {target}")
         bench.finish(failed)
+
+    # hubs whose picks each need a line of their own: the reads in flight bound the rate
+    outstanding = 64
+    degrees = [100_000] * 60
+    jobs = [Job(uid, uid % 4, walk(node, edge, degrees), replace=True, fanout=25,
+                seed=rng.getrandbits(64))]
+    number_slots(jobs)
+    mem = Memory(rng, latency=(150, 150), interleave=False, pause=0.0, port_ready=1.0,
+                 max_outstanding=outstanding)
+    bench = Bench(dut, rng, jobs, mem, edge_ready=1.0, item_rate=1.0)
+    bench.drive_idle()
+    bench.preload()
+    await bench.run(100_000)
+    bench.check_counters()
+    rate = bench.rate()
+    trip = sum(mem.round_trips) / max(1, len(mem.round_trips))
+    bound = outstanding / trip * bench.picks_out / max(1, mem.reads)
+    dut._log.info("hubs: %.3f picks per cycle, %d reads for %d picks, round trip %.1f cycles, "
+                  "bound of %d reads in flight %.3f picks per cycle (%.1f%%)", rate, mem.reads,
+                  bench.picks_out, trip, outstanding, bound, 100 * rate / bound)
+    if rate < 0.85 * bound:
+        bench.error(f"hubs: {rate:.3f} picks per cycle, below 85% of the bound {bound:.3f}")
+    bench.finish(failed)
     check_all(failed)
 
 
