@@ -41,6 +41,7 @@ module abx_sampler_gen
   pick_mode_e item_mode;
   job_ctx_t item_ctx;
   logic pair_pop;
+  logic out_of_reset_q;
 
   assign item_ctx = job_ctx_i[item_i.tag];
 
@@ -63,9 +64,8 @@ module abx_sampler_gen
   assign it_pass = it_mode_q == MODE_PASS || it_abort;
   assign issue_last = it_pass || it_left_q <= PickIdxW'(2);
   assign issue = it_valid_q && credit_ok;
-  // no item is taken while the unit is in reset
-  logic out_of_reset_q;
 
+  // no item is taken while the unit is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
@@ -242,6 +242,7 @@ module abx_sampler_gen
   // block, which may itself have been replaced by its j
   logic [MaxFanout-1:0][31:0] set_q;
   logic [MaxFanout-1:0] set_live;
+  logic [1:0][MaxFanout-1:0] set_hit;
   logic [1:0] seen;
   logic [1:0] replace;
   logic [1:0][31:0] pick;
@@ -254,13 +255,11 @@ module abx_sampler_gen
     for (int k = 0; k < MaxFanout; k++) begin
       set_live[k] = PickIdxW'(k) < m3_block_q.index;
     end
-    seen = '0;
-    for (int k = 0; k < MaxFanout; k++) begin
-      for (int l = 0; l < 2; l++) begin
-        if (set_live[k] && set_q[k] == m3_cand_q[l]) begin
-          seen[l] = 1'b1;
-        end
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < MaxFanout; k++) begin
+        set_hit[l][k] = set_live[k] && set_q[k] == m3_cand_q[l];
       end
+      seen[l] = |set_hit[l];
     end
     pick_valid[0] = m3_block_q.count != '0;
     pick_valid[1] = m3_block_q.count == 2'd2;
@@ -337,7 +336,8 @@ module abx_sampler_gen
 
   assign pair_pop = pair_valid_o && pair_ready_i;
 
-  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_i, item_ready_o, item_i)
+  // an item may change in the cycle the reset ends, so the check starts a cycle later
+  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_i && out_of_reset_q, item_ready_o, item_i)
   `ABX_ASSERT_KNOWN(ItemReadyKnown, item_ready_o)
   `ABX_ASSERT_NEVER(PairOverflow, f_valid_q && !f_push_ready)
   `ABX_ASSERT_NEVER(CreditOverflow, credit_q > CreditW'(GenDepth))
