@@ -357,6 +357,9 @@ class Bench:
         now = self.cycles
         if addr % LINE:
             self.error(f"cycle {now}: pick-line read {addr:#x} not on a line boundary")
+        if any(entry[2] == dest for entry in self.mem.pending):
+            self.error(f"cycle {now}: pick-line read {addr:#x} names dest {dest}, which a read "
+                       f"in flight already names")
         owners = self.owners(line_of(addr))
         # a line that two open jobs need cannot be charged to either
         job = owners[0] if len(owners) == 1 else None

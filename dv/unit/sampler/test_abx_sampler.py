@@ -568,8 +568,8 @@ async def test_random_jobs(dut):
     uid = 0
     node = 0
     edge = 0
-    for run in range(4):
-        aborts = run >= 2
+    for run in range(6):
+        aborts = run >= 3
         jobs = []
         for k in range(14):
             fanout = rng.choice([1, 2, rng.randrange(3, 64), 64])
