@@ -532,7 +532,9 @@ class Bench:
         req_valid = read_signal(dut.pk_req_valid_o)
         if req_valid is None:
             self.error(f"cycle {now}: pk_req_valid_o unknown")
-        req = (read_signal(dut.pk_req_addr_o), read_signal(dut.pk_req_dest_o)) if req_valid else None
+        req = None
+        if req_valid:
+            req = (read_signal(dut.pk_req_addr_o), read_signal(dut.pk_req_dest_o))
         if self.prev_req is not None and req != self.prev_req:
             self.error(f"cycle {now}: pick-line request {self.prev_req} withdrawn or changed "
                        f"before it was taken, now {req}")

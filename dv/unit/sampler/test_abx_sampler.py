@@ -558,18 +558,16 @@ def random_degrees(rng, fanout, count):
     return out
 
 
-@cocotb.test()
-async def test_random_jobs(dut):
-    """Random jobs, line errors, walker errors, aborts and pressure on every port."""
-    rng = await start(dut, 108)
+async def random_rounds(dut, seed, rounds):
+    rng = await start(dut, seed)
     failed = []
     bench = Bench(dut, rng, [], Memory(rng))
     await release_reset(dut, bench)
     uid = 0
     node = 0
     edge = 0
-    for run in range(6):
-        aborts = run >= 3
+    for run in range(rounds):
+        aborts = run >= rounds // 2
         jobs = []
         for k in range(14):
             fanout = rng.choice([1, 2, rng.randrange(3, 64), 64])
@@ -580,10 +578,14 @@ async def test_random_jobs(dut):
                 entries = walk(node, edge, degrees)
                 if rng.random() < 0.2:
                     entries.append(("err", node + len(degrees), ERR_ROWPTR_READ))
+                # weights may share the index array or lie a few lines from it
+                col_base = ((4 * uid + 1) << 34) + 4 * rng.randrange(16)
+                near = col_base + 64 * rng.randrange(4) + 4 * rng.randrange(16)
+                weight_base = rng.choice([None, None, col_base, near])
                 job = Job(uid, uid % 4, entries, replace=rng.random() < 0.5, fanout=fanout,
                           seed=rng.getrandbits(64),
-                          op=rng.choice([OP_SUM, OP_WSUM, OP_MEAN, OP_MAX]),
-                          phase=(rng.randrange(16), rng.randrange(16)),
+                          op=rng.choice([OP_SUM, OP_WSUM, OP_WSUM, OP_MAX]),
+                          col_base=col_base, weight_base=weight_base,
                           abort_at=rng.randrange(-1, 600) if aborts and rng.random() < 0.3
                           else None)
                 lines = sorted(job.lines)
@@ -611,3 +613,9 @@ async def test_random_jobs(dut):
         check_lists(bench, [j for j in jobs if j.abort_at is None], sample_ref.picks)
         bench.finish(failed)
     check_all(failed)
+
+
+@cocotb.test()
+async def test_random_jobs(dut):
+    """Random jobs, line errors, walker errors, aborts and pressure on every port."""
+    await random_rounds(dut, 108, 6)
