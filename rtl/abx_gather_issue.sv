@@ -159,9 +159,8 @@ module abx_gather_issue
     end
   end
 
-  // lane edge numbers are kept raw here, lane 0 holding the beat's edge
-  // number, and formed after the first stage from flops. while the named
-  // job end is held nothing else can enter, so the hold alone picks it.
+  // while the named job end is held nothing else can enter, so the hold
+  // alone picks it
   always_comb begin
     in_head = '0;
     if (use_hold) begin
@@ -178,8 +177,8 @@ module abx_gather_issue
       in_head.next_slot = in_beat.next_slot;
       in_head.next_pos = in_beat.next_pos;
       in_head.split = in_beat.split;
-      in_head.lane_edge = in_beat.lane_edge;
-      in_head.lane_edge[0] = in_beat.edge_num;
+      in_head.edge_num = in_beat.edge_num;
+      in_head.pick_edge = in_beat.lane_edge[1];
       in_head.count = in_beat.count;
       in_head.last = in_beat.last;
       in_head.err = in_beat.err;
@@ -187,20 +186,12 @@ module abx_gather_issue
     end
   end
 
-  // per-lane edge numbers: picks of a sampled job are not consecutive, so
-  // their beats carry one edge number per lane
+  // beats of sampled jobs are marked after the first stage, from flops
   head_t formed_head;
-  logic  formed_sampled;
-
-  assign formed_sampled = job_ctx_i[pipe_head_q[0].tag].sampled && pipe_head_q[0].kind == ITEM_NODE;
 
   always_comb begin
     formed_head = pipe_head_q[0];
-    for (int l = 1; l < Lanes4; l++) begin
-      if (!formed_sampled) begin
-        formed_head.lane_edge[l] = pipe_head_q[0].lane_edge[0] + 32'(l);
-      end
-    end
+    formed_head.sampled = job_ctx_i[pipe_head_q[0].tag].sampled && pipe_head_q[0].kind == ITEM_NODE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,6 +423,7 @@ module abx_gather_issue
       SmpLaneZeroEdge,
       smp_beat_in && smp_i.kind == ITEM_NODE && smp_i.count != '0 && smp_i.err == ERR_NONE,
       smp_i.lane_edge[0] == smp_i.edge_num)
+  `ABX_ASSERT_IMPLIES(SmpTwoPicks, smp_beat_in && smp_i.kind == ITEM_NODE, smp_i.count <= 3'd2)
   `ABX_ASSERT_IMPLIES(SourceBeforeJobEnd, edge_end_q || smp_end_q, src_head_valid)
   `ABX_ASSERT_IMPLIES(EdgeEndOfHeadJob, edge_end_in && src_head_valid, edge_i.tag == src_head.tag)
   `ABX_ASSERT_IMPLIES(SmpEndOfHeadJob, smp_end_in && src_head_valid, smp_i.tag == src_head.tag)

@@ -97,7 +97,7 @@ module abx_gather_issue_lanes
               decide_fail = 1'b1;
               decide_err = (i == 0 && queue_head_i.head.err != ERR_NONE) ? queue_head_i.head.err
                   : ERR_INDEX_RANGE;
-              decide_err_edge = queue_head_i.head.lane_edge[i];
+              decide_err_edge = lane_edge_of(queue_head_i.head, i);
             end
           end else begin
             lane_active[i]  = 1'b1;

@@ -13,7 +13,9 @@ package abx_gather_issue_pkg;
     slot_t next_slot;
     logic [31:0] next_pos;
     logic [2:0] split;
-    edge_idx_t [Lanes4-1:0] lane_edge;
+    edge_idx_t edge_num;
+    edge_idx_t pick_edge;
+    logic sampled;
     logic [2:0] count;
     logic last;
     err_e err;
@@ -25,6 +27,13 @@ package abx_gather_issue_pkg;
     logic [Lanes4-1:0][AddrW-1:0] row_addr;
     logic [Lanes4-1:0] in_range;
   } addressed_t;
+
+  // a sampled beat holds at most two picks, each naming its own edge, so lane
+  // 1 keeps the edge it was given and the other lanes count up from lane 0
+  function automatic edge_idx_t lane_edge_of(input head_t head, input int unsigned lane);
+    if (head.sampled && lane == 1) return head.pick_edge;
+    return head.edge_num + 32'(lane);
+  endfunction
 
   // what a job end passes on; its other fields reach no output
   typedef struct packed {

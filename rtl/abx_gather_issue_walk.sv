@@ -80,6 +80,7 @@ module abx_gather_issue_walk
   logic [Lanes4-1:0] s_closes_q;
   logic [Lanes4-1:0][1:0] s_lane_q;
   logic s_abort_q;
+  edge_idx_t [Lanes4-1:0] s_edge_q;
   err_e s_err_q;
   edge_idx_t s_err_edge_q;
   logic [2:0] cursor_lane_q;
@@ -291,11 +292,11 @@ module abx_gather_issue_walk
       emit_meta[j].slot_last = s_closes_q[lane] && line + EntriesW'(1) == s_entries_q[lane];
       if (s_marker_q[lane]) begin
         emit_meta[j].kind = ENT_MARKER;
-        emit_meta[j].edge_num = s_abort_q ? s_head_q.lane_edge[edge_lane] : s_err_edge_q;
+        emit_meta[j].edge_num = s_abort_q ? s_edge_q[edge_lane] : s_err_edge_q;
         emit_meta[j].err = s_err_q;
       end else begin
         emit_meta[j].kind = ENT_DATA;
-        emit_meta[j].edge_num = s_head_q.lane_edge[edge_lane];
+        emit_meta[j].edge_num = s_edge_q[edge_lane];
         emit_meta[j].err = ERR_NONE;
         emit_meta[j].weight = s_head_q.weight[edge_lane];
         emit_meta[j].edge_first = line == '0;
@@ -325,6 +326,7 @@ module abx_gather_issue_walk
       s_closes_q <= '0;
       s_lane_q <= '0;
       s_abort_q <= 1'b0;
+      s_edge_q <= '0;
       s_err_q <= ERR_NONE;
       s_err_edge_q <= '0;
       cursor_lane_q <= '0;
@@ -340,8 +342,11 @@ module abx_gather_issue_walk
           s_offset_q[i] <= decide_addr[i][5:0];
         end
         s_closes_q <= decide_closes;
-        s_lane_q <= decide_lane;
-        s_abort_q <= abort_i;
+        s_lane_q   <= decide_lane;
+        s_abort_q  <= abort_i;
+        for (int i = 0; i < Lanes4; i++) begin
+          s_edge_q[i] <= lane_edge_of(queue_head_i.head, i);
+        end
         s_err_q <= err_i;
         s_err_edge_q <= err_edge_i;
         cursor_lane_q <= '0;
