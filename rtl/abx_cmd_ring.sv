@@ -66,10 +66,10 @@ module abx_cmd_ring
 
   // extension fields kept per slot, word 1 bits 14:8 and 1:0 and words 2 and 3
   typedef struct packed {
-    logic [63:0]  seed;
-    logic [6:0]   fanout;
-    logic         replace;
-    logic sample;
+    logic [63:0] seed;
+    logic [6:0]  fanout;
+    logic        replace;
+    logic        sampling;
   } ext_fields_t;
 
   localparam int unsigned ExtFieldsW = $bits(ext_fields_t);
@@ -247,7 +247,7 @@ module abx_cmd_ring
           seed: {rsp_ext.seed_hi, rsp_ext.seed_lo},
           fanout: rsp_ext.fanout,
           replace: rsp_ext.replace,
-          sample : rsp_ext.sample
+          sampling: rsp_ext.sample
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,7 +331,7 @@ module abx_cmd_ring
   assign ext_pair_o = ext_pair_q;
   assign ext_mark_o = ext_mark_q;
   assign ext_rsvd_o = ext_rsvd_q;
-  assign ext_sample_o = ext_fields.sample;
+  assign ext_sample_o = ext_fields.sampling;
   assign ext_replace_o = ext_fields.replace;
   assign ext_fanout_o = ext_fields.fanout;
   assign ext_seed_o = ext_fields.seed;
