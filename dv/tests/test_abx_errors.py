@@ -104,7 +104,7 @@ async def test_invalid_descriptors(dut):
     env = await bring_up(dut)
     base = job_on(env, nodes=8)
     cases = [base.copy(row_len=0), base.copy(op=5), base.copy(out_fmt=OUT_INT32),
-             base.copy(feat_base=base.feat_base + 32), base.copy(reserved0=1 << 31),
+             base.copy(feat_base=base.feat_base + 32), base.copy(reserved0=1 << 19),
              base.copy(row_len=1100, op=6)]
     for d in cases:
         env.post(0, d)
