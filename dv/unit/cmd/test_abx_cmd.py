@@ -476,8 +476,9 @@ def fetch_error_rule(ctx):
     return dict(status=2, err=1) if ctx["fetch_error"] else {}
 
 
-async def check_images(bench, images, cpl_size):
-    """Every ring's jobs in order with their contexts, RING_HEAD, reads and CPL_PROD."""
+async def check_images(bench, images, cpl_size, reread=False):
+    """Every ring's jobs in order with their contexts, RING_HEAD, reads and CPL_PROD.
+    With reread, a disable or abort may have read a slot again."""
     total = sum(len(image.expected) for image in images)
     await bench.wait_until(lambda: len(bench.starts) == total and not bench.done_queue)
     await ClockCycles(bench.dut.clk_i, 100)
@@ -495,7 +496,11 @@ async def check_images(bench, images, cpl_size):
         for req in bench.requests:
             if image.base <= req["addr"] < image.base + (64 << image.size_log2):
                 reads[req["addr"]] = reads.get(req["addr"], 0) + 1
-        assert reads == image.consumed, (image.ring, reads, image.consumed)
+        if reread:
+            assert set(reads) == set(image.consumed), (image.ring, reads, image.consumed)
+            assert all(reads[a] >= n for a, n in image.consumed.items()), image.ring
+        else:
+            assert reads == image.consumed, (image.ring, reads, image.consumed)
     assert await bench.read(REG["CPL_PROD"]) == total % (1 << cpl_size)
     # nothing left: idle
     assert await bench.read(REG["STATUS"]) & 0x2 == 0x2
@@ -857,3 +862,36 @@ async def half_posted_pair_disabled_and_fenced(dut):
     # the fenced pair waits for the ring's earlier jobs
     assert 0 not in bench.starts[3]["busy_ring"]
     assert await bench.read(ring_reg(0, RING_HEAD)) == 6
+
+
+@cocotb.test()
+async def abort_and_disable_with_pairs_in_flight(dut):
+    rng = random.Random(30)
+    bench = Bench(dut, seed=30)
+    bench.done_rule = fetch_error_rule
+    await bench.start()
+    await setup_completion(bench, 6)
+    image = RingImage(bench, 2, 0x90_0000, 5, 1)
+    items = []
+    for n in range(12):
+        items += [random_desc(rng, 0xE00 + n, ext=1), random_ext(rng)]
+        if n % 4 == 1:
+            items.append(encode_ext(random_ext(rng)))
+        if n % 5 == 2:
+            items.append(default_desc(job_id=0xE80 + n))
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    # every dispatched job stays dispatched, and the rest run after each restart
+    for n in range(10):
+        await ClockCycles(dut.clk_i, rng.randrange(5, 40))
+        if n % 2:
+            await bench.write(REG["ABORT"], 1 << 2)
+        else:
+            await bench.write(ring_reg(2, RING_CTRL), 0x10)
+        await ClockCycles(dut.clk_i, rng.randrange(0, 20))
+        await bench.write(ring_reg(2, RING_CTRL), 0x11)
+    assert len(bench.starts) < len(image.expected)
+    await check_images(bench, [image], 6, reread=True)
+    # the restarts discarded lines that had been read
+    assert len(bench.requests) > sum(image.consumed.values())
