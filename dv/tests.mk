@@ -23,7 +23,7 @@ $(eval $(call cocotb_test,unit_reorder_small,abx_neighbor_reorder,dv/unit/reorde
 $(eval $(call cocotb_test,unit_reorder,abx_neighbor_reorder,dv/unit/reorder/reorder.f,test_abx_neighbor_reorder,dv/unit/reorder,-GRobEntries=1024 -GDestSlots=64 -GFeatPorts=2))
 $(eval $(call cocotb_test,unit_reorder_one_port,abx_neighbor_reorder,dv/unit/reorder/reorder.f,test_abx_neighbor_reorder,dv/unit/reorder,-GRobEntries=256 -GDestSlots=128 -GFeatPorts=1))
 $(eval $(call cocotb_test,unit_unpack,abx_unpack,dv/unit/reorder/unpack.f,test_abx_unpack,dv/unit/reorder,))
-$(eval $(call cocotb_test,unit_rd_mgr_desc,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GDestW=8 -GBeatsPerReq=2))
+$(eval $(call cocotb_test,unit_rd_mgr_desc,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=5 -GDestW=8 -GBeatsPerReq=2))
 $(eval $(call cocotb_test,unit_rd_mgr_feat32,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
 $(eval $(call cocotb_test,unit_rd_mgr_feat192,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1))
 $(eval $(call cocotb_test,unit_rd_mgr_stray_return,abx_axi_rd_mgr,dv/unit/reorder/axi_rd_mgr.f,test_abx_axi_rd_mgr_stray,dv/unit/reorder,-GDataW=512 -GIdW=8 -GNumIds=32 -GNumClients=2 -GDestW=11 -GBeatsPerReq=1,,ReturnWasOutstanding AnswerToReserved))

@@ -118,18 +118,35 @@ module abx_axi_rd_mgr
   logic in_use_last;
   logic id_next;
 
-  assign accept = |(ready_q & req_valid_i);
+  // client inputs padded to a power of two, so that a grant index never reads past them
+  localparam int unsigned ClientSlots = 1 << ClientW;
+  logic [ClientSlots-1:0] valid_slots;
+  addr_t [ClientSlots-1:0] addr_slots;
+  logic [ClientSlots-1:0][DestW-1:0] dest_slots;
+
+  always_comb begin
+    valid_slots = '0;
+    addr_slots  = '0;
+    dest_slots  = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      valid_slots[c] = req_valid_i[c];
+      addr_slots[c]  = req_addr_i[c];
+      dest_slots[c]  = req_dest_i[c];
+    end
+  end
+
+  assign accept   = |(ready_q & req_valid_i);
   assign free_pop = accept && !fresh_left;
-  assign ar_pop = m_axi_arvalid_o && m_axi_arready_i;
+  assign ar_pop   = m_axi_arvalid_o && m_axi_arready_i;
 
   // next grant, round robin after the current one
   always_comb begin
     grant_d = grant_q;
-    grant_found = req_valid_i[grant_q] && !accept;
+    grant_found = valid_slots[grant_q] && !accept;
     for (int unsigned k = 1; k <= NumClients; k++) begin
       logic [ClientW-1:0] c;
       c = ClientW'((int'(grant_q) + k) % NumClients);
-      if (!grant_found && req_valid_i[c]) begin
+      if (!grant_found && valid_slots[c]) begin
         grant_d = c;
         grant_found = 1'b1;
       end
@@ -167,7 +184,7 @@ module abx_axi_rd_mgr
   logic [ArW-1:0] ar_push_data;
   logic [ArW-1:0] ar_pop_data;
 
-  assign ar_push_data = {new_id, req_addr_i[grant_q]};
+  assign ar_push_data = {new_id, addr_slots[grant_q]};
 
   abx_fifo #(
       .Width(ArW),
@@ -204,7 +221,7 @@ module abx_axi_rd_mgr
       .clk_i    (clk_i),
       .wr_en_i  (accept),
       .wr_addr_i(new_id),
-      .wr_data_i({grant_q, req_dest_i[grant_q]}),
+      .wr_data_i({grant_q, dest_slots[grant_q]}),
       .rd_en_i  (m_axi_rvalid_i),
       .rd_addr_i(m_axi_rid_i),
       .rd_data_o(table_rd_data)
@@ -289,6 +306,7 @@ module abx_axi_rd_mgr
   `ABX_ASSERT_IMPLIES(IdForEveryTake, accept, id_avail)
   `ABX_ASSERT_IMPLIES(RoomForEveryTake, accept, ar_push_ready)
   `ABX_ASSERT_NEVER(TwoClientsReady, !$onehot0(req_ready_o))
+  `ABX_ASSERT_NEVER(GrantBeyondClients, 32'(grant_q) >= NumClients)
   `ABX_ASSERT_NEVER(FreeListOverflow, free_push && !free_push_ready)
   `ABX_ASSERT_NEVER(TooManyInUse, in_use_q > CountW'(NumIds))
   `ABX_ASSERT_NEVER(ReleaseWhenIdle, free_push && in_use_q == '0)
