@@ -188,7 +188,9 @@ class Model:
             end_block = per_group if degree > 8 * per_group else block_of((degree - 1) % per_group + 1)
             self.solo_groups += -(-edges // per_group)
             at = -(-self.free // start_block) * start_block
-            if at >= per_group:
+            # only a piece closes the group, so a node that fails before its first edge
+            # leaves the open rows to its marker
+            if at >= per_group and edges:
                 self.close_pack()
                 at = 0
         for j in range(edges):
@@ -354,6 +356,7 @@ class Checker:
         self.expected = deque(expected)
         self.half = None
         self.groups = 0
+        self.tails = 0
 
     def take(self, word):
         got = unpack(GROUP_FIELDS, word)
@@ -424,6 +427,7 @@ class Checker:
                 ends = sum(end << r for r, end in want["ends"].items())
                 assert got["row_end"] == ends, f"{tag}: row_end {got['row_end']:#x} expected {ends:#x}"
                 assert got["marker_tail"] == want["marker_tail"], f"{tag}: marker_tail"
+                self.tails += got["marker_tail"]
                 for r in want["rows"]:
                     assert unpack(INFO_FIELDS, infos[r]) == want["infos"][r], f"{tag}: row {r} info"
                     assert (errs[r], edges[r]) == want["row_errs"][r], (
@@ -457,7 +461,7 @@ async def reset(dut):
     await RisingEdge(dut.clk_i)
 
 
-async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
+async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False, nodes=None):
     ctx = [make_ctx(rng, *setup) for setup in setups]
     word = 0
     for tag in range(4):
@@ -465,7 +469,13 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
     dut.job_ctx_i.value = word
     model = Model(rng, ctx)
     for job in range(jobs):
-        model.job(job % 4, rng.randint(3, 25))
+        if nodes is None:
+            model.job(job % 4, rng.randint(3, 25))
+            continue
+        # directed jobs: (degree, edges before the failing edge or None) per node
+        for degree, drop in nodes[job]:
+            model.node_items(job % 4, degree, drop)
+        model.marker(job % 4, model.info(ITEM_JOB_END, job % 4, 0), ERR_NONE)
     beats = deque(beats_from(rng, model.entries, RETIRE_LANES, greedy))
     checker = Checker(dut, model.groups)
     current = None
@@ -500,7 +510,7 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False):
         packed = sum(1 for group in model.groups if group.get("packed"))
         dut._log.info(f"packed sums took {packed} groups, one node per group would take "
                       f"{model.solo_groups}")
-    return len(model.entries), checker.groups, cycles, rows, refused
+    return len(model.entries), checker.groups, cycles, rows, refused, checker.tails
 
 
 @cocotb.test()
@@ -534,8 +544,8 @@ async def full_rate(dut):
     rng = random.Random(9)
     for setups, floor in [([(FP32, 1024)] * 4, 0.9), ([(BF16, 128)] * 4, 0.9),
                           ([(INT8, 256)] * 4, 0.9), ([(BF16, 16)] * 4, 0.0)]:
-        entries, groups, cycles, _, refused = await run(dut, rng, setups, 4, 1.0, 1.0,
-                                                        greedy=True)
+        entries, groups, cycles, _, refused, _ = await run(dut, rng, setups, 4, 1.0, 1.0,
+                                                           greedy=True)
         rate = groups / cycles
         dut._log.info(f"{setups[0]}: {entries} entries, {groups} groups in {cycles} cycles, "
                       f"retire ready low on {refused} cycles with a beat waiting")
@@ -563,8 +573,8 @@ async def max_fill_full_rate(dut):
     """Full beats of 16-element BF16 max rows: groups stay full whatever the degrees."""
     await reset(dut)
     rng = random.Random(13)
-    entries, groups, cycles, rows, _ = await run(dut, rng, [(BF16, 16, OP_MAX)] * 4, 4, 1.0,
-                                                 1.0, greedy=True)
+    entries, groups, cycles, rows, *_ = await run(dut, rng, [(BF16, 16, OP_MAX)] * 4, 4, 1.0,
+                                                  1.0, greedy=True)
     rate = rows / cycles
     dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
                   f"{rate:.2f} rows per cycle")
@@ -584,12 +594,35 @@ async def packed_sum_groups(dut):
 
 
 @cocotb.test()
+async def packed_node_failing_at_first_edge(dut):
+    """A packed node that does not fit the open group but fails at its first edge sends no
+    piece, so its marker closes the rows of the ended nodes before it."""
+    await reset(dut)
+    rng = random.Random(19)
+    setups = [(FP32, 8, OP_SUM), (BF16, 16, OP_WSUM), (INT8, 3, OP_MEAN), (FP32, 12, OP_SUM)]
+    jobs = []
+    for length in [8, 16, 3, 12]:
+        k = 64 // (8 if length <= 8 else 16)
+        jobs.append([
+            (k + 2, None), (k // 2 + 1, 0), (1, None), (k, 0), (2, None), (k, None),
+            (k + 1, 0), (3, None), (3 * k + 1, None), (9 * k, 0), (2, None), (2, 0),
+            (k // 2 + 1, 1), (k, None),
+        ])
+    entries, groups, cycles, _, _, tails = await run(dut, rng, setups, len(jobs), 0.8, 0.8,
+                                                    nodes=jobs)
+    dut._log.info(f"{setups}: {entries} entries, {groups} groups, {cycles} cycles, "
+                  f"{tails} closed by a marker")
+    # per job, the three failing nodes that do not fit and the one that does
+    assert tails == 4 * len(jobs), f"{tails} groups closed by a marker"
+
+
+@cocotb.test()
 async def packed_sum_full_rate(dut):
     """Full beats of 16-element BF16 sum rows at degrees 1 to 12."""
     await reset(dut)
     rng = random.Random(17)
-    entries, groups, cycles, rows, _ = await run(dut, rng, [(BF16, 16, OP_SUM)] * 4, 4, 1.0,
-                                                 1.0, greedy=True)
+    entries, groups, cycles, rows, *_ = await run(dut, rng, [(BF16, 16, OP_SUM)] * 4, 4, 1.0,
+                                                  1.0, greedy=True)
     rate = rows / cycles
     dut._log.info(f"{entries} entries, {rows} rows, {groups} groups in {cycles} cycles, "
                   f"{rate:.2f} rows per cycle")
