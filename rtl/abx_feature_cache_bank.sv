@@ -9,7 +9,7 @@ module abx_feature_cache_bank
     localparam int unsigned WayW       = 3,
     localparam int unsigned BankW      = 3,
     localparam int unsigned MshrW      = 3,
-    localparam int unsigned QueueDepth = 4,
+    localparam int unsigned QueueDepth = 5,
     localparam int unsigned QueueCntW  = 3
 ) (
     input logic clk_i,

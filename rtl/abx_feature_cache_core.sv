@@ -67,7 +67,7 @@ module abx_feature_cache_core
   localparam int unsigned BankW = 3;
   localparam int unsigned MshrW = 3;
   localparam int unsigned OffsetW = $clog2(LineBytes);
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 5;
   localparam int unsigned QueueCntW = 3;
   localparam int unsigned LaneDepth = 2;
   localparam int unsigned SourceDepth = 2;

@@ -75,7 +75,7 @@ module abx_feature_cache_bank_formal
       push_req[k].entry = rob_idx_t'(push_entry_i[k]);
       push_count = push_count + 3'(push_i[k]);
     end
-    assume (32'(queue_count) + 32'(push_count) <= 4);
+    assume (32'(queue_count) + 32'(push_count) <= 5);
   end
 
   // invalidate: hold stays up until the clear, which comes only once the
