@@ -423,8 +423,8 @@ def run_ordered(tasks, jobs):
 
     tasks maps a name to (cost, need, function). A task starts once the task
     named by need has finished, and of the tasks that can start the one of
-    highest cost goes first. cost and function are given the results so far,
-    of baselines by test name.
+    highest cost goes first. costs are tuples, compared element by element.
+    cost and function are given the results so far, of baselines by test name.
     """
     waiting = dict(tasks)
     results = {}
@@ -574,15 +574,19 @@ def main():
               f"{outcome} in {total:.0f} s (test {seconds:.0f} s), {detail}", flush=True)
         return (row, outcome, detail, total)
 
-    # the longest first: rows that run their whole test, then the rest by the
-    # length of their test
+    # every unmutated run goes ahead of every row. ranked with the rows, a
+    # baseline not yet started waited behind each row whose baseline had
+    # finished, so the last baselines, which are also runs of the test step,
+    # and their rows started only once the rows of the first tests had all
+    # started. then the longest rows first: those that run their whole test,
+    # then the rest by the length of their test.
     def weight(row):
         return 1 if row["status"].startswith("killed") else 4
 
     def cost(row, done):
-        return weight(row) * (done[row["test"]][1] if row["test"] in done else 0.0)
+        return (0, weight(row) * (done[row["test"]][1] if row["test"] in done else 0.0))
 
-    tasks = {("baseline", test): (lambda _, test=test: sum(weight(row) for row in chosen if row["test"] == test),
+    tasks = {("baseline", test): (lambda _, test=test: (1, sum(weight(row) for row in chosen if row["test"] == test)),
                                   None, lambda done, test=test: run_baseline(test, done))
              for test in tests}
     for row in chosen:
