@@ -446,12 +446,14 @@ Weaknesses
      - ``top_reset_x`` on Verilator starts from random flop values, not
        unknown ones, so it checks only the idle levels out of reset.
    * - CI time
-     - A clean ``.ci/run`` of release 1.0 took 46 min 36 s on 8 cores with
-       no other work running, against the aim of half an hour. It used
-       20,583 s of processor time, more than the 14,400 s that 8 cores give
-       in half an hour, and 14,046 s of it went to the 126 runs on the
-       simulator. The longest single run, ``top_control_slots16_part1`` (the
-       100,000-edge hub), took 1,129 s.
+     - A clean ``.ci/run`` of release 1.0 took 15 min 55 s on an idle
+       8-core machine, within the aim of half an hour, using 7,341 s of
+       processor time. On an 8-core machine loaded with other work the same
+       run took 46 min 36 s and 20,583 s of processor time, more than the
+       14,400 s that 8 cores give in half an hour, of which 14,046 s went to
+       the 126 runs on the simulator. Its longest single run,
+       ``top_control_slots16_part1`` (the 100,000-edge hub), took 1,129 s
+       there.
    * - proofs of the mutation table in CI
      - A sound proof of an equivalent row takes 2.5 to about 25 minutes on a
        shared machine, so ``make ci`` runs the test of every row but takes
