@@ -774,8 +774,9 @@ shares the job slots, because a single make starts a run whose build is still
 in progress only after it has started every other job. The runs of over about
 four minutes start first, longest first (``LONG_RUNS`` in the ``Makefile``),
 so that none is left to run alone at the end. The mutation step makes the
-unmutated runs of its tests on the simulator in ``build/test`` itself, and
-the test step takes them as its own, so each is made once. The models of
+unmutated runs of its tests on the simulator in ``build/test`` itself, all
+of them before any mutated copy, and the test step takes them as its own, so
+each is made once. The models of
 the reduction tree's two unit harnesses are compiled by Verilator without
 optimization, because their builds take far longer than their runs. Their
 coverage data is the same as with the optimized models. The top and every
