@@ -72,6 +72,16 @@ Checks not run
        normalization's output stage cleared its row skip at every row start.
        The fix moves one AND term of one flop from its enable to its data
        input and adds no flop. They were not run again for lack of time.
+   * - runs before the fifth bank queue entry
+     - Each cache bank queue holds five requests, one more than in the
+       synthesis of the default build (``make synth-default``), the layouts
+       of ``feature_cache_bank`` and ``feature_cache_core``
+       (``make pnr-feature_cache_bank``, ``make pnr-feature_cache_core``)
+       and the default netlist run (``make netlist``), which were not made
+       again. The entry adds 496 flops of queue storage and a wrap compare
+       on each queue pointer. The rates of
+       ``make test-top_short_row_rates`` and ``make test-top_node_rate``
+       were also measured with four entries and not again.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
@@ -120,19 +130,6 @@ Weaknesses
        its placement at all eight free rows took unpack alone from 20,234
        to 26,443 flops and from 23,388 to 26,010 um2
        (``make pnr-syn-unpack``).
-   * - use case 2 after the cache's boundary registers
-     - Every port between the cache core and its banks is registered, so a
-       hit takes two cycles more, a non-allocating read two and a fill
-       delivery three, and the core counts each bank queue from the bank's
-       count of the cycle before, which leaves one of a queue's four entries
-       unused for a cycle after each pop. Use case 2 fell from 3.90 to 3.70
-       edges per cycle (``make test-top_usecase_2``), above its requirement
-       of 3.5. With a fifth entry in each bank queue (496 more flops) the
-       same target gave 3.91 on a copy of the design, and with eight entries
-       3.99, and use cases 1 and 3 and ``top_perf`` kept their figures. The
-       change is not in this release, because the synthesis, the layouts of
-       the cache units and the netlist runs of this release would have to be
-       made again.
    * - read manager grant
      - A read manager offers ready to one client per cycle, chosen from the
        clients' valid inputs of the cycle before, so a request waits one
@@ -240,7 +237,9 @@ Weaknesses
        each boundary (design review R3-4 gives the earlier 8-line count).
        ``make test-top_max_pooling_low_degrees`` prints the stall share on
        300-node max-pooling jobs: 0.0% of cycles at average degree 8 and
-       1.6% at degree 5, with 3.56 and 3.67 edges per cycle. A 32-line
+       2.6% at degree 5, with 3.70 and 3.79 edges per cycle on the
+       simulator (1.6% with 3.56 and 3.67 edges per cycle before each cache
+       bank queue took a fifth entry). A 32-line
        window measured 0.99 degree-1 rows per cycle in a scratch copy, at
        three times the walker's flops, and is not built.
    * - edge beats of short nodes

@@ -309,7 +309,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
 ``THROUGHPUT`` with the measured beats per cycle, and does not fail on the
 figure alone. The use-case module ``test_abx_usecases`` is registered in
-``dv/tests_usecases.mk`` as one run per use case on the simulator. Each test
+``dv/tests_usecases.mk`` as one run per use case on the simulator, and use
+case 2 runs again on the 32 KB cache build (``top_usecase_2_cache32``). Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
 lines starting with ``MEASURE``. The use-case runs other than
@@ -1298,14 +1299,15 @@ Counters and performance
    * - use case 2: 3.5 edges per cycle on cached max pooling
      - ``test_use_case_2_max_pooling``
      - hot set in the cache, 16-element BF16 rows, results against the model
-       and ``maximum.reduceat``
-     - written, 3.70 (``make test-top_usecase_2``)
+       and ``maximum.reduceat``, on the 128 KB and the 32 KB cache builds
+     - written, 3.91 (``make test-top_usecase_2``) and 3.91
+       (``make test-top_usecase_2_cache32``)
    * - max pooling at average degree 8 and at degree 5
      - ``test_max_pooling_low_degrees`` (``make test-top_max_pooling_low_degrees``)
      - use case 2's table and cache, 6,000-cycle windows, edges per cycle
        printed on ``MEASURE`` lines and not held to a target, results against
        ``maximum.reduceat``
-     - written, 3.56 and 3.67
+     - written, 3.70 and 3.79
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
      - port 1 disabled, a hub split and unsplit with the same bits

@@ -104,14 +104,20 @@ make target.
 | 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 2.000 | at least 1.8 | `make test-top_usecase_1_bypass` |
 | 1, the same with the cache on, cold | 1.998 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
-| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.70 | at least 3.5 | `make test-top_usecase_2` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.56 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.67 | none | `make test-top_max_pooling_low_degrees` |
+| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.91 | at least 3.5 | `make test-top_usecase_2` |
+| 2, the same on the 32 KB cache build | 3.91 | at least 3.5 | `make test-top_usecase_2_cache32` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.70 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.79 | none | `make test-top_max_pooling_low_degrees` |
 | sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.42 and 3.40, 3.69 and 3.70 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
+
+The rows of `make test-top_short_row_rates` and `make test-top_node_rate`
+were measured before each cache bank queue took a fifth entry and have not
+been measured again. The low-degree rows are from the simulator's run of
+`make test-top_max_pooling_low_degrees`.
 
 Use cases 4 and 5 set no rate. Use case 4 runs in `make test-top_usecase_4`
 on INT8 rows of 1,024, 100 and 24 elements over R-MAT graphs with self loops,
@@ -137,7 +143,8 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. The default row
-comes from one run of `make synth-default` on the RTL of this main, and
+comes from one run of `make synth-default` on the RTL of this main before
+each cache bank queue took a fifth entry, and
 `make synth-nocache` gave the second row on the RTL before normalization's
 row-skip fix. Two earlier runs of
 `make synth-default`, on the RTL before normalization's row-skip fix, gave
@@ -147,6 +154,12 @@ endpoint. The default build's worst paths with ideal clocks are the walker's
 hub bound and pointer buffer (+25.6 and +29.5 ps) and normalization's
 level-2 combine adder (+41.2 ps), and the cache-less build's is gather
 issue's port queue (+12.0 ps).
+
+The fifth entry adds 496 flops of queue storage to the default build (one
+62-bit request in each of the eight banks) and a compare on each queue
+pointer's wrap. The default build has not been synthesized with it, so the
+default row and the unit table below are from the RTL before it. The
+cache-less build holds no bank queue.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
@@ -187,7 +200,9 @@ longer pads the ports.
 Each row below comes from one `make pnr-UNIT` run on the RTL of this main,
 under these constraints, and passes every criterion. Slacks are in ps. The
 normalization row was run before normalization's row-skip fix, which moves
-one AND term of one flop (see doc/known_issues.rst).
+one AND term of one flop, and the rows of `feature_cache_bank` and
+`feature_cache_core` before each cache bank queue took a fifth entry (see
+doc/known_issues.rst).
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -221,8 +236,9 @@ unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
 register reset values (VERSION reads 0x00010000) and an FP32 sum over 33
 nodes (`test_node_first_offset`) checked against the model. On the default
-build's netlist of this main before normalization's row-skip fix (2.33
-million cells) all three passed in
+build's netlist of this main before normalization's row-skip fix and
+before the fifth entry of the cache bank queues (2.33 million cells) all
+three passed in
 1,121 s. A run of the default netlist needs about 15 GB of memory, as
 measured on an earlier main.
 
@@ -236,6 +252,10 @@ The following were not run on this release, each for the reason given in
 
 - normalization's layout, the cache-less synthesis and the two netlist runs
   after normalization's row-skip fix, which moves one AND term of one flop;
+- the default build's synthesis and netlist run, the layouts of the two
+  cache units, and the reported rates of `make test-top_short_row_rates`
+  and `make test-top_node_rate`, after each cache bank queue took a fifth
+  entry;
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
