@@ -79,9 +79,7 @@ Checks not run
        (``make pnr-feature_cache_bank``, ``make pnr-feature_cache_core``)
        and the default netlist run (``make netlist``), which were not made
        again. The entry adds 496 flops of queue storage and a wrap compare
-       on each queue pointer. The rates of
-       ``make test-top_short_row_rates`` and ``make test-top_node_rate``
-       were also measured with four entries and not again.
+       on each queue pointer.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level

@@ -362,19 +362,19 @@ and held to no target.
      - Completed jobs
    * - sum, 16-element BF16 rows, Poisson degree 16
      - edges per cycle
-     - 3.69
+     - 3.68
      - 3.67
    * - sum, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
-     - 3.42
+     - 3.39
      - 3.40
    * - mean, 16-element BF16 rows, Poisson degree 16
      - edges per cycle
-     - 3.70
+     - 3.77
      - 3.64
    * - mean, 16-element BF16 rows, Poisson degree 8
      - edges per cycle
-     - 3.40
+     - 3.38
      - 3.34
    * - max, 8-element FP32 rows, degree 1
      - rows per cycle

@@ -108,15 +108,13 @@ make target.
 | 2, the same on the 32 KB cache build | 3.91 | at least 3.5 | `make test-top_usecase_2_cache32` |
 | 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.70 | none | `make test-top_max_pooling_low_degrees` |
 | 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.79 | none | `make test-top_max_pooling_low_degrees` |
-| sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.42 and 3.40, 3.69 and 3.70 | none | `make test-top_short_row_rates` |
+| sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.38, 3.68 and 3.77 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
 
-The rows of `make test-top_short_row_rates` and `make test-top_node_rate`
-were measured before each cache bank queue took a fifth entry and have not
-been measured again. The low-degree rows are from the simulator's run of
+The low-degree rows are from the simulator's run of
 `make test-top_max_pooling_low_degrees`.
 
 Use cases 4 and 5 set no rate. Use case 4 runs in `make test-top_usecase_4`
@@ -252,10 +250,8 @@ The following were not run on this release, each for the reason given in
 
 - normalization's layout, the cache-less synthesis and the two netlist runs
   after normalization's row-skip fix, which moves one AND term of one flop;
-- the default build's synthesis and netlist run, the layouts of the two
-  cache units, and the reported rates of `make test-top_short_row_rates`
-  and `make test-top_node_rate`, after each cache bank queue took a fifth
-  entry;
+- the default build's synthesis and netlist run and the layouts of the
+  two cache units after each cache bank queue took a fifth entry;
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
