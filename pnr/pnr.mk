@@ -14,7 +14,7 @@ pnr_top = $(or $(PNR_TOP_$(1)),abx_$(1))
 
 # parameter overrides (-GNAME=VALUE) of each unit. the read managers take the
 # values that abx_top passes them in the default build, from abx_pkg
-PNR_PARAMETERS_rd_mgr_desc ?= -GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=4 -GDestW=8 \
+PNR_PARAMETERS_rd_mgr_desc ?= -GDataW=256 -GIdW=6 -GNumIds=64 -GNumClients=5 -GDestW=8 \
   -GBeatsPerReq=2
 PNR_PARAMETERS_rd_mgr_feat ?= -GDataW=512 -GIdW=8 -GNumIds=192 -GNumClients=2 -GDestW=11 \
   -GBeatsPerReq=1

@@ -27,7 +27,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # modules kept whole, so that area and flops are reported per unit
 SYN_UNITS := abx_cmd abx_csr_walker abx_index_streamer abx_gather_issue \
   abx_axi_rd_mgr abx_neighbor_reorder abx_unpack abx_reduce abx_norm_pack \
-  abx_writeback
+  abx_writeback abx_sampler
 
 # only builds with a cache have the cache unit
 synth-default: SYN_UNITS += abx_feature_cache
