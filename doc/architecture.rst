@@ -116,7 +116,7 @@ Units
    * - 12
      - ``abx_sampler``
      - picks of sampled jobs, pick-line lookup, edge beats of picks
-     - two picks per cycle
+     - two picks per cycle, one in weighted sums
 
 Shared types and enums (descriptor, job context, slot item, edge beat,
 reorder entry, lane group, node result, output piece, op, formats, status,
@@ -137,7 +137,7 @@ Channels
      - Flow control
    * - ``job_ctx``, ``job_abort``
      - command processor, all units
-     - ``job_ctx_t`` (536 bits) per tag
+     - ``job_ctx_t`` (613 bits) per tag
      - level, stable while the tag is in use
    * - ``job_start``
      - command processor, walker
@@ -173,7 +173,7 @@ Channels
    * - ``slot_info``
      - walker, reorder
      - ``slot_info_t`` for one slot
-     - valid only, one cycle after the slot is handed out
+     - valid only, two cycles after the slot is handed out
    * - ``slot_free`` (8)
      - reorder, walker
      - slots whose last entry retired
@@ -302,8 +302,8 @@ cover most of a pointer round trip of about 170 cycles, so degree-1 nodes on
 8-element FP32 rows that hit in the cache are walked at 0.81 per cycle
 (``make test-top_node_rate``). Two readers take the jobs in the window in
 order: the opener and the walk. A started job waits one cycle in a register,
-and items leave through a queue of two entries whose room is known at the
-start of the cycle. As the start is accepted, the
+and items leave through two queues of four entries, one for each item output,
+whose room is known at the start of the cycle. As the start is accepted, the
 walker copies the job's pointer fields from its context and forms the word
 offsets, the carries out of the low six address bits and a carry-save step
 for the final pointer, so that the first and final pointer lines are two
@@ -342,22 +342,34 @@ length needs only one free slot to continue. At its first split a hub keeps
 its end pointer and the start and bound of its next segment, so the segments
 after the first are formed without reading the pointer window. Each job
 splits its hubs by the threshold in force when its start was accepted, which
-the walker keeps per job tag. The slot table entry (``slot_info``) leaves
-from flops one cycle after its slot is handed out, which is no later than
-the item leaves the output queue.
+the walker keeps per job tag. The item and its slot table entry
+(``slot_info``) pass one register stage after the slot is handed out, in
+which d' is formed for sampled nodes. The entry leaves from flops two cycles
+after its slot is handed out, which is no later than the item leaves its
+queue.
 
 Items of sampled jobs (``job_ctx.sampled``) leave on ``smp_item`` to the
 sampler, and items of other jobs on ``item`` to the index streamer, in job
-order. Every job end is offered on both outputs and is gone once both have
-taken it, which each side can do in a different cycle. For a sampled node
-the walker forms ``d' = 0`` for d = 0, K with replacement and ``min(d, K)``
-without, as it hands out the slot. The item's degree, its segment length and
-the slot table entry carry d', and ``graph_degree`` carries d, so slot
-facts, degree-0 runs and the mean divisor are right from the start. A
-sampled node is never split, because d' is at most 64 and the threshold at
-least 64. A sampled job opens an empty range on ``so``, as a job that reads
-nothing does. At each job start the walker pushes the job's tag and its
-``sampled`` bit on ``src``, in job order, for gather issue.
+order. Nodes and degree-0 runs enter the queue of their job's side. A job
+end enters both queues in the same cycle, so it needs room in both, and each
+side takes it when it is ready. A job that failed its fetch or its check
+counts as unsampled. While the sampler is stalled, the streamer's side can
+run at most about four job ends ahead. Each queue has four entries where
+three would hold the full rate, because the overflow check of a shared
+three-entry queue reduces to a constant, which Verilator rejects.
+
+For a sampled node the walker forms ``d' = 0`` for d = 0, K with replacement
+and ``min(d, K)`` without, in the register stage after the slot is handed
+out. The item's degree, its segment length and the slot table entry carry
+d', and ``graph_degree`` carries d, so slot facts, degree-0 runs and the mean
+divisor are right from the start. A sampled job is walked with a split
+threshold of 0 and bit 32 of its split bound set, which no pointer can
+exceed, so a sampled node is never split. The opener sends a sampled job an
+empty range on ``so`` (edges 0 to 0, not weighted) without waiting for its
+pointers, and the walk still reads them. At each job start the walker
+pushes the job's tag and its ``sampled`` bit into a four-entry job-source
+queue that drains on ``src`` to gather issue, in job order. A start waits
+while that queue is full.
 
 The walker takes ``job_abort`` through a flop and acts on it one cycle after
 it rises. On abort the walker stops reading pointers once a request it has
@@ -462,37 +474,77 @@ Neighbor sampler
 The neighbor sampler takes the place of the index streamer for sampled
 jobs. It receives their items and every job end on ``smp_item``, forms the
 picks of each node, looks up the index and weight lines that the picks need
-and hands gather issue edge beats in the streamer's format on ``smp``. Its
-three parts work in series.
+and hands gather issue edge beats in the streamer's format on ``smp``. It
+has three parts in series (``abx_sampler_gen``, ``abx_sampler_lookup`` with
+the pick queue, and ``abx_sampler_beat``).
 
-The pick generator computes one Threefry-2x32-20 block per cycle, which
-gives two picks. The rounds are pipelined at one round per stage, because
-two rounds in one stage, with their rotates and xors, leave no margin at 2.5
-ns, and the six key injections have adds of their own, for a latency of
-about 26 stages. The multiply-and-shift map follows as a 32 by 32 bit
-multiply over three stages, and then the Floyd check. The check compares
-each candidate with the node's earlier picks, at most 63 of them, held in
-flops with two compare ports, and with the other pick of the same cycle, and
-takes j on a match. The second pick of a cycle is compared with the first
-pick as it leaves the check, replaced or not, because its candidate can
-equal the first pick's j. Nodes of d at most K without replacement bypass
-the generator and give their positions in order. A node of K picks therefore
-takes ceil(K/2) cycles, and a block's word 1 is dropped when K is odd.
+The node sequencer of the pick generator issues one Threefry block, two
+picks, per cycle, so a node of K picks takes ceil(K/2) cycles with no bubble
+between nodes. Degree-0 runs, items carrying a walker error, job ends and
+nodes of an aborted job pass through the same pipeline as blocks without
+picks, so nothing overtakes. Nodes with d at most K without replacement
+take the same path and give positions i and i + 1 of a block without using
+the generator's words. The pipeline has these stages:
 
-The pick lookup looks up each pick's index line and, in a weighted sum, its
-weight line in the sampler's own line store, an associative set of lines
-with an outstanding-request list, so a pick on a line that is present or in
-flight needs no read. A lookup matches only lines of its own job, by tag and
-dispatch, so a poisoned line never fails another job and a line can be read
-more than once in a job. A miss reads its line through the descriptor
-manager's fifth client (``ClientPick``), one 64-byte line as two 256-bit
-beats, with its place in the store reserved before the request. There is no
-sequential prefetch, since the generator runs ahead of the lookups. Picks
-wait in an in-order pick queue deep enough to cover the round trip at two
-picks per cycle, and a line stays in the store while a queued pick still
-needs it. A read error poisons the line and every pick that takes it.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
 
-The beat former sends the picks in pick order, up to two per beat and never
+   * - Step
+     - Stages
+     - Work
+   * - Threefry-2x32-20
+     - 26
+     - one round per stage, because two rounds with their rotates and xors
+       leave no margin at 2.5 ns, and each of the six key injections in a
+       stage of its own. The key is read from the job context's seed at each
+       injection stage
+   * - multiplicand
+     - 1
+     - m (j + 1 for Floyd, d with replacement) and j for each pick
+   * - multiply and shift
+     - 3
+     - four 16 by 16 bit partial products, a middle sum, an upper sum
+   * - Floyd check
+     - 1
+     - each candidate against the node's earlier picks (up to 63, in 64 x
+       32 bits of flops) and against the other pick of the block, including
+       the case in which that pick was replaced by its j
+
+The generator's output queue holds 64 blocks in RAM. The sequencer issues a
+block only while the queue has room for it, counting the blocks in the
+pipeline, so the pipeline never stalls. A block reaches the queue 31 cycles
+after it is issued. The pick and pick_replace events leave the Floyd stage.
+
+The pick lookup has three stages: edge numbers, line addresses, and a
+lookup stage that looks up, allocates and pushes into the pick queue. Each
+lookup handles at most two lines, the index lines of two picks or, in a
+weighted sum, the index and weight lines of one pick, so the two picks of a
+weighted block are taken one at a time. The line store has 128 entries. Its
+tags (line address, job tag, and a live bit cleared at every job end so
+that a line of an earlier job never matches) are flops compared in
+parallel. Each entry also has a pending flag, a flag per beat, an error flag
+and a 10-bit count of the queued picks that use it, and up to two entries
+are allocated per cycle. The line data is held twice, in two copies of a
+256 x 256 bit RAM with half a line per row, so the beat former can read two
+words per cycle. A lookup matches only lines of its own job, so a poisoned
+line never fails another job and a line can be read more than once in a
+job. There is no sequential prefetch, since the generator runs ahead of the
+lookups. The lookup, hit, miss and merge events leave the lookup stage.
+
+Each allocated entry is pushed into one of two 32-entry miss queues, which
+feed a request register on the descriptor manager's fifth client
+(``ClientPick``). A read names its entry as its destination and returns as
+two 256-bit beats. An entry is freed once no queued pick uses it and its
+read has returned. Lines are therefore not kept after their last queued pick
+leaves, and a pick hits only a line that an earlier queued pick still holds.
+Most repeats of a line are merges. A unit run with S2's settings counted 0
+hits and 7,513 merges.
+
+Picks wait in the pick queue, 256 entries of two picks (512 picks) in RAM,
+which covers the round trip at two picks per cycle. The beat former takes
+the queue head once its lines have arrived, in two stages and a four-entry
+output queue. It sends the picks in pick order, up to two per beat and never
 across a node end, with the conventions of the streamer's beats for
 ``first``, ``last``, ``kind``, ``slot``, ``pos`` and ``err``. ``pos`` is the
 index i of the beat's first pick, lane l carries ``col[b + p_{i+l}]`` and its
@@ -500,14 +552,16 @@ weight, and ``lane_edge[l]`` carries ``b + p_{i+l}``, because picks are not
 consecutive. ``edge_num`` is the edge of lane 0 and ``split`` the pick count.
 A degree-0 run, a job end and an item with a walker error travel in beats of
 their own. A pick whose index or weight line failed starts a beat of its own
-with ERR_INDEX_READ or ERR_WEIGHT_READ, which gather issue applies to lane 0.
+with ERR_INDEX_READ or ERR_WEIGHT_READ, which gather issue applies to lane
+0. A weighted sum leaves one pick per beat, one pick per cycle, because two
+would need four word reads per cycle, twice the line data RAM and the
+lookups. No stated target needs the higher rate.
 
-The sampler takes ``job_abort`` through a flop. Once the abort takes effect
-it forms no further pick of the job, and the job's remaining nodes leave as
-beats without picks (markers), as the streamer's do. A job end leaves only
-after every line that its picks requested has returned. The six pick events
-leave as counts per cycle in ``events``. Reset clears the pick queue, the
-line store's tags and the generator pipeline.
+A job end leaves only once no read of its tag is pending. The sampler takes
+``job_abort`` through a flop. Once the abort takes effect it forms no
+further pick of the job, each remaining node leaves as one marker beat with
+a count of 0, and the job's picks do no lookup. Reset clears the pick queue,
+the line store's tags and the generator pipeline.
 
 Gather issue
 ------------
@@ -533,9 +587,20 @@ Beats come from two sources, the streamer on ``edge`` and the sampler on
 start, names the source of the oldest job, and gather issue takes beats only
 from that source, so jobs keep their order. At a job end it waits for the
 job-end beat of both sources, which carry the same tag, consumes both,
-passes one on and pops the queue. A lane's edge number is ``lane_edge[l]``
-on beats of sampled jobs and ``edge_num + l`` on the others. The edge count
-event counts the edges of beats from both sources.
+passes one on and pops the queue. The job-source queue has four entries
+and is popped at each job done. Each source is taken freely until its job
+end and is then held until the other's end arrives. The first end to arrive
+waits in a register, and once both are in, the end of the source that the
+queue names is passed on.
+
+A lane's edge number is ``lane_edge[l]`` on beats of sampled jobs and
+``edge_num + l`` on the others. A sampler beat holds at most two picks, so
+the beat queue keeps one extra edge number per beat, that of lane 1, and
+lane 0 takes ``edge_num``. An assertion checks that ``edge_num`` equals
+``lane_edge[0]`` on sampled beats without an error. Each lane's edge number
+is formed when the beat is loaded, so the ``edge_num`` of ``rob_meta`` and
+the edge of an error are selected rather than added. The edge count event
+counts the edges of beats from both sources.
 
 Gather issue takes ``job_abort`` and ``port1_enable`` through flops and acts
 on each one cycle after it changes. The edge count event leaves one cycle
@@ -558,7 +623,7 @@ The cache has 8 banks selected by line address bits 8:6, each with 8 ways of
 bank holds 256 lines in 32 sets with a 34-bit tag, and at 32 KB it holds
 64 lines in 8 sets with a 36-bit tag. Gather places up to four requests per
 cycle into two-entry lane buffers, from which up to four per cycle enter
-four-entry queues, one per bank. Each bank pipeline has four stages:
+five-entry queues, one per bank. Each bank pipeline has four stages:
 
 1. tag and MSHR lookup;
 2. hit, miss or merge decision and way choice, pseudo-LRU update;
@@ -764,7 +829,7 @@ take nothing further, hits included, and its fill writes wait. Fills of the bank
 their MSHRs' line data, which take a return from each port in every cycle,
 and stay there as returned fill data not yet written, at most one per MSHR
 of the bank. No return is stalled. Requests for the stopped bank collect in
-its four-entry queue, and once that is full gather issue holds at the next
+its five-entry queue, and once that is full gather issue holds at the next
 request for the bank. The bank's hit queue keeps draining into the reorder
 buffer, and the other banks go on.
 
@@ -806,7 +871,10 @@ waits keeps the grant until the request is taken. A client that keeps
 requesting alone therefore has a request taken in every cycle, and clients
 that keep requesting together share that rate. The descriptor instance has
 five clients (descriptor, row pointer, index, weight and pick) and each
-feature instance two.
+feature instance two. The client inputs are padded with idle inputs to a
+power of two (eight on the descriptor port), so a grant index never reads
+past them, and the assertion ``GrantBeyondClients`` checks that no grant
+names a padded input.
 
 Ready is raised only when an ID will be free and the two-entry AR queue will
 still hold no more than two reads with the request that may arrive, counting
@@ -1241,12 +1309,15 @@ words, are flop arrays of their unit whatever their size. These are the job
 contexts and their copy in normalization, the row-pointer window, the cache
 bank's request queue and MSHRs, the cache core's read slots, the slot table,
 the reorder byte counts and output buffer, unpack's input queue, the
-node-result queues of the reduction and normalization, and the counters. The
-reduction's block delays are shift registers in flops.
+node-result queues of the reduction and normalization, the sampler's Floyd
+set and line store tags, and the counters. The reduction's block delays are
+shift registers in flops.
 
-The default build places the arrays below in macros. ``make synth-default``
-lists the same 324 macros: 64 fakeregfile_128x64, 155 fakeregfile_32x46, 89
-fakeregfile_64x64 and 16 fakeram7_256x256.
+The default build places the arrays below in macros. Before the sampler,
+``make synth-default`` listed the same 324 macros: 64 fakeregfile_128x64,
+155 fakeregfile_32x46, 89 fakeregfile_64x64 and 16 fakeram7_256x256. The
+sampler's arrays in the last three rows add 20 fakeregfile_128x64 and 2
+fakeregfile_64x64.
 
 .. list-table::
    :header-rows: 1
@@ -1292,6 +1363,21 @@ fakeregfile_64x64 and 16 fakeram7_256x256.
      - 64 x 576
      - 1 read, 1 write
      - 9 fakeregfile_64x64
+   * - line store data, two copies
+     - neighbor sampler
+     - 256 x 256 (half a line per row)
+     - 1 read, 1 write
+     - 8 fakeregfile_128x64
+   * - pick queue
+     - neighbor sampler
+     - 256 x 119 (2 picks per entry)
+     - 1 read, 1 write
+     - 4 fakeregfile_128x64
+   * - generator output queue
+     - neighbor sampler
+     - 64 x 126 (one block)
+     - 1 read, 1 write
+     - 2 fakeregfile_64x64
 
 Every other RAM wrapper and queue of the default build keeps its words in
 flops. They are listed below with the arrays of about 1,000 bits or more
@@ -1314,7 +1400,7 @@ apart from the block delays.
      - wrapper
    * - job contexts
      - command processor
-     - 4 x 536
+     - 4 x 613
      - 1 write, every word read
      - unit
    * - completion record queue
@@ -1342,9 +1428,14 @@ apart from the block delays.
      - 4 x 32
      - 1 read, 1 write
      - queue
-   * - slot item queue
+   * - item queue, per item output (2)
      - CSR walker
-     - 2 x 213
+     - 4 x 245
+     - 1 read, 1 write
+     - queue
+   * - job-source queue
+     - CSR walker
+     - 4 x 3
      - 1 read, 1 write
      - queue
    * - descriptor request queue, per stream (2)
@@ -1354,12 +1445,17 @@ apart from the block delays.
      - queue
    * - edge-beat queue
      - index streamer
-     - 4 x 386
+     - 4 x 514
      - 1 read, 1 write
      - queue
    * - request queue
      - gather issue
-     - 8 x 453
+     - 8 x 486
+     - 1 read, 1 write
+     - queue
+   * - job-source queue
+     - gather issue
+     - 4 x 3
      - 1 read, 1 write
      - queue
    * - cache lane queue, per lane (4)
@@ -1379,7 +1475,7 @@ apart from the block delays.
      - queue
    * - ID table, descriptor port
      - AXI read manager
-     - 64 x 10
+     - 64 x 11
      - 1 read, 1 write
      - wrapper
    * - ID free list, descriptor port
@@ -1409,7 +1505,7 @@ apart from the block delays.
      - wrapper
    * - request queue, per bank (8)
      - feature cache bank
-     - 4 x 60
+     - 5 x 60
      - up to 4 writes, 1 read
      - unit
    * - hit queue, per bank (8)
@@ -1495,7 +1591,7 @@ apart from the block delays.
      - unit
    * - job context copy
      - normalization
-     - 4 x 536
+     - 4 x 613
      - every word written, every word read
      - unit
    * - factor queue
@@ -1528,6 +1624,26 @@ apart from the block delays.
      - 30 x 64
      - 1 read, every counter stepped
      - unit
+   * - Floyd set
+     - neighbor sampler
+     - 64 x 32
+     - 2 writes, every word compared
+     - unit
+   * - line store tags
+     - neighbor sampler
+     - 128 x 42 (line address)
+     - up to 2 writes, every word compared twice
+     - unit
+   * - miss queue, per allocation (2)
+     - neighbor sampler
+     - 32 x 49
+     - 1 read, 1 write
+     - queue
+   * - beat output queue
+     - neighbor sampler
+     - 4 x 514
+     - 1 read, 1 write
+     - queue
 
 The MSHR targets, the reorder byte counts and the slot table are smaller
 than 1,000 bits per array, but take 5,120, 7,168 and 7,040 bits in all. The
@@ -1578,6 +1694,10 @@ bank) are flops as well.
        before the delay is chosen.
    * - node-result queue (5,536 bits)
      - Takes up to 9 results and gives up to 4 in one cycle.
+   * - sampler line store tags (5,376 bits)
+     - The line addresses of the 128 entries are compared in parallel with
+       two lookups in every cycle, beside the job tags, live bits and the
+       other entry state. An associative store cannot be a one-read macro.
 
 The sizes follow the build parameters. With a 32 KB cache a data bank is
 64 x 512 (2 fakeram7_64x256) and a tag array 8 x 36 bits in flops. With 256
@@ -1696,8 +1816,8 @@ The figures below are recomputed from the sizes above at 400 MHz.
        and the tree take up to four edges per cycle
    * - Threefry-2x32-20
      - 20 rounds of a 32-bit add, rotate and xor at one round per stage,
-       with 6 key injections, about 26 stages of latency and no effect on
-       the rate
+       with 6 key injections, 26 stages of latency and no effect on the
+       rate
    * - Floyd set
      - up to 63 earlier offsets of 32 bits per node in flops, two compare
        ports, about 15 gate levels for the check at two picks per cycle
