@@ -138,7 +138,7 @@ Findings
        degree 16), and in-order issue to banks without queues accepted
        2.94 lookups per cycle, below the 3.5 of use case 2.
      - high
-     - Four-entry queues per bank with out-of-order bank completion. For max
+     - Five-entry queues per bank with out-of-order bank completion. For max
        and min, rows fill lane groups across nodes, and a segmented comparator
        scan combines only rows of one node, leaving every node's bits
        unchanged. For sums, weighted sums and means on 8 and 16-lane rows,
@@ -151,7 +151,7 @@ Findings
        ``packed_sum_full_rate``; unit_reduce_norm ``max_min_filled_groups``,
        ``max_filled_groups_at_full_rate``, ``packed_sums_low_degrees`` and
        ``packed_sums_at_full_rate``; top_usecase_2 (bit-exact against NumPy
-       reduceat, 3.70 edges per cycle on Poisson degree 16)
+       reduceat, 3.91 edges per cycle on Poisson degree 16)
    * - DR-11
      - With hits queued behind misses, 512 reorder entries held
        3.2 lookups per cycle, and 64 slots held until writeback passed
@@ -375,10 +375,14 @@ Neighbor sampling
 
 The plan for neighbor sampling was reviewed in the same way before its RTL,
 against the released design, and every case below was fixed in the plan.
-Top-level tests are named by their test function in
-``dv/tests/test_abx_sampling.py``, whose runs are defined in
-``dv/tests_sampling.mk``, and the sampler's own tests run under
-unit_sampler.
+The top-level sampling tests are in ``dv/tests/test_abx_sampling.py`` and
+run under top_sampling (``dv/tests_sampling.mk``), split into
+top_sampling_part1 to top_sampling_part5. top_sampling_s6_slots16,
+_slots128, _nocache, _cache32, _out32, _out256 and _one_port run
+``test_s6_determinism`` at the build parameter ends, and
+top_sampling_weighted_nocache runs ``test_weighted_sampled`` on the
+cache-less build. The sampler's own tests run under unit_sampler
+(``dv/tests_sampler.mk``).
 
 .. list-table::
    :header-rows: 1
@@ -399,9 +403,13 @@ unit_sampler.
      - Every job end goes to both the streamer and the sampler. A sampled
        job opens an empty range, whose record its job end closes, and gather
        issue consumes the job end of both sources and passes one on.
-     - ``test_ds1_back_to_back`` (sampled and unsampled jobs back to back,
-       six or more sampled jobs in a row, then unsampled jobs, all
-       completing with correct rows)
+     - top_sampling_part4 ``test_ds1_back_to_back`` (18 jobs on one ring:
+       10 sampled, 7 of them in a row, 7 unsampled and one op 5 job, with
+       records, rows against the model and SciPy, descriptor-port and
+       feature reads and bursts checked); unit_index_streamer
+       ``sampled_job_ends`` and ``sampled_job_ends_early``; unit_csr_walker
+       ``sampled_run_then_unsampled``; unit_gather_issue
+       ``sampled_jobs_in_a_row``
    * - DS-2
      - A SAMPLE job's list queue carried only picks, so a node of degree 0
        wrote no row and rows_written fell short.
@@ -425,9 +433,14 @@ unit_sampler.
        mark that no version 1.0 descriptor has, and a marked slot at
        RING_HEAD is consumed without a record. The mask widens to 16 bits.
        Op 5 stays reserved and fails BAD_OP until SAMPLE jobs are built.
-     - ``test_ds3_ring_pairs`` (a half-posted pair on ring 0 beside traffic
-       on rings 1 to 3, a pair across the ring's wrap, SLVERR on each line
-       of a pair, and a ring of two entries)
+     - top_sampling_part2 ``test_ds3_ring_pairs`` (a half-posted pair on
+       ring 0 beside traffic on rings 1 to 3, a pair across the wrap of an
+       eight-entry ring, SLVERR on the first, the second and both lines of a
+       pair with the records and RING_HEAD checked, and a pair in a ring of
+       two entries, whose extension posted later is consumed without a
+       record); unit_cmd ``half_posted_pair_beside_lower_rings``,
+       ``pair_across_wrap``, ``pair_fetch_errors``,
+       ``extension_check_bits`` and ``marked_slot_consumed_silently``
    * - DS-4
      - With picks 57 and then 12 both out of range, the released rule named
        the lowest edge (b + 12), gather issue's in-order lanes found b + 57
@@ -435,9 +448,13 @@ unit_sampler.
      - medium
      - The error of a sampled job names b + p_i of the first failing pick in
        pick order, for range and read errors alike.
-     - ``test_ds4_failing_picks_out_of_order`` (two failing picks out of
-       position order, and SLVERR on the lines of two picks);
-       ``test_s5_sampled_errors``; unit_sampler ``test_pick_line_errors``
+     - top_sampling_part2 ``test_ds4_failing_picks_out_of_order`` (two
+       out-of-range picks out of position order, and SLVERR on the index
+       lines and on the weight lines of two picks out of position order,
+       each record checked against the first failing pick in pick order);
+       top_sampling_part1 ``test_s5_sampled_errors``; unit_sampler
+       ``test_pick_line_errors``; unit_gather_issue
+       ``sampled_range_error_names_lane_edge``
    * - DS-5
      - Whether a node's lookup hits, merges or misses on a line that another
        node read depends on latency and backpressure, and a released line is
@@ -447,8 +464,12 @@ unit_sampler.
        and PICK_MERGE are timing counts, checked through hits + misses +
        merges = lookups and misses = pick-line reads. A lookup matches only
        lines of its own job.
-     - ``test_ds5_counters`` (directed sampled jobs under random latency,
-       exact counts against the model and timing counts by the identities)
+     - top_sampling_part3 ``test_ds5_counters`` (bypassed, weighted and
+       cached batches with Floyd replacements, PICKS, PICK_REPLACE and
+       PICK_LOOKUP against the model and the independent sampler, the two
+       identities against the pick-line reads seen, EDGES equal to PICKS
+       and the index stream counters at 0); unit_sampler, whose tests
+       check the identities and, on jobs not aborted, the exact counts
 
 Two smaller points were fixed in the plan. Threefry-2x32-20 has six key
 injections, and two rounds per stage leave no timing margin, so the
