@@ -59,6 +59,14 @@ The command side of the model arbitrates the rings (priority, then rotation
 after the ring last selected at that priority), reserves completion slots
 with the specification's full rule, and keeps IRQ_STATUS and ERR_INFO.
 
+For a sampled job the model reads descriptor pairs from two ring slots,
+applies the extension's check bits, consumes a marked slot at the ring head
+without a record and gives the fetch-error records of a failing pair. It
+forms each node's picks with its own Threefry-2x32-20 and the sampling rule
+of the specification, reduces the picked rows in pick order with d' in
+place of d, names the first failing pick in pick order in an error record,
+and counts picks, Floyd replacements and pick-line lookups.
+
 The model checks at import that NumPy float32 addition rounds to nearest
 even and keeps subnormals on the machine, and refuses to run otherwise.
 
@@ -87,6 +95,11 @@ Independent checks
      - float64 to float32 casts for FP32, ml-dtypes for BF16
    * - mean and INT8 scale
      - within 1 ulp of the float64 quotient
+   * - picks of sampled jobs
+     - a sampler written in the tests on randomgen's ThreeFry (the
+       generator's counter set one below the block, since randomgen steps
+       it before each block), whose sampled adjacency in pick order then
+       takes the checks above
 
 NumPy maximum behaviour
 -----------------------
@@ -239,6 +252,11 @@ check, and the test fails if any bit of the mask is set.
    * - SPLIT
      - per batch 0 (acting as 64), 64, 128, 192, 320 or 2,048, with random
        bits 5:0, which must read back as 0
+   * - ext, sample, replace, fanout, seed
+     - 45% of jobs extended (``ABX_RANDOM_EXT``), a fifth of those with
+       sampling off and the other fields at any value. Fanout 1, 64 or any
+       value between, with or without replacement (capped by the job's
+       edge budget), and random seeds with the ends 0 and all ones
 
 A run draws its read latency range, write latency, pause odds (the same on
 every channel) and ring priorities from the seed, posts each job on a random
@@ -258,7 +276,10 @@ against the model and independently. The checks are:
   cached jobs);
 - EDGES, ROWS and PF_N against the model, the cache counts against the line
   requests and the identities of the specification, FEAT_BEATS1 zero with one
-  port, and IRQ_STATUS.done set exactly when a job had irq_en.
+  port, and IRQ_STATUS.done set exactly when a job had irq_en;
+- PICKS, PICK_REPLACE and PICK_LOOKUP against the model, unless a job was
+  aborted, and the rows of sampled jobs on the adjacency that the
+  independent sampler draws.
 
 Each batch has its own cycle budget for the watchdog, set from its line
 requests, nodes and edges. Every job of a run is printed on a line starting
@@ -290,11 +311,97 @@ only the reads of the jobs that completed OK, and it checks PF_A + PF_B
 against the index and weight line reads seen, each line read at most once,
 in place of PF_N and PF_DELTA.
 
+Sampler testbench
+-----------------
+
+The neighbor sampler is the one unit with a testbench of its own among the
+units added for sampling (``dv/unit/sampler``, toplevel ``tb_abx_sampler``,
+run ``unit_sampler``). The bench drives the walker's items, the job
+contexts and aborts, answers pick-line reads from a memory model with
+random latency, interleaved beats, pauses and lines answered with an error
+on one beat or both, and holds back the edge beats at random. Expected picks come from two
+references written from the specification: ``sample_ref`` with its own
+Threefry-2x32-20, and ``randomgen_sampler`` on randomgen's ThreeFry. Both
+are checked against the specification's block (key 0x2222222211111111,
+counter (6, 7) gives 0x36E7F0AB, 0x20BA3A0B) and against each other.
+
+Every test checks each beat (kind, tag, slot, ``pos``, ``first``,
+``last``, count and ``split``, ``edge_num``, ``lane_edge``, index and
+weight words, error), that pick-line reads are line-aligned, that no two
+reads in flight name one destination and every read returns, that a job
+end leaves only with none of its reads outstanding, and that handshakes
+hold. The events must satisfy hits + misses + merges = lookups and misses =
+pick-line reads, and, on jobs not aborted, picks, replacements and lookups
+equal the reference's counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``test_generator_against_randomgen``
+     - 2,000 random blocks of the reference against randomgen, then nodes
+       of degree near 2^32 with replacement, whose picks each bound u_i to
+       one step, compared with randomgen's words, at fanouts 1, 63 and 64
+       and seeds 0 and all ones
+   * - ``test_floyd_against_independent``
+     - degrees 0, 1, K - 1, K, K + 1 and 100,000 at fanouts 1, 2, 10, 63
+       and 64 in both modes against the randomgen sampler, a walker error
+       item and a job without sampling. The run must contain Floyd
+       replacements, among them candidates equal to the other pick of the
+       block and to an earlier replacement
+   * - ``test_positions_distinct``
+     - without replacement, every list has min(d, K) distinct positions in
+       [0, d)
+   * - ``test_chi_square_uniform``
+     - 20,000 picks of each mode over 1,000 nodes of degree 97 at fanout
+       20, uniform at p = 0.001 by SciPy's chi-square test
+   * - ``test_pick_line_errors``
+     - error responses on a sixth of a weighted job's lines, its failing
+       picks carrying ERR_INDEX_READ or ERR_WEIGHT_READ, a job beside it and
+       the same lines again in later jobs, clean. Two jobs reading the same
+       lines at once, the first read of some failing, must each read the
+       line
+   * - ``test_abort_and_reset``
+     - jobs of 100,000-edge hubs aborted at three points, with no pick
+       formed more than 6 cycles after the abort, marker beats for the rest
+       and a following job correct, then a reset with reads outstanding and
+       beats queued, no valid or ready output during reset, an item held
+       into the first edge after it, and new jobs on the same tags
+   * - ``test_backpressure_rate``
+     - fanout 20 with replacement on lines that hit, at least 1.8 picks per
+       cycle at short and at 140 to 170-cycle latency, and on hubs whose
+       picks each need a line at least 85% of the bound that 64 reads in
+       flight set at the measured round trip
+   * - ``test_random_jobs``
+     - six rounds of 14 random jobs (fanouts 1, 2, 3 to 63 and 64, runs of
+       degree 0, hubs, walker errors, weights in or beside the index array,
+       line errors, aborts in the later rounds) under random latency,
+       pauses, read limits and backpressure
+
+``make test-unit_sampler`` measured 1.973 picks per cycle at fanout 20 with
+replacement on lines that hit (``test_backpressure_rate``).
+``unit_sampler_random_start`` runs ``test_floyd_against_independent`` and
+``test_random_jobs`` on the simulator with the sampler's flops started from
+random values.
+
 Running
 =======
 
 The model's unit tests run under pytest (``make test-model``, on
-``dv/model/tests``).
+``dv/model/tests``). Among them, ``test_sampling`` checks the model's
+Threefry against randomgen and the specification's blocks and pick lists,
+its picks against an independent sampler on randomgen, distinct positions
+without replacement, that a sample depends only on the seed, the node and
+the degree, that a sampled job gives the rows of an unsampled job over the
+picked edges, the extension's check bits and mark, the 16-bit mask, errors
+at the first failing pick in pick order, and ring pairs (a pair advancing
+RING_HEAD by two and wrapping, a half-posted pair beside lower rings, a
+pair in a two-entry ring, a marked slot alone, fetch errors on either and
+both lines). ``test_testbench_rings`` runs the testbench's ring and pair
+handling, its pick-line read check and its random extensions against the
+model without a simulator.
 
 The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
@@ -302,8 +409,9 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_review``, ``test_abx_short_rows``, ``test_abx_dispatch``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
 ``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
-``test_abx_review_cases``, ``test_abx_counters_at_completion`` and
-``test_abx_reset_x``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_review_cases``, ``test_abx_counters_at_completion``,
+``test_abx_reset_x``, ``test_abx_sampling`` and ``test_abx_sampling_rates``)
+with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -319,8 +427,11 @@ lines starting with ``MEASURE``. The use-case runs other than
 ``top_review_rmat_cold``),
 every run of a build other than the default, ``top_random_start`` (the
 simulator's random start) and the runs ``top_review_partial_row`` and
-``top_review_next_stream`` go on the simulator only. Every other run goes
-on both simulators. Tests that fail for a reason listed in Known Issues are
+``top_review_next_stream`` go on the simulator only, as do the sampling
+rate runs ``top_sampling_s1`` to ``_s3``, the runs of ``test_s6_determinism``
+at the build parameter ends (``top_sampling_s6_*``),
+``top_sampling_weighted_nocache`` and ``unit_sampler_random_start``. Every
+other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
 with, and are reported apart only while they fail with it.
 
@@ -401,10 +512,14 @@ payloads of idle channels). It then reads ID and VERSION.
 
 ``dv/regs/test_abx_regs_h.py`` (run ``regs_header``) checks
 ``sw/include/abx_regs.h`` against this specification. It reads the register
-map, the field tables, the counter table and the SPLIT section from
-``doc/interface.rst`` and compares them with the values that the C compiler
-computes from the header (offsets of every register, ring and counter, field
-shifts and masks, reset values of ID, VERSION and SPLIT, counter indices).
+map, the field tables, the counter table, the SPLIT section, word 0 of the
+descriptor, the descriptor extension, the descriptor check and the
+completion record's mask from ``doc/interface.rst`` and compares them with
+the values that the C compiler computes from the header (offsets of every
+register, ring and counter, field shifts and masks, reset values of ID,
+VERSION and SPLIT, counter indices including the six pick counters, the
+extension's layout, mark word and reserved masks, the fanout limit, the 16
+check bits and the mask field).
 ``test_registers_after_reset`` in ``test_abx_main`` reads VERSION as
 0x00010000 (interface version 1.0) on the design.
 
@@ -1347,3 +1462,105 @@ same way. PF_A + PF_B is compared with the index and weight line reads seen on
 the descriptor port, which the tests tell apart by placing every array on lines
 of its own. FEAT_BEATS0 and FEAT_BEATS1 are compared with the R beats
 seen on each feature port.
+
+Neighbor sampling
+-----------------
+
+The top-level sampling tests predict every job with the model and, apart
+from it, with the sampler of the tests on randomgen's ThreeFry, and require
+the two to agree on records, rows, picks and pick counts. Every test checks
+records and rows against the model and the rows of completed jobs against
+NumPy and SciPy on the sampled adjacency. All but the reset test also check
+the descriptor-port reads: on clean batches every ring slot and pointer line
+once, every pick line at least once and no other line, and with failing
+jobs only lines that some job needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 30 15
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+     - Status
+   * - S1: GraphSAGE mean, fanout 10 without replacement
+     - ``test_s1_graphsage_mean`` (``make test-top_sampling_s1``)
+     - R-MAT graphs of 512 nodes at average degree 16, 128-element BF16
+       rows, FP32 output, both ports, bypass, 150-cycle fixed latency, two
+       jobs posted ahead, feature read beats over a 20,000-cycle window,
+       rows within the float64 bound of SciPy
+     - written, 1.8955 beats and 0.4776 picks per cycle, worst row 0.36 of
+       the bound
+   * - S2: max pooling, fanout 20 with replacement
+     - ``test_s2_max_pooling_replace`` (``make test-top_sampling_s2``)
+     - use case 2's table of 16-element BF16 rows in the cache, 300-node
+       graphs at degree 16, EDGES per cycle over a 20,000-cycle window,
+       rows against ``maximum.reduceat`` on the sampled lists bit for bit
+     - written, 1.97 edges and 1.98 picks per cycle
+   * - S3: hubs only, fanout 25
+     - ``test_s3_hub_picks`` (``make test-top_sampling_s3``)
+     - 160 nodes of degree 10,000 to 12,000, picks per cycle over 5,000
+       cycles against 85% of 64 reads over the mean descriptor-port round
+       trip measured in the same window
+     - written, 0.4112 picks per cycle at a 153.0-cycle round trip, bound
+       0.4183, target 0.3556
+   * - S4: SAMPLE jobs
+     - none
+     - SAMPLE jobs are not built. The pick lists, distinct positions and
+       uniformity that S4 asks for are checked on the sampler's testbench
+       and by ``make test-model``
+     - not yet written
+   * - S5: errors of sampled jobs
+     - ``test_s5_sampled_errors`` (``make test-top_sampling_part1``)
+     - an out-of-range pick, two out of position order, SLVERR on the index
+       lines and on the weight lines of two picks and on a feature line that
+       a pick reads, beside jobs on ring 1, with the error registers checked.
+       Then an abort of a job of 4,000-edge hubs at fanout 64 while ring 1
+       runs: ABORTED with node and edge 0, rows a prefix of the model's, no
+       burst more than 64 cycles after the abort, nothing outstanding
+     - written
+   * - S6: determinism
+     - ``test_s6_determinism`` (``make test-top_sampling_part5`` and the
+       runs ``top_sampling_s6_*`` at every build parameter end)
+     - one job at fanout 7 and one at fanout 20 with replacement, each
+       bypassed and cached, beside unsampled and sampled traffic on three
+       other rings. The digests of their rows must equal the model's, which
+       does not depend on the build, and agree with the cache on and off
+     - written
+   * - weighted sampled sums
+     - ``test_weighted_sampled`` (``make test-top_sampling_part4``, and
+       ``make test-top_sampling_weighted_nocache`` on the cache-less build)
+     - weighted sum, sum and mean on FP32 and INT8 features, bypassed and
+       cached, fanouts 3, 8 and 17, a third with replacement, hubs of 120
+       edges
+     - written
+   * - sampled and unsampled jobs back to back (DS-1)
+     - ``test_ds1_back_to_back`` (``make test-top_sampling_part4``)
+     - seven sampled jobs in a row among 18 jobs on one ring, one of them
+       op 5 (INVALID), feature reads checked
+     - written
+   * - descriptor pairs at the ring's limits (DS-3)
+     - ``test_ds3_ring_pairs`` (``make test-top_sampling_part2``)
+     - a half-posted pair on the highest ring, a pair across the wrap, fetch
+       errors on either and both lines, a pair in a two-entry ring and its
+       extension posted later, RING_HEAD read after each
+     - written
+   * - failing picks out of position order (DS-4)
+     - ``test_ds4_failing_picks_out_of_order``
+       (``make test-top_sampling_part2``)
+     - the record names the first failing pick in pick order, not the
+       lowest failing edge
+     - written
+   * - pick counters (DS-5)
+     - ``test_ds5_counters`` (``make test-top_sampling_part3``)
+     - bypassed, weighted and cached batches with Floyd replacements, exact
+       counts against the model and identities against the pick-line reads
+       seen
+     - written
+   * - reset under sampled traffic
+     - ``test_reset_under_sampling`` (``make test-top_sampling_part3``)
+     - reset with eight sampled jobs of hubs in flight on four rings and
+       reads outstanding, a read of ID in the first cycle after the release,
+       reset values and RING_HEAD 0, then three of the jobs again against
+       the model
+     - written
