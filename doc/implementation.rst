@@ -7,7 +7,9 @@ OpenROAD-flow-scripts. Standard cells come from the RVT libraries at the slow
 corner (SS, 0.63 V, 100 C). Every array above 4,096 bits behind the RAM
 wrappers is a fakeram7 or fakeregfile macro chosen by the wrapper, and every
 other array is built from flops (Abbeyleix-GNN Architecture, section
-Storage). ``make synth`` synthesizes each shipped build (the default build and
+Storage). The neighbor sampler's line store tags are one exception to the
+4,096-bit rule. They take 5,376 bits of flops, because an associative store
+is compared in parallel on every lookup and cannot be a one-read macro. ``make synth`` synthesizes each shipped build (the default build and
 the cache-less build) and prints its figures.
 
 Synthesis
@@ -24,7 +26,8 @@ gates) are not used.
 The units keep their hierarchy so that area and flops can be reported per
 unit: the command processor, CSR walker, index streamer, gather issue,
 feature cache (in builds that have one), the three AXI read managers,
-neighbor reorder, unpack, reduction, normalization and writeback. Everything
+neighbor sampler, neighbor reorder, unpack, reduction, normalization and
+writeback. Everything
 inside a unit is flattened. The buffer trees of wide data nets (the select
 lines of large multiplexers, registers that feed many data pins) are built in
 the netlist rather than left to layout, so the timing of the netlist includes
@@ -151,6 +154,11 @@ is ``abx_<unit>`` unless ``PNR_TOP_<unit>`` names another, and
 and the equivalence check all take the module and parameters from these
 variables. The two read managers are one module with two parameter sets,
 which are those that ``abx_top`` passes in the default build.
+
+No layout of the neighbor sampler has been made yet, so it is not among the
+units below, and the sampler has not been synthesized alone. The
+descriptor read manager is listed, and was laid out, with the four clients
+that it had before the pick client was added.
 
 .. list-table::
    :header-rows: 1

@@ -684,7 +684,8 @@ free list, the queues' pointers agree with their counts, and the ID table
 holds the picked request's destination from its take to its answer and no
 other in-flight ID holds it. These make the proof close after one step of
 induction. At 16 IDs the induction step did not finish within five minutes
-and is not run.
+and is not run. The descriptor instance has five clients in the design, and
+its proof is run with two.
 
 The depth of a bounded run counts clock cycles from the reset cycle, so a
 property holds on every trace of that length and is unchecked beyond it. The
