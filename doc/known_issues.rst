@@ -2,8 +2,8 @@
 Known Issues
 ============
 
-Each line names a rate limit, a check not run, a target not met or a
-weakness found by review or probing, with its figure and reason. None of
+Each line names a feature not built, a rate limit, a check not run, a target
+not met or a weakness found by review or probing, with its figure and reason. None of
 them fails CI, and ``dv/known_failures.txt`` lists no test.
 
 Failing runs
@@ -16,6 +16,21 @@ SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013
 SOAK_START_SEED=1``) pass since normalization clears its row skip at every
 row start, and ``zero_rows_whole_beside_abort`` of ``make test-unit_norm``
 covers the case.
+
+Features not built
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason and effect
+   * - SAMPLE jobs (op 5)
+     - The specification defines op 5, which writes each node's picks as
+       column indices. It is not built. Op 5 still fails the descriptor
+       check with BAD_OP, and BAD_SAMPLE_OP is never set. The list queue of
+       design review DS-2 and its test come with it.
 
 Rate limits
 ===========
@@ -55,6 +70,11 @@ already reach that bound.
        (``make test-top_short_row_rates``), the same figure before the mean
        table, because the walker's row-pointer window and the index streamer
        set the rate there.
+   * - weighted sampled sums
+     - A weighted sum of a sampled job leaves the sampler at one pick per
+       beat, one pick per cycle, against two for the other ops. Two per
+       cycle would need four line store word reads per cycle, which doubles
+       the line data RAM and the lookups. No stated target needs the rate.
 
 Checks not run
 ==============
@@ -80,6 +100,36 @@ Checks not run
        and the default netlist run (``make netlist``), which were not made
        again. The entry adds 496 flops of queue storage and a wrap compare
        on each queue pointer.
+   * - synthesis with the sampler
+     - The default build was synthesized with the sampler once
+       (``make synth-default``), on an earlier RTL with four-entry cache bank
+       queues. It missed the clock by 125.4 ps with ideal clocks, with 301
+       failing endpoints, all in the sampler on the path from the pick
+       queue head to the line store's reference counts, and met it by
+       +93.0 ps on the layout estimate. The build had 2,439,809 cells and
+       493,809 flops, of which the sampler took 14,738.7 um2 of standard
+       cells and 19,952 flops. The run took 12 min 51 s and 8.8 GB.
+       SYNTHESIS-RESULT
+   * - layouts and netlist runs with sampling
+     - No layout (``make pnr``) was made of the sampler or of the units that
+       sampling changed (command processor, CSR walker, gather issue, the
+       read managers and writeback), and no netlist run (``make netlist``)
+       was made on RTL with sampling. The layout rows and netlist figures in
+       the README are from release 1.0.
+   * - read manager proof at five clients
+     - The descriptor read manager has five clients, with its client inputs
+       padded to eight, but its proof (``make formal``, run
+       ``rd_mgr_descriptor``) covers two. The padding and the grant are
+       checked in simulation (``make test-unit_rd_mgr_desc``, built with five
+       clients, and the assertion ``GrantBeyondClients``).
+   * - sampler proofs
+     - The proofs named for the sampler in this release, that a node's picks
+       without replacement are distinct and in range and that every pick
+       leaves the sampler once and in order, are not written. Simulation
+       checks both in ``make test-unit_sampler``, whose bench compares every
+       beat in order with the reference, and the assertions
+       ``FloydDistinct`` (the two picks of a block) and ``PickBelowDegree``
+       check part of the first in every simulation.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level
@@ -128,6 +178,17 @@ Weaknesses
        its placement at all eight free rows took unpack alone from 20,234
        to 26,443 flops and from 23,388 to 26,010 um2
        (``make pnr-syn-unpack``).
+   * - sampler line store
+     - The sampler keeps a line only while a queued pick uses it, so a pick
+       hits only a line that an earlier pick still holds, and a line whose
+       picks have all left is read again. Most repeats therefore count as
+       merges rather than hits (a unit run with S2's settings counted 0 hits
+       and 7,513 merges).
+   * - sampler tag array
+     - The line store's 128 line addresses (5,376 bits) are flops, above
+       the 4,096 bits up to which arrays may be flops, because an
+       associative store is compared in parallel on every lookup and cannot
+       be a one-read macro.
    * - read manager grant
      - A read manager offers ready to one client per cycle, chosen from the
        clients' valid inputs of the cycle before, so a request waits one
@@ -412,8 +473,10 @@ Weaknesses
        cache-less build). On a shared machine the kernel ended several runs.
    * - register header check
      - ``make test-regs_header`` compares the header with the specification's
-       register tables only, not the descriptor, completion-record, error or
-       status encodings.
+       register tables, word 0 of the descriptor, the descriptor extension,
+       the check bits and the completion record's mask, but not the other
+       descriptor and completion-record fields or the error and status
+       encodings.
    * - small-node rate
      - Degree-1 nodes on 8-element FP32 rows reach 0.36 rows per cycle when
        every row misses, because 64 destination slots each live one memory
