@@ -1,27 +1,34 @@
 # Abbeyleix-GNN
 
 Abbeyleix-GNN is a graph neural network aggregation engine delivered as a
-SystemVerilog IP block. It walks a CSR graph, gathers the feature rows of each
+SystemVerilog IP block. It walks a CSR graph, optionally samples a fixed
+number of neighbors per node on chip, gathers the feature rows of each
 destination node's neighbors through two 512-bit AXI4 read ports and a 128 KB
 feature cache, reduces them in a 64-lane tree and writes one output row per
 node and one completion record per job. It runs on one clock, aimed at
 400 MHz on ASAP7.
 
-This is release 1.0. The VERSION register reads 0x00010000 (interface
-version 1.0), the value that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h`
-gives.
+This is release 1.0 with neighbor sampling added on main. The VERSION
+register still reads 0x00010000, the value that `ABX_VERSION_VALUE` in
+`sw/include/abx_regs.h` gives. The specification describes the sampling
+descriptors as interface version 1.1, and the register value changes at the
+release.
 
 ```
                  AXI4-Lite                          irq_o
                      |                                ^
               +------v--------------------------------+------+
               |            command processor                 |<-- descriptors (256-bit read,
-              |  rings, dispatch, job contexts, errors       |    shared with the walker
-              +------+---------------------------------------+    and the index streamer)
-                     | jobs
+              |  rings, dispatch, job contexts, errors       |    shared with the walker,
+              +------+---------------------------------------+    the index streamer and
+                     | jobs                                         the sampler)
               +------v------+   +-----------------+   +--------------+
               | CSR walker  |-->| index streamer  |-->| gather issue |
               | slots, hubs |   | tagged prefetch |   | rows->lines  |
+              |             |   +-----------------+   |              |
+              |             |   +-----------------+   |              |
+              |             |-->| neighbor sampler|-->|              |
+              |             |   | Threefry picks  |   |              |
               +-------------+   +-----------------+   +--+--------+--+
                                                          |        |
                                           bypass         |        | cached
@@ -44,13 +51,22 @@ gives.
 
 ## Features
 
-Every feature of the specification is built and tested.
+Every feature of the specification is built and tested except SAMPLE jobs
+(op 5).
 
 - Four descriptor rings with priority and rotation, doorbells, a completion
   ring, fence and invalidate flags, abort, the error record and the interrupt.
 - Row-pointer walk with pointer checks and 16 pointer lines in flight,
   destination slots handed out as a ring, degree-0 runs sharing one slot, hubs split at a programmable threshold
   with the same bits as an unsplit run.
+- Neighbor sampling with the descriptors of interface version 1.1: an
+  extended descriptor takes two ring slots and adds a fanout of 1 to 64, a
+  replacement flag and a 64-bit seed. The sampler draws each node's picks on
+  chip with Threefry-2x32-20, with replacement or without (Floyd's
+  algorithm), at up to two picks per cycle, reads their index and weight
+  lines through its own line store and hands them on in pick order. Six
+  counters give picks, Floyd replacements, pick-line lookups, hits, misses
+  and merges.
 - Column-index and weight streams with tagged sequential prefetch, a measured
   run-ahead distance and the prefetch accounting counters. Each job's edge
   range is sent as soon as its first and final row pointers arrive, so the
@@ -113,9 +129,16 @@ make target.
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
 | 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
+| S1, GraphSAGE mean at fanout 10 without replacement on R-MAT, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.8955 (0.4776 picks per cycle) | at least 1.8 | `make test-top_sampling_s1` |
+| S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.97 (1.98 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
+| S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4112 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
 
 The low-degree rows are from the simulator's run of
-`make test-top_max_pooling_low_degrees`.
+`make test-top_max_pooling_low_degrees`, and the sampling rows from the
+simulator's runs of their targets. S1's rows are within the float64 bound
+of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
+NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, is not
+built.
 
 Use cases 4 and 5 set no rate. Use case 4 runs in `make test-top_usecase_4`
 on INT8 rows of 1,024, 100 and 24 elements over R-MAT graphs with self loops,
@@ -130,7 +153,8 @@ checks the error record, the rows of the failed job, a job of another ring
 and that no read is left outstanding. Reset under traffic on all four rings
 runs in `make test-top_rings`.
 
-Coverage of `rtl/` from the Verilator runs of `make test`: 98.7% of lines
+Coverage of `rtl/` from the Verilator runs of `make test` on release 1.0,
+before sampling: 98.7% of lines
 and 96.9% of branches, and all 64 cover points and covergroup bins hit
 (`make coverage`).
 
@@ -142,7 +166,7 @@ to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. The default row
 comes from one run of `make synth-default` on the RTL of this main before
-each cache bank queue took a fifth entry, and
+neighbor sampling and before each cache bank queue took a fifth entry, and
 `make synth-nocache` gave the second row on the RTL before normalization's
 row-skip fix. Two earlier runs of
 `make synth-default`, on the RTL before normalization's row-skip fix, gave
@@ -158,6 +182,8 @@ The fifth entry adds 496 flops of queue storage to the default build (one
 pointer's wrap. The default build has not been synthesized with it, so the
 default row and the unit table below are from the RTL before it. The
 cache-less build holds no bank queue.
+
+SYNTHESIS-RESULT
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
@@ -252,6 +278,14 @@ The following were not run on this release, each for the reason given in
   after normalization's row-skip fix, which moves one AND term of one flop;
 - the default build's synthesis and netlist run and the layouts of the
   two cache units after each cache bank queue took a fifth entry;
+- SAMPLE jobs (op 5), which are not built, and their tests;
+- the layouts of the sampler and of the units that sampling changed, and
+  any netlist run with sampling;
+- the read manager's proof at the five clients of the descriptor port (it
+  covers two);
+- the sampler's proofs that picks without replacement are distinct and in
+  range and that every pick leaves once and in order, which are not yet
+  written (simulation checks both);
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
