@@ -354,9 +354,10 @@ order. Nodes and degree-0 runs enter the queue of their job's side. A job
 end enters both queues in the same cycle, so it needs room in both, and each
 side takes it when it is ready. A job that failed its fetch or its check
 counts as unsampled. While the sampler is stalled, the streamer's side can
-run at most about four job ends ahead. Each queue has four entries where
-three would hold the full rate, because the overflow check of a shared
-three-entry queue reduces to a constant, which Verilator rejects.
+run at most about four job ends ahead. Each queue has four entries, where
+three would hold the full rate, because at a depth of three the count check
+of the common queue module ``abx_fifo`` is a constant, which Verilator
+rejects.
 
 For a sampled node the walker forms ``d' = 0`` for d = 0, K with replacement
 and ``min(d, K)`` without, in the register stage after the slot is handed
