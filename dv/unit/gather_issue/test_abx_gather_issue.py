@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ENT_DATA, ENT_MARKER = 0, 1
-ERR_NONE, ERR_INDEX_READ, ERR_INDEX_RANGE, ERR_ABORT = 0, 5, 7, 10
+ERR_NONE, ERR_ROWPTR_READ, ERR_INDEX_READ, ERR_INDEX_RANGE, ERR_ABORT = 0, 3, 5, 7, 10
 FIELDS = ["kind", "slot", "pos", "byte_lo", "byte_len", "row_off", "weight", "edge_first",
           "edge_last", "slot_last", "edge_num", "err"]
 
@@ -157,6 +157,14 @@ def pick_beat(slot, base, picks, first_pick, count, indices, err=ERR_NONE, last=
                 last=int(first_pick + count == len(picks)) if last is None else last, err=err)
 
 
+def empty_beat(slot, base, pos, first, last, err=ERR_NONE):
+    """A sampler beat without picks: the rest of a node of an aborted job, or a node whose
+    walker error left no picks to form."""
+    return dict(kind=ITEM_NODE, slot=slot, pos=pos, next_slot=0, next_pos=0, split=0,
+                edge_num=base, lane_edge=[0] * 4, count=0, index=[0] * 4, weight=[0] * 4,
+                first=first, last=last, err=err)
+
+
 def expected_entries(jobs_in_order):
     """Reorder entries in allocation order, with the line address of data entries.
 
@@ -185,6 +193,22 @@ def expected_entries(jobs_in_order):
         if beat["kind"] == ITEM_JOB_END:
             out.append(dict(marker(beat["slot"], 0, beat["err"], 0), end_of=job))
             failed.pop(tag, None)
+            continue
+        if beat["count"] == 0:
+            # a node beat without picks, as the sampler sends the rest of a node after an
+            # abort, takes one marker unless an earlier marker already ended the node
+            if not dropping:
+                slot, pos, edge = beat["slot"], beat["pos"], beat["edge_num"]
+                if job.aborted:
+                    out.append(marker(slot, pos, ERR_ABORT, edge))
+                elif tag in failed:
+                    out.append(marker(slot, pos, *failed[tag]))
+                elif beat["err"] != ERR_NONE:
+                    out.append(marker(slot, pos, beat["err"], edge))
+                    failed[tag] = (beat["err"], edge)
+                else:
+                    out.append(marker(slot, pos, ERR_NONE, 0))
+            dropping = not beat["last"]
             continue
         count, split = beat["count"], beat["split"]
         for i in range(count):
@@ -728,3 +752,40 @@ async def job_ends_together(dut):
     for job in jobs:
         edge_cycle, smp_cycle = ends[id(job)]
         assert edge_cycle is not None and edge_cycle == smp_cycle, (job.tag, ends[id(job)])
+
+
+@cocotb.test()
+async def sampled_abort_empty_beats(dut):
+    """After an abort the sampler sends the rest of each node as a beat without picks. Every
+    node of the aborted job still ends its slot with exactly one marker, whether its picks
+    were formed before the abort or not, and the jobs after it are untouched."""
+    rng = random.Random(38)
+    picks = [7, 3, 3, 0, 5]
+    aborted = SampledJob(rng, 0, aborted=True, rows=100, beats=[
+        # picks formed before the abort, the rest of the node after it
+        pick_beat(20, 1000, picks, 0, 2, [11, 12, 13, 14, 15]),
+        empty_beat(20, 1000, 2, first=0, last=1),
+        # nodes reached after the abort
+        empty_beat(21, 2000, 0, first=1, last=1),
+        marker_beat(ITEM_ZERO, 22),
+        empty_beat(23, 3000, 0, first=1, last=1),
+        empty_beat(24, 4000, 0, first=1, last=1)])
+    aborted.beats[-1]["slot"] = 25
+    # a node that carries a walker error and no picks fails the job at lane 0
+    walker_error = SampledJob(rng, 1, rows=100, beats=[
+        pick_beat(30, 500, [4, 1], 0, 2, [1, 2]),
+        empty_beat(31, 600, 0, first=1, last=1, err=ERR_ROWPTR_READ),
+        pick_beat(32, 700, [2], 0, 1, [3])])
+    walker_error.beats[-1]["slot"] = 33
+    after = [walker_error, Job(rng, 2, node_count=12),
+             SampledJob(rng, 3, aborted=True, node_count=6), SampledJob(rng, 1, node_count=12)]
+    markers = [(e["slot"], e["err"]) for e in expected_entries([(aborted, b)
+                                                                for b in aborted.beats])]
+    assert markers == [(20, ERR_ABORT), (21, ERR_ABORT), (22, ERR_ABORT), (23, ERR_ABORT),
+                       (24, ERR_ABORT), (25, ERR_NONE)], markers
+    failing = [(e["slot"], e["err"], e["edge_num"]) for e in expected_entries(
+        [(walker_error, b) for b in walker_error.beats]) if e["kind"] == ENT_MARKER]
+    assert failing == [(31, ERR_ROWPTR_READ, 600), (32, ERR_ROWPTR_READ, 600),
+                       (33, ERR_NONE, 0)], failing
+    await run(dut, 38, [aborted] + after, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0),
+              end_delay=(3, 3))
