@@ -105,6 +105,23 @@ module abx_gather_issue_lanes
             lane_closes[i]  = lane_last[i];
           end
         end
+        // a node beat without picks, which the sampler sends for the rest of a node
+        // after an abort, ends its slot with one marker unless an earlier marker of
+        // the node already has
+        if (queue_head_i.head.count == '0) begin
+          if (!dropping) begin
+            lane_active[0]  = 1'b1;
+            lane_entries[0] = EntriesW'(1);
+            lane_marker[0]  = 1'b1;
+            lane_closes[0]  = 1'b1;
+            if (!head_abort && !failed && queue_head_i.head.err != ERR_NONE) begin
+              decide_fail = 1'b1;
+              decide_err = queue_head_i.head.err;
+              decide_err_edge = lane_edge_of(queue_head_i.head, 0);
+            end
+          end
+          dropping = !queue_head_i.head.last;
+        end
         decide_dropping = dropping;
       end
       ITEM_ZERO: begin

@@ -282,7 +282,10 @@ module abx_gather_issue_walk
       row_off = '0;
       full_line = (RowBytesW + 1)'(line) < (row_end[lane] >> 6);
       emit_meta[j] = '0;
-      if (3'(edge_lane) < s_head_q.split || s_head_q.kind != ITEM_NODE) begin
+      // a beat whose split equals its count holds one slot, the marker of a node
+      // beat without picks (split and count 0) included
+      if (3'(edge_lane) < s_head_q.split || s_head_q.split == s_head_q.count
+          || s_head_q.kind != ITEM_NODE) begin
         emit_meta[j].slot = s_head_q.slot;
         emit_meta[j].pos  = s_head_q.pos + 32'(edge_lane);
       end else begin
