@@ -285,6 +285,12 @@ module abx_sampler_gen
     end
   end
 
+  // picks of a block whose job was aborted on its way through the pipeline are not
+  // formed; the block goes on, and the lookup and the beat former turn it into a marker
+  logic m3_aborted;
+
+  assign m3_aborted = job_abort_i[m3_block_q.tag];
+
   // output register and queue
   logic f_valid_q;
   pick_pair_t f_pair_q;
@@ -298,8 +304,8 @@ module abx_sampler_gen
       replaced_o <= '0;
     end else begin
       f_valid_q <= m3_valid_q;
-      picks_o <= m3_valid_q ? 2'(pick_valid[0]) + 2'(pick_valid[1]) : 2'd0;
-      replaced_o <= 2'(replace[0]) + 2'(replace[1]);
+      picks_o <= m3_valid_q && !m3_aborted ? 2'(pick_valid[0]) + 2'(pick_valid[1]) : 2'd0;
+      replaced_o <= m3_aborted ? 2'd0 : 2'(replace[0]) + 2'(replace[1]);
     end
   end
 
