@@ -2,8 +2,9 @@
 """Draws one-line RTL faults and appends them to the mutant table.
 
 Lines are drawn with GNU shuf and the committed random source, so a draw is
-reproducible from the RTL, the table and the command line alone. Existing rows
-are never changed.
+reproducible from the RTL, the table and the command line alone (and the git
+history, for a draw on the lines changed since a commit). Existing rows are
+never changed.
 """
 
 import argparse
@@ -25,7 +26,7 @@ TABLE_NOTE = ("# deliberate test bugs: each row is applied by dv/mutants/run.py 
 
 
 UNITS = ["cmd", "csr_walker", "index_streamer", "gather_issue", "feature_cache", "axi_rd_mgr",
-         "neighbor_reorder", "unpack", "reduce", "norm_pack", "writeback"]
+         "neighbor_reorder", "unpack", "reduce", "norm_pack", "writeback", "sampler"]
 
 
 def unit_files(unit):
@@ -576,6 +577,45 @@ def classify(relpath, text):
     return "data"
 
 
+def changed_lines(path, revision):
+    """line numbers of the file as it stands that were added or changed since revision"""
+    relpath = str(path.relative_to(ROOT))
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "--no-color", "--no-ext-diff",
+                             "--no-renames", revision, "--", relpath],
+                            capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        sys.exit(f"git diff {revision} -- {relpath} failed: {result.stderr.strip()}")
+    numbers = set()
+    for line in result.stdout.splitlines():
+        hunk = re.match(r"@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", line)
+        if hunk:
+            first = int(hunk.group(1))
+            count = 1 if hunk.group(2) is None else int(hunk.group(2))
+            numbers.update(range(first, first + count))
+    return numbers
+
+
+def resolve(revision):
+    result = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", "--quiet",
+                             f"{revision}^{{commit}}"], capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        sys.exit(f"--changed-since {revision}: no such commit")
+    return result.stdout.strip()
+
+
+def unit_candidates(unit, revision=None):
+    """(relpath, line number, text) of a unit's candidate lines, all or those changed since revision"""
+    out = []
+    for path in unit_files(unit):
+        relpath = str(path.relative_to(ROOT))
+        lines = candidate_lines(path)
+        if revision:
+            changed = changed_lines(path, revision)
+            lines = [(number, text) for number, text in lines if number in changed]
+        out += [(relpath, number, text) for number, text in lines]
+    return out
+
+
 # table
 
 def read_table(path):
@@ -622,13 +662,15 @@ def main():
                         help="registered test that must catch a row of this unit or file")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--root", type=Path, default=ROOT, help="tree whose rtl/ is drawn from")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this commit")
     parser.add_argument("--dry-run", action="store_true", help="print the rows and leave the table")
     args = parser.parse_args()
     ROOT = args.root.resolve()
+    revision = resolve(args.changed_since) if args.changed_since else None
     if args.census:
-        for unit in UNITS:
-            lines = sum(len(candidate_lines(path)) for path in unit_files(unit))
-            print(f"{unit:18s} {lines:5d}")
+        for unit in args.units or UNITS:
+            print(f"{unit:18s} {len(unit_candidates(unit, revision)):5d}")
         return 0
     if not args.units or args.count is None:
         parser.error("--units and --count are needed for a draw")
@@ -640,10 +682,11 @@ def main():
             sys.exit(f"--test {item}: expected UNIT=TEST or FILE=TEST")
         tests[key] = test
 
-    registry = (ROOT / "dv" / "tests.mk").read_text()
+    registry = "".join(path.read_text() for path in [ROOT / "dv" / "tests.mk",
+                                                     *sorted(ROOT.glob("dv/tests_*.mk"))])
     for test in tests.values():
         if not re.search(rf"cocotb_test,{re.escape(test)},", registry):
-            sys.exit(f"test {test} is not registered in dv/tests.mk")
+            sys.exit(f"test {test} is not registered in dv/tests.mk or dv/tests_*.mk")
 
     rows = read_table(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
@@ -655,15 +698,13 @@ def main():
 
     pools = {}
     for unit in args.units:
-        files = unit_files(unit)
-        if not files:
+        if not unit_files(unit):
             sys.exit(f"unit {unit}: no RTL file matches rtl/abx_{unit}*.sv")
-        pool = {}
-        for path in files:
-            relpath = str(path.relative_to(ROOT))
-            for number, text in candidate_lines(path):
-                pool[f"{relpath}:{number}"] = text
-        pools[unit] = pool
+        pools[unit] = {f"{relpath}:{number}": text
+                       for relpath, number, text in unit_candidates(unit, revision)}
+        if not pools[unit]:
+            sys.exit(f"unit {unit}: no candidate line" + (f" changed since {args.changed_since}"
+                                                          if revision else ""))
     quota = shares(args.count, {unit: len(pool) for unit, pool in pools.items()})
 
     added = []
