@@ -337,7 +337,22 @@ Weaknesses
        by k-induction. By k-induction, m036 fails on ``s_lane_q``, which
        registers the unread lanes, from states that the walk never reaches,
        and the walker rows were stopped after 10 minutes with 3 of 108 and
-       5 of 196 partitions proved.
+       5 of 196 partitions proved. Rows m040, m048 and m050 of neighbor
+       sampling are unproved as well. m040 changes ``edge_num`` on the
+       sampler's beats without picks, where no rule fixes it. m048 changes
+       the reset value of the ring's ``mark_q``, which reaches the ring's
+       ``ext_mark_o`` only where the descriptor check ignores it. m050
+       changes the pick count of a walker node item of degree 0, which is
+       never formed. Each proof by k-induction fails on the mutated register
+       or net, because the difference reaches the module's pins or starts
+       from a free input.
+   * - sampler mutants not judged
+     - ``unit_sampler`` fails unmutated (``test_abort_and_reset``, picks
+       formed after an abort has taken effect), so the mutation check cannot
+       judge rows m039 to m046 and fails on them. Run apart from that test on
+       Verilator, rows m039, m041, m043, m044, m045 and m046 were killed by
+       the unit's other tests. Row m042 is proved equivalent and m040 is
+       unproved.
    * - layout constraints and models
      - Unit ports are timed from the clock's arrival at one flop of the
        unit, which stands for every neighbour on the same tree. Skew between
