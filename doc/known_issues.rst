@@ -409,8 +409,8 @@ Weaknesses
        from a free input.
    * - sampler mutants not judged
      - ``unit_sampler`` fails unmutated on both simulators, because
-       ``test_abort_and_reset`` finds up to 62 picks formed after an abort
-       has taken effect, against a limit of 6 cycles. The mutation check
+       ``test_abort_and_reset`` finds picks formed up to 31 cycles after an
+       abort has taken effect, where its bench allows 6. The mutation check
        therefore cannot judge rows m039 to m046 and fails on them. Run with
        the unit's other tests alone, on both simulators, rows m039, m041,
        m043, m044, m045 and m046 were killed. Row m042 is proved equivalent
