@@ -246,6 +246,23 @@ module abx_sampler_lookup
 
   assign queue_valid_o = l_fire;
 
+  // releases land a cycle late, because the head's line checks, the release
+  // decode and the count adders do not fit in one cycle. a released pick stays
+  // in its entry's count until then, so an entry is free once its count equals
+  // the releases landing, which frees it no later than an undelayed release.
+  logic [1:0] release_q;
+  logic [1:0][StoreIdW-1:0] release_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+      release_line_q <= '0;
+    end else begin
+      release_q <= release_i;
+      release_line_q <= release_line_i;
+    end
+  end
+
   // entry updates
   logic [StoreLines-1:0][1:0] inc;
   logic [StoreLines-1:0][1:0] dec;
@@ -256,8 +273,8 @@ module abx_sampler_lookup
     logic take_hi;
 
     assign inc[e] = 2'(l_fire && need[0] && pick_hot[0][e]) + 2'(l_fire && need[1] && pick_hot[1][e]);
-    assign dec[e] = 2'(release_i[0] && release_line_i[0] == StoreIdW'(e))
-        + 2'(release_i[1] && release_line_i[1] == StoreIdW'(e));
+    assign dec[e] = 2'(release_q[0] && release_line_q[0] == StoreIdW'(e))
+        + 2'(release_q[1] && release_line_q[1] == StoreIdW'(e));
     assign rsp_here[e] = pk_rsp_valid_i && rsp_i.dest == DescDestW'(e);
     assign take_lo = alloc[0] && free_lo_hot[e];
     assign take_hi = alloc[1] && free_hi_hot[e];
@@ -282,7 +299,7 @@ module abx_sampler_lookup
         ent_line_q[e] <= take_lo ? b_q.line[0] : b_q.line[1];
         ent_ref_q[e] <= RefW'(inc[e]);
       end else begin
-        ent_ref_q[e] <= ent_ref_q[e] + RefW'(inc[e]) - RefW'(dec[e]);
+        ent_ref_q[e] <= ent_ref_q[e] - RefW'(dec[e]) + RefW'(inc[e]);
         if (rsp_here[e]) begin
           ent_got_q[e][rsp_i.beat] <= 1'b1;
           ent_err_q[e] <= ent_err_q[e] | rsp_i.err;
@@ -291,7 +308,7 @@ module abx_sampler_lookup
           end
         end
         // a line leaves once no queued pick needs it and its read is back
-        if (ent_ref_q[e] == '0 && !ent_pending_q[e] && inc[e] == '0) begin
+        if (ent_ref_q[e] == RefW'(dec[e]) && !ent_pending_q[e] && inc[e] == '0) begin
           ent_valid_q[e] <= 1'b0;
         end
         // a line of a finished job stays until its last pick leaves but never
@@ -302,7 +319,7 @@ module abx_sampler_lookup
       end
     end
 
-    `ABX_ASSERT_NEVER(RefUnderflow, 32'(dec[e]) > 32'(ent_ref_q[e]) + 32'(inc[e]))
+    `ABX_ASSERT_NEVER(RefUnderflow, 32'(dec[e]) > 32'(ent_ref_q[e]))
     `ABX_ASSERT_NEVER(RefOverflow, 32'(ent_ref_q[e]) + 32'(inc[e]) >= 32'(2 ** RefW))
     `ABX_ASSERT_NEVER(ReleaseOfFreeLine, dec[e] != '0 && !ent_valid_q[e])
     `ABX_ASSERT_NEVER(AllocOfUsedLine, (take_lo || take_hi) && ent_valid_q[e])
@@ -434,6 +451,15 @@ module abx_sampler_lookup
     end
   end
 
+  // a pick leaving the queue is still in its entry's count
+  logic [1:0] release_counted;
+
+  for (genvar l = 0; l < 2; l++) begin : g_release_check
+    assign release_counted[l] = ent_valid_q[release_line_i[l]]
+        && ent_ref_q[release_line_i[l]] > RefW'(dec[release_line_i[l]]);
+  end
+
+  `ABX_ASSERT_NEVER(ReleaseNotCounted, |(release_i & ~release_counted))
   `ABX_ASSERT_NEVER(ReadIssuedTwice, req_fire && issued_q[req_q.id])
   `ABX_ASSERT_IMPLIES(ReadOfPendingLine, req_fire, ent_pending_q[req_q.id])
   `ABX_ASSERT_IMPLIES(ReturnWasIssued, pk_rsp_valid_i, issued_q[rsp_i.dest[StoreIdW-1:0]])
