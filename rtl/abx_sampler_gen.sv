@@ -182,7 +182,13 @@ module abx_sampler_gen
     end
   end
 
-  // 32 by 32 multiply, upper half: partial products, middle sum, upper sum
+  // 32 by 32 multiply, upper half: 16 by 8 products, 16 by 16 partial products,
+  // middle sum, upper sum; a whole 16 by 16 product with the multiplicand's fanout
+  // misses the clock
+  logic h_valid_q;
+  block_t h_block_q;
+  logic [1:0][3:0][1:0][23:0] h_half_q;
+  logic [1:0][31:0] h_jump_q;
   logic m1_valid_q;
   block_t m1_block_q;
   logic [1:0][3:0][31:0] m1_part_q;
@@ -199,11 +205,13 @@ module abx_sampler_gen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      h_valid_q  <= 1'b0;
       m1_valid_q <= 1'b0;
       m2_valid_q <= 1'b0;
       m3_valid_q <= 1'b0;
     end else begin
-      m1_valid_q <= m0_valid_q;
+      h_valid_q  <= m0_valid_q;
+      m1_valid_q <= h_valid_q;
       m2_valid_q <= m1_valid_q;
       m3_valid_q <= m2_valid_q;
     end
@@ -211,14 +219,24 @@ module abx_sampler_gen
 
   always_ff @(posedge clk_i) begin
     if (m0_valid_q) begin
-      m1_block_q   <= m0_block_q;
-      m1_jump_q[0] <= m0_floor_q;
-      m1_jump_q[1] <= m0_mult_q[0];
+      h_block_q   <= m0_block_q;
+      h_jump_q[0] <= m0_floor_q;
+      h_jump_q[1] <= m0_mult_q[0];
       for (int l = 0; l < 2; l++) begin
-        m1_part_q[l][0] <= 32'(m0_word_q[l][15:0]) * 32'(m0_mult_q[l][15:0]);
-        m1_part_q[l][1] <= 32'(m0_word_q[l][15:0]) * 32'(m0_mult_q[l][31:16]);
-        m1_part_q[l][2] <= 32'(m0_word_q[l][31:16]) * 32'(m0_mult_q[l][15:0]);
-        m1_part_q[l][3] <= 32'(m0_word_q[l][31:16]) * 32'(m0_mult_q[l][31:16]);
+        for (int p = 0; p < 4; p++) begin
+          for (int b = 0; b < 2; b++) begin
+            h_half_q[l][p][b] <= 24'(m0_word_q[l][16*(p/2)+:16]) * 24'(m0_mult_q[l][16*(p%2)+8*b+:8]);
+          end
+        end
+      end
+    end
+    if (h_valid_q) begin
+      m1_block_q <= h_block_q;
+      m1_jump_q  <= h_jump_q;
+      for (int l = 0; l < 2; l++) begin
+        for (int p = 0; p < 4; p++) begin
+          m1_part_q[l][p] <= 32'(h_half_q[l][p][0]) + {h_half_q[l][p][1], 8'd0};
+        end
       end
     end
     if (m1_valid_q) begin

@@ -32,6 +32,25 @@ module abx_sampler_threefry
     endcase
   endfunction
 
+  localparam int unsigned Injections = 5;
+
+  // key words of every job, and for each injection the word added to x1 with the
+  // injection number, formed a cycle ahead so that an injection stage is one add
+  // after a select. a job's seed is loaded at dispatch, long before its first block.
+  logic [NumJobs-1:0][2:0][31:0] key_q;
+  logic [NumJobs-1:0][Injections:1][31:0] key_step_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumJobs; j++) begin
+      for (int k = 0; k < 3; k++) begin
+        key_q[j][k] <= key_word(seed_i[j], k);
+      end
+      for (int i = 1; i <= Injections; i++) begin
+        key_step_q[j][i] <= key_word(seed_i[j], (i + 1) % 3) + 32'(i);
+      end
+    end
+  end
+
   logic [ThreefryStages:0] valid;
   block_t [ThreefryStages:0] block;
   logic [ThreefryStages:0][1:0][31:0] word;
@@ -46,11 +65,8 @@ module abx_sampler_threefry
     logic [1:0][31:0] next;
 
     if (s == 0) begin : g_start
-      logic [63:0] seed;
-
-      assign seed = seed_i[block[s].tag];
-      assign next[0] = word[s][0] + key_word(seed, 0);
-      assign next[1] = word[s][1] + key_word(seed, 1);
+      assign next[0] = word[s][0] + key_q[block[s].tag][0];
+      assign next[1] = word[s][1] + key_q[block[s].tag][1];
     end else if ((s - 1) % 5 < 4) begin : g_round
       localparam int unsigned Round = 4 * ((s - 1) / 5) + (s - 1) % 5;
 
@@ -59,12 +75,8 @@ module abx_sampler_threefry
     end else begin : g_inject
       localparam int unsigned Inject = (s - 1) / 5 + 1;
 
-      logic [63:0] seed;
-
-      assign seed = seed_i[block[s].tag];
-
-      assign next[0] = word[s][0] + key_word(seed, Inject % 3);
-      assign next[1] = word[s][1] + key_word(seed, (Inject + 1) % 3) + 32'(Inject);
+      assign next[0] = word[s][0] + key_q[block[s].tag][Inject%3];
+      assign next[1] = word[s][1] + key_step_q[block[s].tag][Inject];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,5 +101,8 @@ module abx_sampler_threefry
 
   `ABX_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `ABX_ASSERT_IMPLIES(InBlockKnown, in_valid_i, !$isunknown({in_block_i, in_counter_i}))
+  `ABX_ASSERT_IMPLIES(
+      KeyOfSeed, in_valid_i,
+      key_q[in_block_i.tag][0] == seed_i[in_block_i.tag][31:0] && key_q[in_block_i.tag][1] == seed_i[in_block_i.tag][63:32])
 
 endmodule
