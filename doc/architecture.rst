@@ -498,14 +498,16 @@ the generator's words. The pipeline has these stages:
      - 26
      - one round per stage, because two rounds with their rotates and xors
        leave no margin at 2.5 ns, and each of the six key injections in a
-       stage of its own. The key is read from the job context's seed at each
-       injection stage
+       stage of its own. The key words of every job, and for each injection
+       the word added to x1 with the injection number, are registered from
+       the job contexts' seeds, so an injection is one add after a select
    * - multiplicand
      - 1
      - m (j + 1 for Floyd, d with replacement) and j for each pick
    * - multiply and shift
-     - 3
-     - four 16 by 16 bit partial products, a middle sum, an upper sum
+     - 4
+     - eight 16 by 8 bit products, four 16 by 16 bit partial products, a
+       middle sum, an upper sum
    * - Floyd check
      - 1
      - each candidate against the node's earlier picks (up to 63, in 64 x
@@ -514,8 +516,9 @@ the generator's words. The pipeline has these stages:
 
 The generator's output queue holds 64 blocks in RAM. The sequencer issues a
 block only while the queue has room for it, counting the blocks in the
-pipeline, so the pipeline never stalls. A block reaches the queue 31 cycles
-after it is issued. The pick and pick_replace events leave the Floyd stage.
+pipeline, so the pipeline never stalls. A block reaches the queue 32 cycles
+after it is issued. The pick and pick_replace events leave the Floyd stage,
+which forms no pick of a block whose job has been aborted meanwhile.
 
 The pick lookup has three stages: edge numbers, line addresses, and a
 lookup stage that looks up, allocates and pushes into the pick queue. Each
@@ -537,7 +540,9 @@ Each allocated entry is pushed into one of two 32-entry miss queues, which
 feed a request register on the descriptor manager's fifth client
 (``ClientPick``). A read names its entry as its destination and returns as
 two 256-bit beats. An entry is freed once no queued pick uses it and its
-read has returned. Lines are therefore not kept after their last queued pick
+read has returned. A pick that leaves the queue releases its lines through a
+register, a cycle before the counts drop, and an entry is freed when its
+count equals the release that is landing. Lines are therefore not kept after their last queued pick
 leaves, and a pick hits only a line that an earlier queued pick still holds.
 Most repeats of a line are merges. A unit run with S2's settings counted 0
 hits and 7,513 merges.
