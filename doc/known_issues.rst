@@ -407,14 +407,6 @@ Weaknesses
        never formed. Each proof by k-induction fails on the mutated register
        or net, because the difference reaches the module's pins or starts
        from a free input.
-   * - sampler mutants not judged
-     - ``unit_sampler`` fails unmutated on both simulators, because
-       ``test_abort_and_reset`` finds picks formed up to 31 cycles after an
-       abort has taken effect, where its bench allows 6. The mutation check
-       therefore cannot judge rows m039 to m046 and fails on them. Run with
-       the unit's other tests alone, on both simulators, rows m039, m041,
-       m043, m044, m045 and m046 were killed. Row m042 is proved equivalent
-       and m040 is unproved.
    * - layout constraints and models
      - Unit ports are timed from the clock's arrival at one flop of the
        unit, which stands for every neighbour on the same tree. Skew between
