@@ -94,22 +94,23 @@ Checks not run
        input and adds no flop. They were not run again for lack of time.
    * - runs before the fifth bank queue entry
      - Each cache bank queue holds five requests, one more than in the
-       synthesis of the default build (``make synth-default``), the layouts
-       of ``feature_cache_bank`` and ``feature_cache_core``
+       layouts of ``feature_cache_bank`` and ``feature_cache_core``
        (``make pnr-feature_cache_bank``, ``make pnr-feature_cache_core``)
        and the default netlist run (``make netlist``), which were not made
        again. The entry adds 496 flops of queue storage and a wrap compare
        on each queue pointer.
    * - synthesis with the sampler
-     - The default build was synthesized with the sampler once
-       (``make synth-default``), on an earlier RTL with four-entry cache bank
-       queues. It missed the clock by 125.4 ps with ideal clocks, with 301
-       failing endpoints, all in the sampler on the path from the pick
-       queue head to the line store's reference counts, and met it by
-       +93.0 ps on the layout estimate. The build had 2,439,809 cells and
-       493,809 flops, of which the sampler took 14,738.7 um2 of standard
-       cells and 19,952 flops. The run took 12 min 51 s and 8.8 GB.
-       SYNTHESIS-RESULT
+     - The first synthesis of the default build with the sampler
+       (``make synth-default``, on an RTL with four-entry cache bank queues)
+       met the clock by +93.0 ps on the layout estimate and missed it by
+       125.4 ps with ideal clocks, at 301 endpoints, all in the sampler: the
+       pick queue head to the line store's reference counts, the Threefry
+       injection stages (-40.6 ps) and the first multiply stage (-25.0 ps).
+       The line releases now pass a register before the counts, the key
+       words are registered from the seeds and each 16 by 16 product is
+       formed from two 16 by 8 products a stage earlier. The run of this
+       main meets the clock (+50.0 ps estimate, +39.1 ps ideal clocks, see
+       the README). The cache-less build was not synthesized again.
    * - layouts and netlist runs with sampling
      - No layout (``make pnr``) was made of the sampler or of the units that
        sampling changed (command processor, CSR walker, gather issue, the

@@ -165,49 +165,44 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. The default row
-comes from one run of `make synth-default` on the RTL of this main before
-neighbor sampling and before each cache bank queue took a fifth entry, and
-`make synth-nocache` gave the second row on the RTL before normalization's
-row-skip fix. Two earlier runs of
-`make synth-default`, on the RTL before normalization's row-skip fix, gave
-+93.0 ps on the estimate and +57.1 ps with ideal clocks, so runs differ by
-some tens of ps. Both builds meet 400 MHz in both timings, with no failing
-endpoint. The default build's worst paths with ideal clocks are the walker's
-hub bound and pointer buffer (+25.6 and +29.5 ps) and normalization's
-level-2 combine adder (+41.2 ps), and the cache-less build's is gather
-issue's port queue (+12.0 ps).
-
-The fifth entry adds 496 flops of queue storage to the default build (one
-62-bit request in each of the eight banks) and a compare on each queue
-pointer's wrap. The default build has not been synthesized with it, so the
-default row and the unit table below are from the RTL before it. The
-cache-less build holds no bank queue.
-
-SYNTHESIS-RESULT
+comes from one run of `make synth-default` on the RTL of this main, with the
+neighbor sampler and five-entry cache bank queues (7 min 33 s, 8.5 GB). The
+default build meets 400 MHz in both timings, with no failing endpoint. Its
+worst paths with ideal clocks are the sampler's Threefry injection stages
+(+39.1 ps), the reduction tree's multiplier (+73.3 ps) and normalization's
+combine adder (+73.5 ps). An earlier run with the sampler, before its key
+words, products and line releases were pipelined, missed by 125.4 ps with
+ideal clocks (see doc/known_issues.rst). The cache-less row is from
+`make synth-nocache` on the RTL of release 1.0 before normalization's
+row-skip fix, and its worst path with ideal clocks is gather issue's port
+queue (+12.0 ps).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +96.0 ps | 2,500 ps (400 MHz) | +25.6 ps | 0 | 2,326,646 | 470,872 | 337,719 um2 | 432,545 um2 |
+| default | +50.0 ps | 2,500 ps (400 MHz) | +39.1 ps | 0 | 2,444,673 | 495,743 | 355,152 um2 | 455,941 um2 |
 | nocache | +78.0 ps | 2,500 ps (400 MHz) | +12.0 ps | 0 | 1,672,653 | 306,351 | 240,511 um2 | 291,307 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
-summary of `make synth-default`. The read managers' row is the sum of the
-three copies (descriptor port and two feature ports).
+summary of the same `make synth-default` run. The read managers' row is the
+sum of the three copies (descriptor port and two feature ports). The macro
+counts are those of release 1.0's run, and the 22 macros that the build
+gained (346 against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,423 um2 | 163,391 | 16 fakeram7_256x256 |
-| reduction | 89,790 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,225 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,877 um2 | 26,716 | none |
-| neighbor reorder | 21,476 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| command processor | 8,013 um2 | 14,650 | none |
-| CSR walker | 6,361 um2 | 10,386 | none |
-| writeback | 6,261 um2 | 9,949 | 9 fakeregfile_64x64 |
-| gather issue | 5,552 um2 | 8,555 | none |
-| AXI read managers (3) | 5,487 um2 | 10,097 | none |
-| index streamer | 4,210 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 44 um2 | 2 | none |
+| feature cache | 96,890 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,318 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,202 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,907 um2 | 26,716 | none |
+| neighbor reorder | 21,484 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 15,522 um2 | 21,451 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| command processor | 8,502 um2 | 15,385 | none |
+| CSR walker | 6,921 um2 | 11,416 | none |
+| writeback | 6,555 um2 | 10,363 | 9 fakeregfile_64x64 |
+| gather issue | 6,022 um2 | 9,232 | none |
+| AXI read managers (3) | 5,569 um2 | 10,229 | none |
+| index streamer | 4,213 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 48 um2 | 2 | none |
 
 ## Place and route
 
