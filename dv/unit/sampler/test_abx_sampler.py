@@ -490,14 +490,17 @@ async def test_backpressure_rate(dut):
     uid = 0
     node = 0
     edge = 0
-    # short reads, reads at the descriptor port's round trip, and random backpressure
-    for latency, edge_ready, target in (((8, 12), 1.0, 1.8), ((140, 170), 1.0, 1.8),
-                                        ((8, 12), 0.5, None)):
+    # short reads, reads at the descriptor port's round trip, random backpressure, and a
+    # weighted sum, whose rate has no target and is only reported
+    for latency, edge_ready, op, target in (((8, 12), 1.0, OP_MAX, 1.8),
+                                            ((140, 170), 1.0, OP_MAX, 1.8),
+                                            ((8, 12), 0.5, OP_MAX, None),
+                                            ((8, 12), 1.0, OP_WSUM, None)):
         degrees = [rng.randrange(4, 17) for _ in range(400)]
         jobs = []
         for half in (degrees[:200], degrees[200:]):
             jobs.append(Job(uid, uid % 4, walk(node, edge, half), replace=True, fanout=20,
-                            seed=rng.getrandbits(64)))
+                            seed=rng.getrandbits(64), op=op))
             uid += 1
             node += len(half)
             edge += sum(half)
@@ -509,9 +512,10 @@ async def test_backpressure_rate(dut):
         await bench.run(100_000)
         bench.check_counters()
         rate = bench.rate()
-        dut._log.info("latency %s, edge ready %.1f: %d picks from cycle %s to %s, %.3f picks "
-                      "per cycle, %d pick-line reads", latency, edge_ready, bench.picks_out,
-                      bench.first_item_cycle, bench.last_pick_cycle, rate, mem.reads)
+        dut._log.info("latency %s, edge ready %.1f, op %d: %d picks from cycle %s to %s, %.3f "
+                      "picks per cycle, %d pick-line reads", latency, edge_ready, op,
+                      bench.picks_out, bench.first_item_cycle, bench.last_pick_cycle, rate,
+                      mem.reads)
         if target is not None and rate < target:
             bench.error(f"latency {latency}: {rate:.3f} picks per cycle, below {target}")
         bench.finish(failed)
