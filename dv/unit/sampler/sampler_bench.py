@@ -579,7 +579,10 @@ class Bench:
             self.drive_abort()
             self.drive_item()
             self.drive_memory()
-            dut.edge_ready_i.value = int(self.rng.random() < self.edge_ready)
+            if callable(self.edge_ready):
+                dut.edge_ready_i.value = int(self.edge_ready(self.cycles))
+            else:
+                dut.edge_ready_i.value = int(self.rng.random() < self.edge_ready)
             await ReadOnly()
             self.sample()
             if self.broken:

@@ -606,7 +606,9 @@ async def random_rounds(dut, seed, rounds):
                      max_outstanding=rng.choice([4, 16, 64]))
         for job in jobs:
             mem.err_lines.update(job.err_lines)
-        bench = Bench(dut, rng, jobs, mem, edge_ready=rng.choice([0.2, 0.6, 1.0]),
+        # gather issue at random, or stalled for long stretches
+        edge_ready = rng.choice([0.2, 0.6, 1.0, lambda cycle: cycle // 700 % 3 == 2])
+        bench = Bench(dut, rng, jobs, mem, edge_ready=edge_ready,
                       item_rate=rng.choice([0.3, 0.8, 1.0]))
         bench.drive_idle()
         bench.preload()
