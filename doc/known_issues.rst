@@ -86,9 +86,9 @@ Checks not run
    * - Item
      - Reason and effect
    * - runs before normalization's row-skip fix
-     - Normalization's layout (``make pnr-norm_pack``), the cache-less
-       synthesis (``make synth-nocache``) and both netlist runs (``make
-       netlist``, default and cache-less) were made on the RTL before
+     - Normalization's layout (``make pnr-norm_pack``) and both netlist
+       runs (``make netlist``, default and cache-less) were made on the RTL
+       before
        normalization's output stage cleared its row skip at every row start.
        The fix moves one AND term of one flop from its enable to its data
        input and adds no flop. They were not run again for lack of time.
@@ -110,7 +110,15 @@ Checks not run
        words are registered from the seeds and each 16 by 16 product is
        formed from two 16 by 8 products a stage earlier. The run of this
        main meets the clock (+50.0 ps estimate, +39.1 ps ideal clocks, see
-       the README). The cache-less build was not synthesized again.
+       the README).
+   * - cache-less synthesis with the sampler
+     - ``make synth-nocache`` on this main meets the clock by +86.0 ps on
+       the layout estimate and misses it by 20.7 ps with ideal clocks at two
+       endpoints (TNS -29.0 ps): the sampler's path from the pick queue head
+       through the line select to the read row register of the line data
+       RAM. The default build's run met the same path. The path is to be
+       cut by a register before the release, and the cache-less build does
+       not meet 400 MHz with ideal clocks until then.
    * - layouts and netlist runs with sampling
      - No layout (``make pnr``) was made of the sampler or of the units that
        sampling changed (command processor, CSR walker, gather issue, the

@@ -172,15 +172,17 @@ worst paths with ideal clocks are the sampler's Threefry injection stages
 (+39.1 ps), the reduction tree's multiplier (+73.3 ps) and normalization's
 combine adder (+73.5 ps). An earlier run with the sampler, before its key
 words, products and line releases were pipelined, missed by 125.4 ps with
-ideal clocks (see doc/known_issues.rst). The cache-less row is from
-`make synth-nocache` on the RTL of release 1.0 before normalization's
-row-skip fix, and its worst path with ideal clocks is gather issue's port
-queue (+12.0 ps).
+ideal clocks (see doc/known_issues.rst). The cache-less row is from one run
+of `make synth-nocache` on the same RTL (4 min 48 s, 6.7 GB). It meets the
+clock on the layout estimate but misses it by 20.7 ps with ideal clocks at
+two endpoints (TNS -29.0 ps), on the sampler's path from the pick queue head
+to the read row register of the line data RAM, which the default build's
+run met. The miss is listed in doc/known_issues.rst.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
 | default | +50.0 ps | 2,500 ps (400 MHz) | +39.1 ps | 0 | 2,444,673 | 495,743 | 355,152 um2 | 455,941 um2 |
-| nocache | +78.0 ps | 2,500 ps (400 MHz) | +12.0 ps | 0 | 1,672,653 | 306,351 | 240,511 um2 | 291,307 um2 |
+| nocache | +86.0 ps | 2,500 ps (400 MHz) | -20.7 ps | -29.0 ps | 1,791,132 | 330,790 | 257,951 um2 | 314,709 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
 summary of the same `make synth-default` run. The read managers' row is the
