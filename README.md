@@ -271,10 +271,10 @@ RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- normalization's layout, the cache-less synthesis and the two netlist runs
-  after normalization's row-skip fix, which moves one AND term of one flop;
-- the default build's synthesis and netlist run and the layouts of the
-  two cache units after each cache bank queue took a fifth entry;
+- normalization's layout and the two netlist runs after normalization's
+  row-skip fix, which moves one AND term of one flop;
+- the default build's netlist run and the layouts of the two cache units
+  after each cache bank queue took a fifth entry;
 - SAMPLE jobs (op 5), which are not built, and their tests;
 - the layouts of the sampler and of the units that sampling changed, and
   any netlist run with sampling;
