@@ -76,10 +76,14 @@ module abx_sampler_beat
   assign pop = go && !split;
   assign queue_ready_o = pop;
 
+  // the head's words are read in every cycle that it waits, not only when it
+  // leaves, which keeps the line checks off the RAM's read enable. the data is
+  // used only in the cycle after the head leaves, when its lines have arrived,
+  // and a line's row is never written while a queued pick holds it.
   for (genvar l = 0; l < 2; l++) begin : g_port
     assign release_o[l] = pop && queue_i.use_line[l];
     assign release_line_o[l] = queue_i.line[l];
-    assign read_o[l] = emit && picks && queue_i.use_line[l];
+    assign read_o[l] = queue_valid_i && picks && queue_i.use_line[l];
     assign read_row_o[l] = {queue_i.line[l], queue_i.word[l][3]};
   end
 
