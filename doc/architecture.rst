@@ -502,8 +502,9 @@ the generator's words. The pipeline has these stages:
        the word added to x1 with the injection number, are registered from
        the job contexts' seeds, so an injection is one add after a select
    * - multiplicand
-     - 1
-     - m (j + 1 for Floyd, d with replacement) and j for each pick
+     - 2
+     - the steps i - K, i + 1 - K and i + 2 - K, then m (j + 1 for Floyd, d
+       with replacement) and j for each pick
    * - multiply and shift
      - 4
      - eight 16 by 8 bit products, four 16 by 16 bit partial products, a
@@ -516,7 +517,7 @@ the generator's words. The pipeline has these stages:
 
 The generator's output queue holds 64 blocks in RAM. The sequencer issues a
 block only while the queue has room for it, counting the blocks in the
-pipeline, so the pipeline never stalls. A block reaches the queue 32 cycles
+pipeline, so the pipeline never stalls. A block reaches the queue 33 cycles
 after it is issued. The pick and pick_replace events leave the Floyd stage,
 which forms no pick of a block whose job has been aborted meanwhile.
 

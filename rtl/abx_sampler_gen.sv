@@ -159,26 +159,40 @@ module abx_sampler_gen
     assign tf_step[k] = 8'(tf_block.index) + 8'(k) - 8'(job_ctx_i[tf_block.tag].fanout);
   end
 
+  // the steps are registered before they meet the degree, because the fanout
+  // select, the small subtract and the 32-bit add miss the clock in one cycle
+  logic st_valid_q;
+  block_t st_block_q;
+  logic [1:0][31:0] st_word_q;
+  logic [2:0][7:0] st_step_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      st_valid_q <= 1'b0;
       m0_valid_q <= 1'b0;
     end else begin
-      m0_valid_q <= tf_valid;
+      st_valid_q <= tf_valid;
+      m0_valid_q <= st_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tf_valid) begin
-      m0_block_q <= tf_block;
-      m0_word_q  <= tf_word;
-      if (tf_block.mode == MODE_REPLACE) begin
-        m0_mult_q[0] <= tf_block.degree;
-        m0_mult_q[1] <= tf_block.degree;
+      st_block_q <= tf_block;
+      st_word_q  <= tf_word;
+      st_step_q  <= tf_step;
+    end
+    if (st_valid_q) begin
+      m0_block_q <= st_block_q;
+      m0_word_q  <= st_word_q;
+      if (st_block_q.mode == MODE_REPLACE) begin
+        m0_mult_q[0] <= st_block_q.degree;
+        m0_mult_q[1] <= st_block_q.degree;
       end else begin
-        m0_mult_q[0] <= tf_block.degree + {{24{tf_step[1][7]}}, tf_step[1]};
-        m0_mult_q[1] <= tf_block.degree + {{24{tf_step[2][7]}}, tf_step[2]};
+        m0_mult_q[0] <= st_block_q.degree + {{24{st_step_q[1][7]}}, st_step_q[1]};
+        m0_mult_q[1] <= st_block_q.degree + {{24{st_step_q[2][7]}}, st_step_q[2]};
       end
-      m0_floor_q <= tf_block.degree + {{24{tf_step[0][7]}}, tf_step[0]};
+      m0_floor_q <= st_block_q.degree + {{24{st_step_q[0][7]}}, st_step_q[0]};
     end
   end
 
