@@ -790,3 +790,17 @@ async def reset_under_sampling(dut):
         assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
     await RisingEdge(dut.clk_i)
     await run_jobs(dut, 44, mixed(6), 64, 40, clock=False, settle=0)
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Degree-1 nodes with both sides always ready: a slot a cycle on either output."""
+    g = graph_of([1] * 1200)
+    jobs = [Job(g, 0, 1200), Job(g, 0, 1200, sampled=True, replace=True, fanout=5),
+            Job(g, 0, 1200)]
+    walker, _ = await run_jobs(dut, 45, jobs, 2048, 4, item_rate=1.0, smp_rate=1.0)
+    for side, index in (("main", 0), ("smp", 1), ("main", 2)):
+        items = split_jobs(walker.items[side])[index][:-1]
+        cycles = items[-1]["cycle"] - items[0]["cycle"] + 1
+        dut._log.info("job %d on %s: %d items in %d cycles", index, side, len(items), cycles)
+        assert len(items) >= 0.95 * cycles, f"job {index}: {len(items)} items in {cycles} cycles"
