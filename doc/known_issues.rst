@@ -99,26 +99,19 @@ Checks not run
        and the default netlist run (``make netlist``), which were not made
        again. The entry adds 496 flops of queue storage and a wrap compare
        on each queue pointer.
-   * - synthesis with the sampler
+   * - synthesis runs before the sampler's pipelining
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)
-       met the clock by +93.0 ps on the layout estimate and missed it by
-       125.4 ps with ideal clocks, at 301 endpoints, all in the sampler: the
-       pick queue head to the line store's reference counts, the Threefry
-       injection stages (-40.6 ps) and the first multiply stage (-25.0 ps).
-       The line releases now pass a register before the counts, the key
-       words are registered from the seeds and each 16 by 16 product is
-       formed from two 16 by 8 products a stage earlier. The run of this
-       main meets the clock (+50.0 ps estimate, +39.1 ps ideal clocks, see
-       the README).
-   * - cache-less synthesis with the sampler
-     - ``make synth-nocache`` on this main meets the clock by +86.0 ps on
-       the layout estimate and misses it by 20.7 ps with ideal clocks at two
-       endpoints (TNS -29.0 ps): the sampler's path from the pick queue head
-       through the line select to the read row register of the line data
-       RAM. The default build's run met the same path. The path is to be
-       cut by a register before the release, and the cache-less build does
-       not meet 400 MHz with ideal clocks until then.
+       missed the clock by 125.4 ps with ideal clocks, at 301 endpoints, all
+       in the sampler: the pick queue head to the line store's reference
+       counts, the Threefry injection stages (-40.6 ps) and the first
+       multiply stage (-25.0 ps). A cache-less run after those fixes missed
+       by 20.7 ps from the pick queue head to the line data RAM's read row,
+       and the next by 39.8 ps into the multiplicand (beside -55.0 ps on
+       gather issue's port queue, which the sampling work did not change and
+       which met in the other runs). The line releases, key words, products,
+       head reads and pick steps are now registered, and the runs of this
+       main meet the clock in both builds (see the README).
    * - layouts and netlist runs with sampling
      - No layout (``make pnr``) was made of the sampler or of the units that
        sampling changed (command processor, CSR walker, gather issue, the

@@ -164,25 +164,24 @@ and 96.9% of branches, and all 64 cover points and covergroup bins hit
 ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
-is the synthesis tool's layout estimate with a 5% derate. The default row
-comes from one run of `make synth-default` on the RTL of this main, with the
-neighbor sampler and five-entry cache bank queues (7 min 33 s, 8.5 GB). The
-default build meets 400 MHz in both timings, with no failing endpoint. Its
-worst paths with ideal clocks are the sampler's Threefry injection stages
-(+39.1 ps), the reduction tree's multiplier (+73.3 ps) and normalization's
-combine adder (+73.5 ps). An earlier run with the sampler, before its key
-words, products and line releases were pipelined, missed by 125.4 ps with
-ideal clocks (see doc/known_issues.rst). The cache-less row is from one run
-of `make synth-nocache` on the same RTL (4 min 48 s, 6.7 GB). It meets the
-clock on the layout estimate but misses it by 20.7 ps with ideal clocks at
-two endpoints (TNS -29.0 ps), on the sampler's path from the pick queue head
-to the read row register of the line data RAM, which the default build's
-run met. The miss is listed in doc/known_issues.rst.
+is the synthesis tool's layout estimate with a 5% derate. Both rows come
+from one run each of `make synth-default` (6 min 28 s, 8.8 GB) and
+`make synth-nocache` (5 min 6 s, 6.7 GB) on the RTL of this main, with the
+neighbor sampler and five-entry cache bank queues. Both builds meet 400 MHz
+in both timings, with no failing endpoint. The default build's worst path
+with ideal clocks runs from the sampler's pick queue head into its beat
+former (+21.3 ps), and the cache-less build's through the sampler's first
+multiply stage (+21.3 ps). Earlier runs with the sampler, before its line
+releases, key words, products and steps were pipelined, missed by up to
+125.4 ps with ideal clocks (see doc/known_issues.rst). Runs of the same RTL
+differ by some tens of ps: gather issue's port queue, +12.0 ps in release
+1.0's cache-less run, fell to -55.0 ps in one run of this session on an RTL
+that did not change it.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +50.0 ps | 2,500 ps (400 MHz) | +39.1 ps | 0 | 2,444,673 | 495,743 | 355,152 um2 | 455,941 um2 |
-| nocache | +86.0 ps | 2,500 ps (400 MHz) | -20.7 ps | -29.0 ps | 1,791,132 | 330,790 | 257,951 um2 | 314,709 um2 |
+| default | +60.0 ps | 2,500 ps (400 MHz) | +21.3 ps | 0 | 2,445,637 | 495,919 | 355,160 um2 | 455,949 um2 |
+| nocache | +88.0 ps | 2,500 ps (400 MHz) | +21.3 ps | 0 | 1,795,595 | 330,966 | 258,626 um2 | 315,384 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
 summary of the same `make synth-default` run. The read managers' row is the
@@ -192,19 +191,19 @@ gained (346 against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,890 um2 | 163,823 | 16 fakeram7_256x256 |
-| reduction | 89,318 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,202 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,907 um2 | 26,716 | none |
-| neighbor reorder | 21,484 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| neighbor sampler | 15,522 um2 | 21,451 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| command processor | 8,502 um2 | 15,385 | none |
-| CSR walker | 6,921 um2 | 11,416 | none |
+| feature cache | 96,868 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,441 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,205 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,927 um2 | 26,716 | none |
+| neighbor reorder | 21,453 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 15,519 um2 | 21,627 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| command processor | 8,491 um2 | 15,385 | none |
+| CSR walker | 6,875 um2 | 11,416 | none |
 | writeback | 6,555 um2 | 10,363 | 9 fakeregfile_64x64 |
-| gather issue | 6,022 um2 | 9,232 | none |
-| AXI read managers (3) | 5,569 um2 | 10,229 | none |
-| index streamer | 4,213 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 48 um2 | 2 | none |
+| gather issue | 6,006 um2 | 9,232 | none |
+| AXI read managers (3) | 5,552 um2 | 10,229 | none |
+| index streamer | 4,222 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 47 um2 | 2 | none |
 
 ## Place and route
 
