@@ -205,7 +205,9 @@ module abx_gather_issue
   end
 
   // a job end needs no address, so these stages load from the taken source
-  // alone, with the context of each source looked up before the choice
+  // alone, with the context of each source looked up before the choice. the
+  // sampler's end of an unsampled job is not taken, and the streamer's beat
+  // beside it may be idle, so neither loads them then.
   job_ctx_t edge_ctx;
   job_ctx_t smp_ctx;
 
@@ -224,7 +226,7 @@ module abx_gather_issue
         base_q   <= '0;
         stride_q <= '0;
         rows_q   <= '0;
-      end else if (edge_fire || smp_fire) begin
+      end else if (take_smp ? smp_fire : edge_fire) begin
         index_q  <= take_smp ? smp_i.index[i] : edge_i.index[i];
         base_q   <= take_smp ? smp_ctx.feat_base : edge_ctx.feat_base;
         stride_q <= take_smp ? smp_ctx.feat_stride : edge_ctx.feat_stride;
