@@ -357,14 +357,10 @@ other work is over the half-hour aim (see
 | 8 cores, idle | 15 min 55 s | 7,341 s | 4,874 s |
 | 8 cores, loaded with other work | 46 min 36 s | 20,583 s | 14,046 s |
 
-A clean `.ci/run` with an empty HOME on 8 cores with no other work, on the
-commit before the last change to the tests, ran 1,731 tests and checks in
-19 min 43 s with 8,922 s of processor time (6,005 s in 145 runs on the
-simulator). All passed but `make coverage-target`, which missed two cover
-points of gather issue's job ends on the one-port build. The last change
-runs the job-end cases on that build as well, where both points are then
-hit (`make test-unit_gather_issue_one_port`). The mutation step ended 222 s
-into that run.
+A clean `.ci/run` of this main's RTL and tests with an empty HOME, on 8 cores
+with no other work, passed every step and 1,737 tests and checks in
+23 min 59 s with 10,873 s of processor time (7,571 s in 145 runs on the
+simulator). The mutation step ended about 4 minutes into the run.
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
