@@ -261,7 +261,9 @@ package abx_pkg;
 
   // index streamer or sampler to gather issue: up to four edges of one job,
   // lanes below split in slot and from split on in next_slot; lane_edge holds
-  // each lane's absolute edge number on beats of sampled jobs and is 0 otherwise
+  // each lane's absolute edge number on beats of sampled jobs and is 0
+  // otherwise, and run the nodes of a degree-0 run on the sampler's ITEM_ZERO
+  // beats
   localparam int unsigned EdgesPerBeat = 4;
 
   typedef struct packed {
@@ -275,12 +277,41 @@ package abx_pkg;
     edge_idx_t edge_num;
     edge_idx_t [EdgesPerBeat-1:0] lane_edge;
     logic [2:0] count;
+    logic [31:0] run;
     logic [EdgesPerBeat-1:0][31:0] index;
     logic [EdgesPerBeat-1:0][31:0] weight;
     logic first;
     logic last;
     err_e err;
   } edge_beat_t;
+
+  // gather issue to writeback, in dispatch order: the picks of a SAMPLE job's
+  // nodes, its degree-0 runs and its end, and one place holder for every other job
+  localparam int unsigned ListPicks = 2;
+
+  typedef enum logic [1:0] {
+    LIST_PICKS = 2'd0,
+    LIST_ZERO  = 2'd1,
+    LIST_END   = 2'd2,
+    LIST_JOB   = 2'd3
+  } list_kind_e;
+
+  // node is the node, the first node of a run or the failing node; pos is the
+  // position of the first pick within the node, so pos + picks is d' on the
+  // node's last record; err on a picks record fails the node, and on the end
+  // record it is the job's first error of gather issue or ERR_NONE
+  typedef struct packed {
+    list_kind_e kind;
+    job_tag_t tag;
+    node_t node;
+    logic [31:0] run;
+    logic [6:0] pos;
+    logic [1:0] picks;
+    logic [ListPicks-1:0][31:0] index;
+    logic last;
+    err_e err;
+    edge_idx_t err_edge;
+  } list_rec_t;
 
   // one reorder entry as allocated by gather issue
   typedef enum logic [1:0] {
