@@ -12,9 +12,10 @@ completion record is written to a completion ring and an interrupt can be
 raised.
 
 A job can instead aggregate every node over a sample of at most K of its
-edges, which the engine draws from a seeded counter-based generator (see
-Neighbor sampling). This document specifies interface version 1.1, which
-adds neighbor sampling to version 1.0. Sampling is requested in a descriptor
+edges, which the engine draws from a seeded counter-based generator, or
+write each node's sample itself as a row of column indices (see Neighbor
+sampling). This document specifies interface version 1.1, which adds
+neighbor sampling to version 1.0. Sampling is requested in a descriptor
 extension, and a descriptor without one behaves as in version 1.0.
 
 The block has one AXI4-Lite register port, one 256-bit AXI4 read manager for
@@ -645,7 +646,8 @@ A descriptor is 64 bytes (16 words) on a 64-byte boundary.
    * - 0
      - 18:16
      - op
-     - 0 sum, 1 weighted sum, 2 mean, 3 max, 4 min, 5 to 7 reserved
+     - 0 sum, 1 weighted sum, 2 mean, 3 max, 4 min, 5 SAMPLE (see SAMPLE
+       jobs), 6 and 7 reserved
    * - 0
      - 21:20
      - in_fmt
@@ -759,9 +761,9 @@ size ``out_elem`` is 4 for FP32 and INT32 and 2 for BF16, and
 ``rowptr[n] <= e < rowptr[n+1]``, its degree is ``d = rowptr[n+1] -
 rowptr[n]``, and edge ``e`` names feature row ``col[e]``.
 
-Op 5 is reserved for a SAMPLE job, which would write the picks of every node
-instead of aggregating. It is not built in this version and fails BAD_OP
-like ops 6 and 7.
+Op 5 is a SAMPLE job, which writes the picks of every node instead of
+aggregating (see SAMPLE jobs). It is valid only in an extended descriptor
+with sample = 1.
 
 Descriptor extension
 ~~~~~~~~~~~~~~~~~~~~
@@ -848,14 +850,15 @@ evaluated on the field values as they are.
      - R is 0 or above 1,024
    * - 1
      - BAD_OP
-     - op is above 4 (op 5 included)
+     - op is 6 or 7, or op is 5 and not (ext is 1 and sample is 1)
    * - 2
      - BAD_IN_FMT
      - in_fmt is 3
    * - 3
      - BAD_OUT_FMT
      - out_fmt is 3, or out_fmt is INT32 and not (in_fmt is INT8 and op is
-       sum, weighted sum, max or min)
+       sum, weighted sum, max or min) and not (op is 5, ext is 1 and sample
+       is 1)
    * - 4
      - BAD_FEAT_ALIGN
      - feat_base bits 5:0 are not 0
@@ -897,11 +900,13 @@ evaluated on the field values as they are.
      - ext is 1 and RING_SIZE is 1 (a ring of two entries)
    * - 15
      - BAD_SAMPLE_OP
-     - never set in this version (reserved for op 5)
+     - op is 5, ext is 1, sample is 1, and R is not K or out_fmt is not
+       INT32
 
-Bits 12 to 14 are evaluated only when ext is 1. In a ring of two entries a
-pair can never be posted, so the extension is not read, bits 12 and 13 are
-not evaluated, and the job takes one slot (see Extended descriptors).
+Bits 12 to 15 are evaluated only when ext is 1. In a ring of two entries a
+pair can never be posted, so the extension is not read, bits 12, 13 and 15
+are not evaluated, and the job takes one slot (see Extended descriptors).
+ext is still 1 there, but sample counts as 0, so op 5 also fails BAD_OP.
 
 A descriptor with any bit set is an INVALID job. It is dispatched in order
 like any other job, reads nothing beyond its ring slots, ignores its fence
@@ -1685,8 +1690,52 @@ for a weighted sum, the weight ``weight[b + p_j]``. Accordingly:
   index errors).
 
 The row-pointer checks use the degree d in the graph as for any job. Every
-other field of a sampled job has its usual meaning, and every op, format and
-flag of the descriptor can be sampled.
+other field of a sampled job has its usual meaning, and every aggregation op,
+format and flag of the descriptor can be sampled.
+
+SAMPLE jobs
+-----------
+
+A SAMPLE job (op 5) forms the picks of every node exactly as a sampled job
+does, and writes them as output rows instead of aggregating. Output row n is
+K 32-bit words at ``out_base + n * out_stride``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Word
+     - Value
+   * - i < d'
+     - ``col[b + p_i]``, the column index of pick i, in pick order
+   * - d' <= i < K
+     - 0xFFFFFFFF
+
+Every node of the job writes its row, so a node of degree 0 writes K words of
+0xFFFFFFFF. R must equal K and out_fmt must be INT32, which gives
+``out_row_bytes = 4K`` (see Descriptor check). With replacement a column
+index can appear more than once in a row.
+
+The rows of a SAMPLE job list exactly the edges that an aggregation job with
+the same graph, seed, fanout and replace uses: word i of row n is the column
+index of edge j = i of node n in the summation order. Software runs a SAMPLE
+job to learn the sampled neighbors of one hop and an aggregation job to
+reduce over them.
+
+A SAMPLE job reads its descriptor pair, its row pointers and the lines
+holding the column indices of its picks, and never a feature line or a
+weight line. Each picked index is still checked against feat_rows, so the
+feature-table fields and in_fmt must pass the descriptor check although no
+feature is read. relu, bypass, int8_scale and weight_base are ignored, and
+wfrac must be 0. Fence and invalidate keep their meaning.
+
+The rows are written under the rules of the output port, in node order, and
+the job's completion record follows its rows, in dispatch order with the
+records of every other job. A job that completes with status OK has
+rows_written equal to node_count. Errors follow Read and index errors for a
+sampled job (a picked index not below feat_rows, or a pick line whose read
+failed, fails the node at the first failing pick in pick order), and write
+errors and abort follow Write errors and Aborting a ring, as for any job.
 
 
 Aggregation
@@ -2240,6 +2289,9 @@ PICK_REPLACE by the node's Floyd replacements and PICK_LOOKUP by d', or by
 like any other. For an aborted job these counts stop at the abort, which
 depends on timing, and tests check the three exactly only on jobs that are
 not aborted. EDGES grows by the same amount as PICKS for a sampled job.
+A SAMPLE job counts here as a sampled job that is not a weighted sum, and
+it adds nothing to the feature and cache counters (1, 2 and 7 to 11). Its
+rows count in ROWS like any other rows.
 
 A lookup matches only lines read for its own job. It is a hit when the line
 has been read and is still held, a merge when the read is in flight, and a

@@ -127,7 +127,8 @@ typedef enum {
   ABX_OP_WSUM = 1,
   ABX_OP_MEAN = 2,
   ABX_OP_MAX = 3,
-  ABX_OP_MIN = 4
+  ABX_OP_MIN = 4,
+  ABX_OP_SAMPLE = 5
 } abx_op_t;
 
 typedef enum {
@@ -179,7 +180,7 @@ typedef enum {
   ABX_BAD_FANOUT = 12,
   ABX_BAD_EXT_RESERVED = 13,
   ABX_BAD_EXT_RING = 14,
-  ABX_BAD_SAMPLE_OP = 15 /* reserved for op 5, never set */
+  ABX_BAD_SAMPLE_OP = 15 /* op 5 with R not equal to K or output not INT32 */
 } abx_bad_bit_t;
 
 #define ABX_BAD_BITS 16u
