@@ -236,6 +236,7 @@ module abx_index_streamer_lookup
     out_push.edge_num = d_beat_q.edge_num;
     out_push.lane_edge = '0;
     out_push.count = d_beat_q.count;
+    out_push.run = '0;
     out_push.index = lanes[StreamIndex];
     out_push.weight = lanes[StreamWeight];
     out_push.first = d_beat_q.kind != ITEM_NODE || d_beat_q.first;
