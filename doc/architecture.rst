@@ -346,7 +346,8 @@ the walker keeps per job tag. The item and its slot table entry
 (``slot_info``) pass one register stage after the slot is handed out, in
 which d' is formed for sampled nodes. The entry leaves from flops two cycles
 after its slot is handed out, which is no later than the item leaves its
-queue.
+queue. The pool, this stage, the two item queues and the job-source queue
+sit in ``abx_csr_walker_items``.
 
 Items of sampled jobs (``job_ctx.sampled``) leave on ``smp_item`` to the
 sampler, and items of other jobs on ``item`` to the index streamer, in job

@@ -53,8 +53,6 @@ module abx_csr_walker
   localparam int unsigned BufIdxW = $clog2(BufLines);
   localparam int unsigned JobQueueDepth = 4;
   localparam int unsigned WordsPerLine = LineBytes / 4;
-  localparam int unsigned ItemDepth = 4;
-  localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
 
   typedef logic [BufIdxW:0] buf_ptr_t;
 
@@ -73,6 +71,9 @@ module abx_csr_walker
   logic [3:0] start_first_word;
   logic open_ready;
   logic src_room;
+  logic slot_take;
+  logic slot_any;
+  slot_t slot_next;
   logic walk_valid;
   logic walk_ready;
   job_tag_t walk_tag;
@@ -176,56 +177,6 @@ module abx_csr_walker
     end
   end
 
-  // slot pool: slots retire in the order they were handed out, so the pool is a ring
-  localparam int unsigned SlotIdxW = $clog2(DestSlots);
-  localparam int unsigned SlotCountW = $clog2(DestSlots + 1);
-
-  logic [SlotIdxW-1:0] slot_tail_q;
-  logic [SlotIdxW-1:0] slot_head_q;
-  logic [SlotCountW-1:0] slot_used_q;
-  logic [SlotCountW-1:0] slot_freed;
-  logic slot_take;
-  logic slot_any;
-  slot_t slot_next;
-
-  assign slot_any  = (slot_used_q != SlotCountW'(DestSlots));
-  assign slot_next = slot_t'(slot_tail_q);
-
-  always_comb begin
-    slot_freed = '0;
-    for (int r = 0; r < RetireWidth; r++) begin
-      slot_freed = slot_freed + SlotCountW'(slot_free_valid_i[r]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_tail_q <= '0;
-      slot_head_q <= '0;
-      slot_used_q <= '0;
-    end else begin
-      if (slot_take) begin
-        slot_tail_q <= slot_tail_q + SlotIdxW'(1);
-      end
-      slot_head_q <= slot_head_q + SlotIdxW'(slot_freed);
-      slot_used_q <= slot_used_q + SlotCountW'(slot_take) - slot_freed;
-    end
-  end
-
-  // the k-th slot freed in a cycle is the k-th oldest in use
-  logic [RetireWidth-1:0] free_out_of_order;
-  always_comb begin
-    logic [SlotIdxW-1:0] expect_slot;
-    expect_slot = slot_head_q;
-    free_out_of_order = '0;
-    for (int r = 0; r < RetireWidth; r++) begin
-      if (slot_free_valid_i[r]) begin
-        free_out_of_order[r] = (slot_free_i[r] != slot_t'(expect_slot));
-        expect_slot = expect_slot + SlotIdxW'(1);
-      end
-    end
-  end
-
   // the opener sends each job's edge range as soon as its two pointer lines are in, while
   // earlier jobs may still be walked
   abx_csr_walker_open #(
@@ -258,28 +209,6 @@ module abx_csr_walker
       .walk_ready_i      (walk_ready),
       .walk_tag_o        (walk_tag),
       .walk_sampled_o    (walk_sampled)
-  );
-
-  // job sources for gather issue, one per started job in start order
-  job_src_t src_push;
-  logic [$clog2(NumJobs+1)-1:0] unused_src_count;
-
-  assign src_push.tag = start_tag;
-  assign src_push.sampled = start_sampled;
-
-  abx_fifo #(
-      .Width($bits(job_src_t)),
-      .Depth(NumJobs)
-  ) u_sources (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(start_take),
-      .push_ready_o(src_room),
-      .push_data_i (src_push),
-      .pop_valid_o (src_valid_o),
-      .pop_ready_i (src_ready_i),
-      .pop_data_o  (src_o),
-      .count_o     (unused_src_count)
   );
 
   // consumer: walks the pointers of one job at a time
@@ -689,201 +618,59 @@ module abx_csr_walker
     end
   end
 
-  // item stage: a sampled node takes its degree d' here, a cycle after the
-  // slot is handed out, so that the cap on the fanout follows no pointer read
-  logic stage_valid_q;
-  slot_item_t stage_item_q;
-  logic stage_sampled_q;
-  logic stage_replace_q;
-  logic [6:0] stage_fanout_q;
-  logic stage_main_q;
-  logic stage_smp_q;
-  logic item_end;
-
-  assign item_end = item_d.kind == ITEM_JOB_END;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_main_q  <= 1'b0;
-      stage_smp_q   <= 1'b0;
-    end else begin
-      stage_valid_q <= item_load;
-      stage_main_q  <= item_load && (!c_sampled_q || item_end);
-      stage_smp_q   <= item_load && (c_sampled_q || item_end);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (item_load) begin
-      stage_item_q <= item_d;
-      stage_sampled_q <= c_sampled_q;
-      stage_replace_q <= c_replace_q;
-      stage_fanout_q <= c_fanout_q;
-    end
-  end
-
-  // d' = 0 for d = 0, the fanout with replacement, else min(d, fanout)
-  logic [31:0] stage_fanout;
-  logic [31:0] stage_capped;
-  logic [31:0] stage_picks;
-  slot_item_t stage_out;
-
-  assign stage_fanout = 32'(stage_fanout_q);
-  assign stage_capped = (stage_item_q.degree < stage_fanout) ? stage_item_q.degree : stage_fanout;
-
-  always_comb begin
-    if (stage_item_q.degree == '0) begin
-      stage_picks = '0;
-    end else if (stage_replace_q) begin
-      stage_picks = stage_fanout;
-    end else begin
-      stage_picks = stage_capped;
-    end
-  end
-
-  always_comb begin
-    stage_out = stage_item_q;
-    stage_out.graph_degree = stage_item_q.degree;
-    if (stage_sampled_q && stage_item_q.kind == ITEM_NODE) begin
-      stage_out.degree = stage_picks;
-      stage_out.seg_edges = stage_picks;
-    end
-  end
-
-  // one output queue per destination, a job end in both. the item ready comes
-  // from flops alone, counting the staged item, so three entries hold full rate.
-  // a fourth is kept because the queue's count check is constant at a depth of three.
-  logic [ItemCountW-1:0] main_count;
-  logic [ItemCountW-1:0] smp_count;
-  logic main_push_ready;
-  logic smp_push_ready;
+  // slot pool, item stage, item queues and job sources
   logic main_room;
   logic smp_room;
   logic end_next;
 
-  assign main_room = 32'(main_count) + 32'(stage_main_q) < ItemDepth;
-  assign smp_room  = 32'(smp_count) + 32'(stage_smp_q) < ItemDepth;
   assign end_next  = c_state_q == C_END && !c_zero_q;
   assign item_room = end_next ? main_room && smp_room : (c_sampled_q ? smp_room : main_room);
 
-  abx_fifo #(
-      .Width($bits(slot_item_t)),
-      .Depth(ItemDepth)
+  abx_csr_walker_items #(
+      .DestSlots(DestSlots)
   ) u_items (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(stage_main_q),
-      .push_ready_o(main_push_ready),
-      .push_data_i (stage_out),
-      .pop_valid_o (item_valid_o),
-      .pop_ready_i (item_ready_i),
-      .pop_data_o  (item_o),
-      .count_o     (main_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_ctx_i        (job_ctx_i),
+      .start_valid_i    (start_take),
+      .start_ready_o    (src_room),
+      .start_tag_i      (start_tag),
+      .start_sampled_i  (start_sampled),
+      .slot_free_valid_i(slot_free_valid_i),
+      .slot_free_i      (slot_free_i),
+      .slot_take_i      (slot_take),
+      .slot_any_o       (slot_any),
+      .slot_next_o      (slot_next),
+      .item_valid_i     (item_load),
+      .item_i           (item_d),
+      .item_sampled_i   (c_sampled_q),
+      .item_replace_i   (c_replace_q),
+      .item_fanout_i    (c_fanout_q),
+      .main_room_o      (main_room),
+      .smp_room_o       (smp_room),
+      .item_valid_o     (item_valid_o),
+      .item_ready_i     (item_ready_i),
+      .item_o           (item_o),
+      .smp_item_valid_o (smp_item_valid_o),
+      .smp_item_ready_i (smp_item_ready_i),
+      .smp_item_o       (smp_item_o),
+      .src_valid_o      (src_valid_o),
+      .src_ready_i      (src_ready_i),
+      .src_o            (src_o),
+      .slot_info_valid_o(slot_info_valid_o),
+      .slot_info_slot_o (slot_info_slot_o),
+      .slot_info_o      (slot_info_o)
   );
-
-  abx_fifo #(
-      .Width($bits(slot_item_t)),
-      .Depth(ItemDepth)
-  ) u_smp_items (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(stage_smp_q),
-      .push_ready_o(smp_push_ready),
-      .push_data_i (stage_out),
-      .pop_valid_o (smp_item_valid_o),
-      .pop_ready_i (smp_item_ready_i),
-      .pop_data_o  (smp_item_o),
-      .count_o     (smp_count)
-  );
-
-  // the slot table entry leaves from flops as the staged item enters its
-  // queue, so it is written no later than the item leaves
-  slot_info_t info_d;
-
-  always_comb begin
-    info_d = '0;
-    info_d.kind = stage_out.kind;
-    info_d.tag = stage_out.tag;
-    info_d.node = stage_out.node;
-    info_d.degree = stage_out.degree;
-    info_d.zero_run = stage_out.zero_run;
-    info_d.seg_first = stage_out.seg_first;
-    info_d.seg_last = stage_out.seg_last;
-    info_d.err = stage_out.err;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_info_valid_o <= 1'b0;
-    end else begin
-      slot_info_valid_o <= stage_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_valid_q) begin
-      slot_info_slot_o <= stage_out.slot;
-      slot_info_o <= info_d;
-    end
-  end
-
-  // job ends taken by each side, to check that both see them in one order
-  logic [3:0] main_ends_q;
-  logic [3:0] smp_ends_q;
-  logic main_end_take;
-  logic smp_end_take;
-
-  assign main_end_take = item_valid_o && item_ready_i && item_o.kind == ITEM_JOB_END;
-  assign smp_end_take  = smp_item_valid_o && smp_item_ready_i && smp_item_o.kind == ITEM_JOB_END;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_ends_q <= '0;
-      smp_ends_q  <= '0;
-    end else begin
-      main_ends_q <= main_ends_q + 4'(main_end_take);
-      smp_ends_q  <= smp_ends_q + 4'(smp_end_take);
-    end
-  end
 
   assign events_o = '0;
 
   // checks
-  `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
   `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
-  `ABX_ASSERT_NEVER(take_without_slot, slot_take && !slot_any)
-  `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
-  `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
   `ABX_ASSERT_NEVER(pop_unready_line, cons_pop && !line_ready)
   `ABX_ASSERT_NEVER(pop_saved_line, cons_pop && c_fin_q)
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
-  `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
-  `ABX_ASSERT_IMPLIES(smp_item_slot_in_range, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
-  `ABX_ASSERT_HANDSHAKE(smp_item_stable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
-  `ABX_ASSERT_HANDSHAKE(src_stable, src_valid_o, src_ready_i, src_o)
-  `ABX_ASSERT_NEVER(main_item_lost, stage_main_q && !main_push_ready)
-  `ABX_ASSERT_NEVER(smp_item_lost, stage_smp_q && !smp_push_ready)
-  `ABX_ASSERT_NEVER(source_lost, start_take && !src_room)
   `ABX_ASSERT_NEVER(sampled_node_split, item_load && c_sampled_q && split)
   `ABX_ASSERT_IMPLIES(sampled_bound_high, c_sampled_q, split_bound[32] && c_threshold_q == '0)
-  `ABX_ASSERT_IMPLIES(
-      main_items_unsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
-      !job_ctx_i[item_o.tag].sampled || job_ctx_i[item_o.tag].invalid || job_ctx_i[item_o.tag].fetch_error)
-  `ABX_ASSERT_IMPLIES(
-      smp_items_sampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
-      job_ctx_i[smp_item_o.tag].sampled && !job_ctx_i[smp_item_o.tag].invalid && !job_ctx_i[smp_item_o.tag].fetch_error)
-  `ABX_ASSERT_IMPLIES(
-      sampled_node_whole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
-      smp_item_o.seg_first && smp_item_o.seg_last && smp_item_o.seg_pos == '0 && smp_item_o.seg_edges == smp_item_o.degree && smp_item_o.degree != '0 && smp_item_o.degree <= 32'(job_ctx_i[smp_item_o.tag].fanout) && (job_ctx_i[smp_item_o.tag].replace || smp_item_o.degree <= smp_item_o.graph_degree))
-  `ABX_ASSERT_IMPLIES(main_graph_degree, item_valid_o, item_o.graph_degree == item_o.degree)
-  `ABX_ASSERT_IMPLIES(
-      ends_in_one_order,
-      item_valid_o && smp_item_valid_o && item_o.kind == ITEM_JOB_END && smp_item_o.kind == ITEM_JOB_END && main_ends_q == smp_ends_q,
-      item_o.tag == smp_item_o.tag)
-  `ABX_ASSERT_NEVER(
-      ends_apart,
-      4'(main_ends_q - smp_ends_q) > 4'(ItemDepth) && 4'(smp_ends_q - main_ends_q) > 4'(ItemDepth))
 
 endmodule

@@ -17,6 +17,7 @@ abx_cmd_check.sv
 abx_cmd.sv
 abx_csr_walker_open.sv
 abx_csr_walker_request.sv
+abx_csr_walker_items.sv
 abx_csr_walker.sv
 abx_index_streamer_pkg.sv
 abx_index_streamer_stream.sv

@@ -3,4 +3,5 @@
 -F ../../../rtl/abx_prim.f
 ../../../rtl/abx_csr_walker_open.sv
 ../../../rtl/abx_csr_walker_request.sv
+../../../rtl/abx_csr_walker_items.sv
 ../../../rtl/abx_csr_walker.sv
