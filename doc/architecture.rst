@@ -373,6 +373,13 @@ pushes the job's tag and its ``sampled`` bit into a four-entry job-source
 queue that drains on ``src`` to gather issue, in job order. A start waits
 while that queue is full.
 
+The nodes and degree-0 runs of a SAMPLE job (``ctx.sampled`` with op
+SAMPLE) take no slot and send no ``slot_info``, because gather issue turns
+their beats into list records that go to writeback without a reorder entry.
+They are walked, given d' and sent to the sampler as in any sampled job,
+and can leave while every slot is held. The job end of a SAMPLE job takes a
+slot as for every job.
+
 The walker takes ``job_abort`` through a flop and acts on it one cycle after
 it rises. On abort the walker stops reading pointers once a request it has
 already shown is taken, and issues one closing job end that also ends an

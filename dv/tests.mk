@@ -14,6 +14,7 @@ $(eval $(call cocotb_test,prim_ram_1r1w_macro,abx_ram_1r1w,rtl/abx_prim.f,test_a
 $(eval $(call cocotb_test,prim_ram_1p_flops,abx_ram_1p,rtl/abx_prim.f,test_abx_ram_1p,dv/unit/prim,-GDepth=24 -GWidth=16))
 $(eval $(call cocotb_test,prim_ram_1p_macro,abx_ram_1p,rtl/abx_prim.f,test_abx_ram_1p,dv/unit/prim,-GDepth=300 -GWidth=40))
 $(eval $(call cocotb_test,unit_csr_walker,abx_csr_walker,dv/unit/walker/walker.f,test_abx_csr_walker,dv/unit/walker,))
+$(eval $(call cocotb_test,unit_csr_walker_small,abx_csr_walker,dv/unit/walker/walker.f,test_abx_csr_walker,dv/unit/walker,-GDestSlots=16,,,sample_job))
 $(eval $(call cocotb_test,unit_cmd,abx_cmd,dv/unit/cmd/cmd.f,test_abx_cmd,dv/unit/cmd,))
 $(eval $(call cocotb_test,unit_writeback,abx_writeback,dv/unit/writeback/writeback.f,test_abx_writeback,dv/unit/writeback,))
 $(eval $(call cocotb_test,unit_index_streamer,tb_abx_index_streamer,dv/unit/index_streamer/index_streamer.f,test_abx_index_streamer,dv/unit/index_streamer,))

@@ -243,6 +243,7 @@ module abx_csr_walker
   logic c_fin_q, c_fin_d;
   logic [31:0] c_buf_left_q, c_buf_left_d;
   logic c_sampled_q;
+  logic c_sample_q;
   logic c_replace_q;
   logic [6:0] c_fanout_q;
   logic c_span_carry_q, c_span_carry_d;
@@ -283,6 +284,14 @@ module abx_csr_walker
   assign last_word = (c_word_q == 4'(WordsPerLine - 1));
 
   logic item_room;
+  logic end_next;
+  logic slotless;
+
+  // a SAMPLE job's nodes and degree-0 runs go to writeback as list records
+  // without a reorder entry, so only its job end takes a slot
+  assign end_next = c_state_q == C_END && !c_zero_q;
+  assign slotless = c_sample_q && !end_next;
+
   assign seg_rest = c_seg_q ? c_end_q - c_base_q : degree;
 
   // the walk takes its job's threshold, in units of 64 edges
@@ -292,11 +301,13 @@ module abx_csr_walker
     if (!rst_ni) begin
       c_threshold_q <= 26'd1;
       c_sampled_q <= 1'b0;
+      c_sample_q <= 1'b0;
       c_replace_q <= 1'b0;
       c_fanout_q <= '0;
     end else if (walk_ready) begin
       c_threshold_q <= walk_sampled ? '0 : job_threshold[walk_tag];
       c_sampled_q <= walk_sampled;
+      c_sample_q <= walk_sampled && job_ctx_i[walk_tag].op == OP_SAMPLE;
       c_replace_q <= job_ctx_i[walk_tag].replace;
       c_fanout_q <= job_ctx_i[walk_tag].fanout;
     end
@@ -481,9 +492,9 @@ module abx_csr_walker
       c_state_d = C_HOLD;
     end
 
-    // item building, one slot each
-    if (emit && item_room && slot_any) begin
-      slot_take = 1'b1;
+    // item building
+    if (emit && item_room && (slot_any || slotless)) begin
+      slot_take = !slotless;
       item_load = 1'b1;
       item_d.kind = emit_kind;
       item_d.tag = c_tag_q;
@@ -621,9 +632,7 @@ module abx_csr_walker
   // slot pool, item stage, item queues and job sources
   logic main_room;
   logic smp_room;
-  logic end_next;
 
-  assign end_next  = c_state_q == C_END && !c_zero_q;
   assign item_room = end_next ? main_room && smp_room : (c_sampled_q ? smp_room : main_room);
 
   abx_csr_walker_items #(
@@ -671,6 +680,11 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
   `ABX_ASSERT_NEVER(sampled_node_split, item_load && c_sampled_q && split)
+  `ABX_ASSERT_NEVER(
+      sample_item_takes_slot,
+      slot_take && item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
+  `ABX_ASSERT_IMPLIES(item_without_slot, item_load && !slot_take,
+                      item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
   `ABX_ASSERT_IMPLIES(sampled_bound_high, c_sampled_q, split_bound[32] && c_threshold_q == '0)
 
 endmodule

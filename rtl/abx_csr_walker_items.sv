@@ -101,7 +101,7 @@ module abx_csr_walker_items
 
   // item stage: a sampled node takes its degree d' here, a cycle after the
   // slot is handed out, so that the cap on the fanout follows no pointer read
-  logic stage_valid_q;
+  logic stage_slot_q;
   slot_item_t stage_item_q;
   logic stage_sampled_q;
   logic stage_replace_q;
@@ -114,13 +114,13 @@ module abx_csr_walker_items
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_main_q  <= 1'b0;
-      stage_smp_q   <= 1'b0;
+      stage_slot_q <= 1'b0;
+      stage_main_q <= 1'b0;
+      stage_smp_q  <= 1'b0;
     end else begin
-      stage_valid_q <= item_valid_i;
-      stage_main_q  <= item_valid_i && (!item_sampled_i || item_end);
-      stage_smp_q   <= item_valid_i && (item_sampled_i || item_end);
+      stage_slot_q <= slot_take_i;
+      stage_main_q <= item_valid_i && (!item_sampled_i || item_end);
+      stage_smp_q  <= item_valid_i && (item_sampled_i || item_end);
     end
   end
 
@@ -202,8 +202,8 @@ module abx_csr_walker_items
       .count_o     (smp_count)
   );
 
-  // the slot table entry leaves from flops as the staged item enters its
-  // queue, so it is written no later than the item leaves
+  // the slot table entry of an item that took a slot leaves from flops as the
+  // staged item enters its queue, so it is written no later than the item leaves
   slot_info_t info_d;
 
   always_comb begin
@@ -222,12 +222,12 @@ module abx_csr_walker_items
     if (!rst_ni) begin
       slot_info_valid_o <= 1'b0;
     end else begin
-      slot_info_valid_o <= stage_valid_q;
+      slot_info_valid_o <= stage_slot_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q) begin
+    if (stage_slot_q) begin
       slot_info_slot_o <= stage_out.slot;
       slot_info_o <= info_d;
     end
@@ -276,6 +276,7 @@ module abx_csr_walker_items
 
   // checks
   `ABX_ASSERT_NEVER(take_without_slot, slot_take_i && !slot_any_o)
+  `ABX_ASSERT_NEVER(take_without_item, slot_take_i && !item_valid_i)
   `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
   `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
   `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)

@@ -25,7 +25,7 @@ DESC_REQ = [("addr", 48), ("dest", 8)]
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ERR_NONE, ERR_ROWPTR_BAD, ERR_ABORT = 0, 4, 10
-OP_SUM, OP_WSUM, OP_MEAN = 0, 1, 2
+OP_SUM, OP_WSUM, OP_MEAN, OP_SAMPLE = 0, 1, 2, 5
 SIDES = ("main", "smp")
 
 
@@ -75,6 +75,11 @@ class Job:
     def walked_sampled(self):
         # a job that failed its fetch or its check goes the unsampled way
         return self.sampled and not self.invalid and not self.fetch_error
+
+    @property
+    def sample_op(self):
+        # a SAMPLE job's nodes and degree-0 runs hold no slot, only its job end does
+        return self.walked_sampled and self.op == OP_SAMPLE
 
 
 def as_job(job):
@@ -141,7 +146,7 @@ def routed(job, items):
 
 class Walker:
     def __init__(self, dut, rng, memory, max_latency, jobs, item_rate=0.8, smp_rate=0.8,
-                 src_rate=0.8):
+                 src_rate=0.8, frozen_items=0):
         self.dut = dut
         self.rng = rng
         self.memory = memory
@@ -149,6 +154,7 @@ class Walker:
         self.jobs = jobs
         self.rates = {"main": item_rate, "smp": smp_rate}
         self.src_rate = src_rate
+        self.frozen_items = frozen_items
         self.items = {side: [] for side in SIDES}
         self.ends = {side: 0 for side in SIDES}
         self.end_cycles = {side: [] for side in SIDES}
@@ -164,6 +170,8 @@ class Walker:
         self.hold = False
         self.thresholds = []
         self.slot_table = {}
+        self.info_jobs = []
+        self.slots = int(dut.DestSlots.value)
         self.cycle = 0
 
     def read_word(self, addr):
@@ -202,11 +210,16 @@ class Walker:
                     pending.remove(p)
 
     def take(self, side, item):
+        item["cycle"] = self.cycle
+        item["pool_full"] = len(self.held) >= self.slots
+        job = self.jobs[self.ends[side]]
+        if job.sample_op and item["kind"] != ITEM_JOB_END:
+            self.items[side].append(item)
+            return
         # the slot table entry is written no later than the item leaves
         info = self.slot_table.get(item["slot"])
         assert info is not None and all(info[k] == item[k] for k in info), (
             f"{side} slot {item['slot']}: table entry {info} for item {item}")
-        item["cycle"] = self.cycle
         self.items[side].append(item)
         if item["kind"] == ITEM_JOB_END:
             self.ends[side] += 1
@@ -231,8 +244,10 @@ class Walker:
             frees = []
             for held in self.held:
                 held[0] -= 1
+            # no slot is freed until the sampler side has taken frozen_items items
+            frozen = len(self.items["smp"]) < self.frozen_items
             while (self.held and self.held[0][0] <= 0 and not self.held[0][2]
-                   and len(frees) < 8):
+                   and len(frees) < 8 and not frozen):
                 frees.append(self.held.pop(0)[1])
             valid = 0
             value = 0
@@ -247,7 +262,10 @@ class Walker:
                 info = unpack(SLOT_INFO, int(dut.slot_info_o.value))
                 self.slot_table[slot] = info
                 self.infos.append(slot)
+                self.info_jobs.append(self.walked)
                 job = self.jobs[self.walked]
+                assert not job.sample_op or info["kind"] == ITEM_JOB_END, (
+                    f"SAMPLE job {self.walked} sent slot info {info}")
                 if info["kind"] == ITEM_JOB_END:
                     need = {"main", "smp"}
                     self.walked += 1
@@ -363,11 +381,12 @@ def context_of(job, index, base):
 
 async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=None,
                    item_rate=0.8, hold=0, threshold_writes=None, smp_rate=0.8, src_rate=0.8,
-                   clock=True, settle=2):
+                   clock=True, settle=2, frozen_items=0):
     """jobs start in order, job j on tag j % 4 once job j - 4 has left on both sides. aborts
     maps a job to the cycle after its start at which its abort is raised, hold is the number
-    of cycles for which every pointer read is left unanswered, and threshold_writes lists
-    (cycle, threshold) writes from the first start on"""
+    of cycles for which every pointer read is left unanswered, threshold_writes lists
+    (cycle, threshold) writes from the first start on, and no slot is freed until the sampler
+    side has taken frozen_items items"""
     aborts = aborts or {}
     jobs = [as_job(job) for job in jobs]
     if ops:
@@ -387,7 +406,8 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         for i, v in enumerate(job.rowptr):
             memory[job_base + 4 * i] = v & 0xFFFFFFFF
         expect.append(None)
-    walker = Walker(dut, rng, memory, max_latency, jobs, item_rate, smp_rate, src_rate)
+    walker = Walker(dut, rng, memory, max_latency, jobs, item_rate, smp_rate, src_rate,
+                    frozen_items)
     start_helper(walker.responder())
     start_helper(walker.consumer())
     aborted = 0
@@ -513,8 +533,14 @@ async def run_jobs(dut, seed, jobs, threshold, max_latency, ops=None, aborts=Non
         hi = (bases[index] + 4 * (job.first + job.count)) & ~63
         want_lines = list(range(lo, hi + 64, 64)) if reads else []
         assert got_lines == want_lines, f"job {index}: lines {got_lines} != {want_lines}"
-    assert walker.infos == [k % 64 for k in range(len(walker.infos))], (
+    assert walker.infos == [k % walker.slots for k in range(len(walker.infos))], (
         "slots not handed out in ring order")
+    # one slot per item, except the nodes and degree-0 runs of a SAMPLE job
+    for index, job in enumerate(jobs):
+        side = "smp" if job.walked_sampled else "main"
+        want = 1 if job.sample_op else len(by_job[side][index])
+        got = walker.info_jobs.count(index)
+        assert got == want, f"job {index}: {got} slot infos, want {want}"
     dut._log.info("%d and %d items, %d line requests", len(walker.items["main"]),
                   len(walker.items["smp"]), walker.requests)
     return walker, by_job["main"]
@@ -804,3 +830,82 @@ async def full_rate(dut):
         cycles = items[-1]["cycle"] - items[0]["cycle"] + 1
         dut._log.info("job %d on %s: %d items in %d cycles", index, side, len(items), cycles)
         assert len(items) >= 0.95 * cycles, f"job {index}: {len(items)} items in {cycles} cycles"
+
+
+def sample_job(rowptr, first, count, fanout, replace=False):
+    return Job(rowptr, first, count, op=OP_SAMPLE, sampled=True, replace=replace, fanout=fanout)
+
+
+@cocotb.test()
+async def sample_job_slots(dut):
+    """SAMPLE jobs with nodes of degree 0, 1 and above K and degree-0 runs at the start, middle
+    and end, between an unsampled and a sampled aggregation job: only their job ends take a
+    slot and send a slot table entry."""
+    degrees = [0, 0, 1, 0, 70, 0, 0, 0, 1, 100, 0, 0]
+    g = graph_of(degrees)
+    jobs = [Job(g, 0, 12), sample_job(g, 0, 12, 8), sample_job(g, 0, 12, 8, replace=True),
+            Job(g, 0, 12, op=OP_MEAN, sampled=True, fanout=8)]
+    walker, _ = await run_jobs(dut, 51, jobs, 2048, 30)
+    smp = split_jobs(walker.items["smp"])
+    main = split_jobs(walker.items["main"])
+
+    # written out from the rule for K = 8
+    zero, node, end = ITEM_ZERO, ITEM_NODE, ITEM_JOB_END
+    want = [(zero, 0, 0, 2), (node, 2, 1, 0), (zero, 3, 0, 1), (node, 4, 8, 0),
+            (zero, 5, 0, 3), (node, 8, 1, 0), (node, 9, 8, 0), (zero, 10, 0, 2), (end, 0, 0, 0)]
+    got = [(i["kind"], i["node"], i["degree"], i["zero_run"]) for i in smp[1]]
+    assert got == want, f"SAMPLE job without replacement: {got}"
+    want_replace = [(k, n, 8 if k == node else d, r) for k, n, d, r in want]
+    got = [(i["kind"], i["node"], i["degree"], i["zero_run"]) for i in smp[2]]
+    assert got == want_replace, f"SAMPLE job with replacement: {got}"
+
+    # the unsampled job takes slots 0 to 8, the SAMPLE job ends 9 and 10, and the sampled
+    # aggregation job the nine after
+    slots = walker.slots
+    assert [i["slot"] for i in main[0]] == [k % slots for k in range(9)], main[0]
+    assert smp[1][-1]["slot"] == 9 % slots and main[1][-1]["slot"] == 9 % slots
+    assert smp[2][-1]["slot"] == 10 % slots and main[2][-1]["slot"] == 10 % slots
+    assert [i["slot"] for i in smp[3]] == [k % slots for k in range(11, 20)], smp[3]
+    assert [walker.info_jobs.count(k) for k in range(4)] == [9, 1, 1, 9], walker.info_jobs
+
+
+@cocotb.test()
+async def sample_job_slot_order(dut):
+    """A SAMPLE job between two aggregation jobs, after a job that fills every slot, with no
+    slot freed until the SAMPLE job's nodes and runs have left: they leave while every slot
+    is held, the SAMPLE job's end takes the slot after the first job's end, and slots keep
+    their ring order."""
+    rng = random.Random(52)
+    slots = int(dut.DestSlots.value)
+    first = Job(graph_of([1] * (slots - 1)), 0, slots - 1)
+    middle = sample_job(random_graph(rng, 300, 40, 0), 0, 300, 12, replace=rng.random() < 0.5)
+    last = Job(random_graph(rng, 100, 10, 0), 0, 100, op=OP_WSUM)
+    body = len(expected_items(middle, 2048)[0]) - 1
+    walker, main = await run_jobs(dut, 53, [first, middle, last], 2048, 30, item_rate=1.0,
+                                  smp_rate=1.0, frozen_items=1 + body)
+    smp = split_jobs(walker.items["smp"])
+    assert len(main[0]) == slots, f"first job took {len(main[0])} slots"
+    assert all(i["pool_full"] for i in smp[1][:-1]), "a SAMPLE item waited for a free slot"
+    assert smp[1][-1]["slot"] == 0, f"SAMPLE job end on slot {smp[1][-1]['slot']}"
+    assert main[2][0]["slot"] == 1, f"next job starts on slot {main[2][0]['slot']}"
+
+
+@cocotb.test()
+async def sample_job_mix(dut):
+    """SAMPLE jobs mixed with sampled and unsampled aggregation jobs, hubs over the threshold,
+    an INVALID SAMPLE job and an abort of a SAMPLE job, under random backpressure."""
+    rng = random.Random(54)
+    jobs = []
+    for index in range(12):
+        g = random_graph(rng, 120, 80, 9)
+        first = rng.randint(0, 20)
+        count = rng.randint(1, 120 - first)
+        kind = index % 3
+        if kind == 0:
+            jobs.append(sample_job(g, first, count, rng.randint(1, 64), rng.random() < 0.5))
+        elif kind == 1:
+            jobs.append(sampled_job(rng, g, first, count))
+        else:
+            jobs.append(Job(g, first, count, op=rng.choice([OP_SUM, OP_WSUM])))
+    jobs[6].invalid = True
+    await run_jobs(dut, 55, jobs, 64, 60, aborts={9: 30}, item_rate=0.6, smp_rate=0.5)
