@@ -346,7 +346,8 @@ the walker keeps per job tag. The item and its slot table entry
 (``slot_info``) pass one register stage after the slot is handed out, in
 which d' is formed for sampled nodes. The entry leaves from flops two cycles
 after its slot is handed out, which is no later than the item leaves its
-queue.
+queue. The pool, this stage, the two item queues and the job-source queue
+sit in ``abx_csr_walker_items``.
 
 Items of sampled jobs (``job_ctx.sampled``) leave on ``smp_item`` to the
 sampler, and items of other jobs on ``item`` to the index streamer, in job
@@ -371,6 +372,13 @@ pointers, and the walk still reads them. At each job start the walker
 pushes the job's tag and its ``sampled`` bit into a four-entry job-source
 queue that drains on ``src`` to gather issue, in job order. A start waits
 while that queue is full.
+
+The nodes and degree-0 runs of a SAMPLE job (``ctx.sampled`` with op
+SAMPLE) take no slot and send no ``slot_info``, because gather issue turns
+their beats into list records that go to writeback without a reorder entry.
+They are walked, given d' and sent to the sampler as in any sampled job,
+and can leave while every slot is held. The job end of a SAMPLE job takes a
+slot as for every job.
 
 The walker takes ``job_abort`` through a flop and acts on it one cycle after
 it rises. On abort the walker stops reading pointers once a request it has
