@@ -906,7 +906,8 @@ evaluated on the field values as they are.
 Bits 12 to 15 are evaluated only when ext is 1. In a ring of two entries a
 pair can never be posted, so the extension is not read, bits 12, 13 and 15
 are not evaluated, and the job takes one slot (see Extended descriptors).
-ext is still 1 there, but sample counts as 0, so op 5 also fails BAD_OP.
+ext is still 1 there, but sample counts as 0, so op 5 also fails BAD_OP,
+and with INT32 output BAD_OUT_FMT.
 
 A descriptor with any bit set is an INVALID job. It is dispatched in order
 like any other job, reads nothing beyond its ring slots, ignores its fence
