@@ -144,6 +144,11 @@ class Descriptor:
     def sampled(self):
         return bool(self.ext and self.sample)
 
+    @property
+    def sample_job(self):
+        """Op 5 with sampling on: the job writes each node's picked column indices."""
+        return self.op == OP_SAMPLE and self.sampled
+
     @classmethod
     def from_pair(cls, first, second):
         return cls.from_bytes(bytes(first[:DESC_BYTES]) + bytes(second[:DESC_BYTES]))
@@ -231,15 +236,19 @@ def check(d, ring_entries=None):
     """Descriptor check; returns the bad mask (0 when the descriptor is accepted).
     ring_entries is the size of the ring the descriptor came from."""
     bad = ext_check(d, ring_entries)
+    # a ring of two entries never reads the extension, so sample counts as 0 there
+    sample_job = d.op == OP_SAMPLE and d.ext and d.sample and ring_entries != 2
     if not 1 <= d.row_len <= 1024:
         bad |= 1 << BAD_ROW_LEN
-    if d.op > OP_MIN:
+    if d.op > OP_SAMPLE or (d.op == OP_SAMPLE and not sample_job):
         bad |= 1 << BAD_OP
     if d.in_fmt > IN_INT8:
         bad |= 1 << BAD_IN_FMT
-    int32_ok = d.in_fmt == IN_INT8 and d.op in (OP_SUM, OP_WSUM, OP_MAX, OP_MIN)
+    int32_ok = (d.in_fmt == IN_INT8 and d.op in (OP_SUM, OP_WSUM, OP_MAX, OP_MIN)) or sample_job
     if d.out_fmt > OUT_INT32 or (d.out_fmt == OUT_INT32 and not int32_ok):
         bad |= 1 << BAD_OUT_FMT
+    if sample_job and (d.row_len != d.fanout or d.out_fmt != OUT_INT32):
+        bad |= 1 << BAD_SAMPLE_OP
     if d.feat_base % LINE:
         bad |= 1 << BAD_FEAT_ALIGN
     if d.elem:

@@ -110,6 +110,15 @@ def stream_lines(base, first, end):
     return (base + 4 * end - 1) // LINE - (base + 4 * first) // LINE + 1
 
 
+SAMPLE_PAD = 0xFFFFFFFF
+
+
+def sample_row(columns, fanout):
+    """Row of a SAMPLE job: the picked column indices in pick order, then the pad word."""
+    words = list(columns) + [SAMPLE_PAD] * (fanout - len(columns))
+    return struct.pack(f"<{fanout}I", *words)
+
+
 def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", ring_entries=None):
     """Predict one job: its output rows, its completion record and its job-determined counts.
     grouping picks the lane groups of short rows (see reduce.lane_groups); every grouping
@@ -118,7 +127,8 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", 
 
     Rows are predicted as written when every write is answered OKAY; write faults are
     resolved by the writeback model from the bursts. A sampled job aggregates its picks
-    in pick order in place of the node's edges."""
+    in pick order in place of the node's edges, and a SAMPLE job writes their column
+    indices instead (see sample_row)."""
     if fetch_error:
         # the record of a failed fetch never carries a job ID, on either line of a pair
         return JobResult(desc, Record(0, ring, STATUS_ERROR, ERR_DESC_FETCH, ring_index))
@@ -191,6 +201,7 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", 
     result.pick_lines = sorted(pick_lines)
 
     rb = desc.row_bytes
+    sample_job = desc.sample_job
     gathered = []
     for i in range(limit):
         node = first + i
@@ -199,7 +210,7 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", 
             node_edges = [start + p for p in result.picks[node].positions]
         else:
             node_edges = range(start, end)
-        rows, weights, error = [], [], None
+        rows, weights, columns, error = [], [], [], None
         for e in node_edges:
             col_addr = desc.col_base + 4 * e
             if mem.read_fails(col_addr, 4):
@@ -216,6 +227,9 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", 
             if index >= desc.feat_rows:
                 error = (ERR_INDEX_RANGE, e)
                 break
+            if sample_job:
+                columns.append(index)
+                continue
             row_addr = desc.feat_base + index * desc.feat_stride
             result.feature_lines.extend(lines_of(row_addr, rb))
             if mem.read_fails(row_addr, rb):
@@ -227,6 +241,10 @@ def run_job(mem, desc, ring=0, ring_index=0, fetch_error=False, grouping="own", 
             fail(error[0], node, error[1])
             break
         result.edges += len(node_edges)
+        if sample_job:
+            result.rows[node] = sample_row(columns, desc.fanout)
+            result.row_order.append(node)
+            continue
         gathered.append((node, np.stack(rows) if rows else np.zeros((0, desc.row_len)), weights))
 
     accs = reduce_nodes([g[1] for g in gathered], desc, [g[2] for g in gathered], grouping)

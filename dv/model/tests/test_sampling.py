@@ -200,8 +200,10 @@ def test_mark_is_bit_31_with_op_7():
     ({"ext_word0": EXT_MARK | 1 << 19}, 1 << BAD_EXT_RESERVED),
     ({"ext_word0": 0x80060000}, 1 << BAD_EXT_RESERVED),
     ({"fanout": 0, "ext_word0": 0}, 1 << BAD_FANOUT | 1 << BAD_EXT_RESERVED),
-    ({"op": OP_SAMPLE}, 1 << BAD_OP),
+    ({"op": OP_SAMPLE}, 1 << BAD_SAMPLE_OP),
     ({"op": OP_SAMPLE, "in_fmt": IN_INT8, "out_fmt": OUT_INT32, "row_len": 10, "feat_stride": 10},
+     0),
+    ({"op": OP_SAMPLE, "sample": 0, "out_fmt": OUT_INT32, "row_len": 10},
      1 << BAD_OP | 1 << BAD_OUT_FMT),
     ({"reserved0": 1 << 22}, 1 << BAD_RESERVED),
 ])
@@ -209,7 +211,6 @@ def test_extension_check_bits(fields, bits):
     d = ext_desc(**fields)
     parsed = Descriptor.from_bytes(d.to_bytes())
     assert check(parsed) == bits
-    assert not check(parsed) >> BAD_SAMPLE_OP & 1
     res = run_job(Memory(0x10000), parsed)
     if bits:
         rec = res.record
