@@ -10,8 +10,8 @@ from cocotb.triggers import ClockCycles
 from abx_model import bursts_of, pick_identities, predicted_counters
 from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
 from abx_model.desc import (ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_FP32, IN_INT8, LINE,
-                            OP_MAX, OP_MEAN, OP_MIN, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32,
-                            STATUS_ABORTED, STATUS_OK)
+                            OP_MAX, OP_MEAN, OP_MIN, OP_WSUM, OUT_BF16, OUT_FP32,
+                            OUT_INT32, STATUS_ABORTED, STATUS_INVALID, STATUS_OK)
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
 from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_CTRL,
@@ -182,11 +182,32 @@ def check_float(env, desc, info, out, degree):
     return problems, f"worst {ratio.max(initial=0.0):.3f} of the bound"
 
 
+def check_sample(env, desc, info):
+    """SAMPLE rows bit for bit against the independent sampler's lists, padded with
+    0xFFFFFFFF to K words."""
+    size = desc.out_row_bytes
+    raw = b"".join(env.memory.read(desc.out_base + n * desc.out_stride, size)
+                   for n in range(desc.node_first, desc.node_first + desc.node_count))
+    out = np.frombuffer(raw, "<u4").reshape(desc.node_count, desc.fanout)
+    want = np.full_like(out, 0xFFFFFFFF)
+    indptr = info["indptr"]
+    for n in range(desc.node_count):
+        picked = info["indices"][indptr[n]:indptr[n + 1]]
+        want[n, :len(picked)] = picked
+    if not np.array_equal(out, want):
+        node = int(np.flatnonzero((out != want).any(axis=1))[0])
+        return [f"node {desc.node_first + node}: row {[hex(int(w)) for w in out[node][:8]]}, "
+                f"sampler {[hex(int(w)) for w in want[node][:8]]}"], "bit-exact picks"
+    return [], "bit-exact picks"
+
+
 def independent_check(env, job, info, desc=None):
     """Written rows against NumPy and SciPy; returns (problems, what was compared)."""
     desc = job.desc if desc is None else desc
     if not desc.node_count:
         return [], "no rows"
+    if desc.sample_job:
+        return check_sample(env, desc, info)
     out = written(env, desc)
     degree = np.diff(info["indptr"]).astype(np.int64)[:, None]
     zero_rows = (degree[:, 0] == 0) & (out != 0).any(axis=1)
@@ -313,7 +334,9 @@ def counter_problems(got, jobs, cache_kb, ports, beats_seen, loose=(), stream_re
     and the cache's line requests open, ROWS then counts the rows that the records report, and
     PF_A + PF_B must equal the index and weight line reads seen. The pick counts are exact
     unless a job was aborted."""
-    want = predicted_counters([j.result for j in jobs])
+    # a job that failed its check adds to no counter
+    want = predicted_counters([j.result for j in jobs
+                               if j in loose or j.result.record.status != STATUS_INVALID])
     names = ("EDGES", "ROWS", "PF_N", "PICKS", "PICK_REPLACE", "PICK_LOOKUP")
     if loose:
         want["ROWS"] = sum(j.record.rows_written for j in jobs)
@@ -370,6 +393,16 @@ def pick_kinds(rng, count):
             return [chosen[i] for i in rng.permutation(count)]
 
 
+def drawn_jobs(gen, rng, count):
+    """((descriptor, info), ring) of a batch's jobs in draw order, a SAMPLE job following one
+    now and then. A SAMPLE job's ring comes from its own generator."""
+    for in_fmt, op in pick_kinds(rng, count):
+        yield gen.draw(op=op, in_fmt=in_fmt), int(rng.integers(0, 4))
+        extra = gen.sample_job()
+        if extra is not None:
+            yield extra, int(gen.sample_rng.integers(0, 4))
+
+
 async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, only=None, faults=None,
                     priorities=None):
     dut = env.dut
@@ -391,12 +424,10 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     kinds = {}
     rings_used = set()
     lines = nodes = edges = 0
-    for position, (in_fmt, op) in enumerate(pick_kinds(rng, count)):
-        desc, info = gen.draw(op=op, in_fmt=in_fmt)
-        ring = int(rng.integers(0, 4))
+    for position, ((desc, info), ring) in enumerate(drawn_jobs(gen, rng, count)):
         kind, fetch_error, note = None, False, ""
         drawn = desc
-        if faults is not None:
+        if faults is not None and not info.get("invalid"):
             kind, desc, fetch_error, note = faults.draw(desc, info)
         if only is not None and (number, position) not in only:
             log(dut, f"batch {number} job {position} drawn and left out: {describe(desc, info)}")
@@ -467,7 +498,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
             aborted.append(job)
             loose.append(job)
             continue
-        if job.result.record.status != STATUS_OK:
+        if job.result.record.status != STATUS_OK and not infos[id(job)].get("invalid"):
             loose.append(job)
         try:
             env.check_record(job)
@@ -483,7 +514,8 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
                 f"{job.record.status} and {rows} rows written"
                 f"{', FAILED' if found else ''}")
             desc, part = truncated(job.desc, info, rows)
-        elif kinds[id(job)] in ("desc_fetch", "desc_check") and job.result.record.status != STATUS_OK:
+        elif ((kinds[id(job)] in ("desc_fetch", "desc_check") or info.get("invalid"))
+              and job.result.record.status != STATUS_OK):
             found = empty_region(env, job.desc, info, FILL)
             problems += [f"job {job.desc.job_id}: {p}" for p in found]
             continue
@@ -502,7 +534,8 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
 
     irq = await env.read(REG_IRQ_STATUS)
     if faults is None:
-        want_irq = int(any(j.desc.irq_en for j in jobs))
+        want_irq = (int(any(j.desc.irq_en for j in jobs))
+                    | 2 * int(any(j.record.status != STATUS_OK for j in jobs)))
     else:
         want_irq = (int(any(j.desc.irq_en and j.record.err != ERR_DESC_FETCH for j in jobs))
                     | 2 * int(any(j.record.status != STATUS_OK for j in jobs))
@@ -510,7 +543,7 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     if irq != want_irq:
         problems.append(f"IRQ_STATUS {irq:#x}, expected {want_irq:#x}")
     await env.write(REG_IRQ_STATUS, irq)
-    if faults is not None:
+    if faults is not None or any(r.status != STATUS_OK for r in records):
         problems += await error_register_problems(env, records)
 
     await env.drain(max_cycles=40_000)

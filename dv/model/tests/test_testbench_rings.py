@@ -1,3 +1,4 @@
+import struct
 import sys
 from collections import Counter
 from pathlib import Path
@@ -6,13 +7,15 @@ import numpy as np
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tests"))
 
-from abx_model import Descriptor, node_picks  # noqa: E402
-from abx_model.desc import (BAD_EXT_RING, ERR_DESC_CHECK, ERR_DESC_FETCH,  # noqa: E402
-                            STATUS_ERROR, STATUS_INVALID, STATUS_OK)
+from abx_model import Descriptor, node_picks, run_job  # noqa: E402
+from abx_model.desc import (BAD_EXT_RING, ERR_DESC_CHECK, ERR_DESC_FETCH, OUT_INT32,  # noqa: E402
+                            STATUS_ERROR, STATUS_INVALID, STATUS_OK, check)
 from abx_tb import graphs  # noqa: E402
 from abx_tb.env import Env  # noqa: E402
 from abx_tb.jobs import make_job  # noqa: E402
+from abx_tb.random_faults import Faults  # noqa: E402
 from abx_tb.random_job import RandomJobs  # noqa: E402
 from abx_tb.sampling import pick_reads, reference_picks, sampled_graph  # noqa: E402
 
@@ -163,3 +166,79 @@ def test_random_jobs_draw_every_kind_of_extension():
     assert min(seen["plain"], seen["off"], seen["replace"], seen["floyd"]) > 0
     plain = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]), ext_odds=0)
     assert not any(plain.draw()[0].ext for _ in range(20))
+
+
+def fields_of(desc):
+    return (desc.op, desc.in_fmt, desc.out_fmt, desc.row_len, desc.node_first, desc.node_count,
+            desc.feat_stride, desc.feat_rows, desc.out_stride, desc.relu, desc.fence, desc.ext,
+            desc.sample, desc.replace, desc.fanout, desc.seed, desc.rowptr_base % 64,
+            desc.col_base % 64)
+
+
+def test_sample_jobs_leave_the_other_draws_alone():
+    plain = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]))
+    mixed = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]))
+    extra = []
+    for _ in range(80):
+        assert fields_of(plain.draw()[0]) == fields_of(mixed.draw()[0])
+        drawn = mixed.sample_job()
+        if drawn is not None:
+            extra.append(drawn)
+    assert 1 <= len(extra) <= 20
+    assert RandomJobs(Env(dut=None, seed=9), np.random.default_rng(1), ext_odds=0).sample_job() \
+        is None
+
+
+def test_sample_jobs_against_the_random_mix_checks():
+    mix = pytest.importorskip("test_abx_random_mix")
+    env = Env(dut=None, seed=4)
+    gen = RandomJobs(env, np.random.default_rng([4, 0x61]), ext_odds=0.9)
+    seen = Counter()
+    while sum(seen.values()) < 40:
+        drawn = gen.sample_job()
+        if drawn is None:
+            continue
+        desc, info = drawn
+        result = run_job(env.memory, desc)
+        if info["invalid"]:
+            seen["invalid"] += 1
+            assert check(desc) and result.record.status == STATUS_INVALID
+            continue
+        seen["replace" if desc.replace else "floyd"] += 1
+        seen[f"K={desc.fanout}"] += 1
+        assert check(desc) == 0 and desc.sample_job
+        assert desc.row_len == desc.fanout and desc.out_fmt == OUT_INT32
+        assert result.record.status == STATUS_OK and not result.feature_lines
+        assert result.pick_count == info["picks"]
+        for node, row in result.rows.items():
+            env.memory.write(result.row_address(node), row)
+        assert mix.check_sample(env, desc, info)[0] == []
+        if result.row_order:
+            node = result.row_order[-1]
+            word = env.memory.u32(result.row_address(node))
+            env.memory.write(result.row_address(node), struct.pack("<I", word ^ 1))
+            assert mix.check_sample(env, desc, info)[0]
+    assert min(seen["invalid"], seen["replace"], seen["floyd"], seen["K=1"] + seen["K=64"]) > 0
+
+
+def test_faults_on_sample_jobs_hit_their_picks():
+    env = Env(dut=None, seed=6)
+    gen = RandomJobs(env, np.random.default_rng([6, 0x61]), ext_odds=0.9)
+    faults = Faults(env, gen, np.random.default_rng([6, 0x66]), job_odds=1.0)
+    kinds = Counter()
+    while sum(kinds.values()) < 40:
+        drawn = gen.sample_job(invalid_odds=0)
+        if drawn is None or not drawn[1]["picks"]:
+            continue
+        desc, info = drawn
+        kind, changed, fetch_error, _ = faults.draw(desc, info)
+        assert kind not in ("feature_read", "weight_read")
+        kinds[kind] += 1
+        if kind in ("index_range", "index_read"):
+            record = run_job(env.memory, changed).record
+            assert record.status == STATUS_ERROR
+            assert record.edge - info["edge_first"] in info["pick_edges"]
+        if kind == "desc_check":
+            assert check(changed)
+        faults.clear()
+    assert kinds["index_range"] and kinds["index_read"]

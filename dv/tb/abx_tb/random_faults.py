@@ -1,6 +1,8 @@
 import struct
 
-from abx_model.desc import LINE, OP_WSUM
+import numpy as np
+
+from abx_model.desc import LINE, OP_SAMPLE, OP_WSUM, check
 
 KINDS = ("index_range", "rowptr_bad", "rowptr_read", "index_read", "weight_read", "feature_read",
          "desc_fetch", "desc_check")
@@ -33,12 +35,15 @@ class Faults:
     """Draws at most one failing condition per job of a fault batch and applies it to memory or
     the descriptor before the job is posted, so that the model predicts its record. The draws
     come from a generator of their own, so the jobs match those of a clean run up to the first
-    feature-line fault, which takes its table out of reuse."""
+    feature-line fault, which takes its table out of reuse. SAMPLE jobs draw their faults
+    from a generator spawned from rng, so they leave the faults of the other jobs as they
+    are."""
 
     def __init__(self, env, gen, rng, job_odds=0.35):
         self.env = env
         self.gen = gen
         self.rng = rng
+        self.sample_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
         self.job_odds = job_odds
         self.fault_lines = set()
 
@@ -61,6 +66,11 @@ class Faults:
             kinds.append("rowptr_read")
         if nodes >= 2:
             kinds.append("rowptr_bad")
+        if desc.op == OP_SAMPLE:
+            # a SAMPLE job reads no weight or feature line
+            if info["picks"]:
+                kinds += ["index_range", "index_read"]
+            return kinds
         if edges:
             kinds += ["index_range", "index_read"]
             if desc.op == OP_WSUM:
@@ -72,6 +82,15 @@ class Faults:
     def draw(self, desc, info):
         """(kind or None, descriptor to post, whether its fetch fails, note for the log). The
         fetch of a pair fails on its first or its second line ("first" or "second")."""
+        if desc.op != OP_SAMPLE:
+            return self._draw(desc, info)
+        main, self.rng = self.rng, self.sample_rng
+        try:
+            return self._draw(desc, info)
+        finally:
+            self.rng = main
+
+    def _draw(self, desc, info):
         if self.rng.random() >= self.job_odds:
             return None, desc, False, ""
         kinds = self.possible(desc, info)
@@ -80,6 +99,9 @@ class Faults:
         edge_first = info["edge_first"]
         nodes, edges = info["nodes"], info["edges"]
         edge = self.between(0, edges - 1) if edges else 0
+        if desc.op == OP_SAMPLE and info["picks"]:
+            # an edge that a pick takes, so that the fault shows
+            edge = info["pick_edges"][self.between(0, len(info["pick_edges"]) - 1)]
         indptr = info.get("graph_indptr", info["indptr"])
         indices = info.get("graph_indices", info["indices"])
 
@@ -96,6 +118,9 @@ class Faults:
             if desc.ext and change.get("op") == 7:
                 # ext with op 7 is the extension mark, which passes without a record
                 change = {"op": 6}
+            if not check(desc.copy(**change)):
+                # op 5 on a sampled job with R = K and INT32 output is a valid SAMPLE job
+                change = dict(change, op=6)
             return kind, desc.copy(**change), False, f"descriptor changed to {change}"
 
         if kind == "index_range":

@@ -4,7 +4,8 @@ import numpy as np
 
 from abx_model import Descriptor, fp
 from abx_model.desc import (IN_BF16, IN_ELEM, IN_FP32, IN_INT8, LINE, OP_MAX, OP_MEAN, OP_MIN,
-                            OP_SUM, OP_WSUM, OUT_BF16, OUT_ELEM, OUT_FP32, OUT_INT32, check)
+                            OP_SAMPLE, OP_SUM, OP_WSUM, OUT_BF16, OUT_ELEM, OUT_FP32, OUT_INT32,
+                            check)
 
 from .env import FILL
 from .sampling import sampled_graph
@@ -12,6 +13,11 @@ from .sampling import sampled_graph
 FORMATS = {IN_FP32: "fp32", IN_BF16: "bf16", IN_INT8: "int8"}
 OPS = {OP_SUM: "sum", OP_WSUM: "wsum", OP_MEAN: "mean", OP_MAX: "max", OP_MIN: "min"}
 OUTPUTS = {OUT_FP32: "fp32", OUT_BF16: "bf16", OUT_INT32: "int32"}
+OP_NAMES = {**OPS, OP_SAMPLE: "sample", 6: "op6", 7: "op7"}
+OUT_NAMES = {**OUTPUTS, 3: "fmt3"}
+# fields that make a drawn SAMPLE job fail its check
+SAMPLE_FAULTS = ({"out_fmt": OUT_FP32}, {"out_fmt": OUT_BF16}, {"sample": 0}, {"op": 6},
+                 {"ext": 0}, {"row_len": "K-1"})
 STRIDE_MAX = 0xFFFF
 SPECIALS = np.array([0x00000000, 0x80000000, 0x7FC00000, 0xFFC00005, 0x7F800001, 0x7F800000,
                      0xFF800000, 0x00000001, 0x80000001, 0x00400000], np.uint32)
@@ -72,13 +78,18 @@ class RandomJobs:
 
     A share of the jobs is extended, with sampling on or off. The extension fields come from
     a generator of their own, spawned from rng without drawing from it, so every other field
-    is drawn as by a generator without extensions. ext_odds 0 draws no extended job."""
+    is drawn as by a generator without extensions. ext_odds 0 draws no extended job.
+
+    SAMPLE jobs (op 5) come from sample_job, which draws them, about one in eight extended
+    descriptors, with a third generator spawned the same way. They are extra jobs that take
+    no draw from the other two, so the jobs drawn by draw are those of a run without them."""
 
     def __init__(self, env, rng, line_budget=1500, table_bytes=384 << 10, out_bytes=160 << 10,
                  out_region=6 << 20, ext_odds=0.45):
         self.env = env
         self.rng = rng
         self.ext_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
+        self.sample_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
         self.ext_odds = ext_odds
         self.line_budget = line_budget
         self.table_bytes = table_bytes
@@ -175,10 +186,42 @@ class RandomJobs:
                 fanout = min(fanout, most)
         return dict(ext=1, sample=1, replace=replace, fanout=fanout, seed=seed)
 
+    def fanout(self):
+        """K, taking its ends 1 and 64 often."""
+        kind = self.rng.random()
+        return 1 if kind < 0.15 else 64 if kind < 0.3 else self.between(1, 64)
+
+    def sample_extension(self, fanout):
+        seed = self.between(0, (1 << 32) - 1) << 32 | self.between(0, (1 << 32) - 1)
+        return dict(ext=1, sample=1, replace=int(self.chance(0.5)), fanout=fanout, seed=seed)
+
+    def sample_job(self, invalid_odds=0.15):
+        """A SAMPLE job, R = K and INT32 rows, or None when none is due. Now and then it is
+        made to fail its check (info["invalid"] names the change)."""
+        rng = self.sample_rng
+        if not self.ext_odds or rng.random() >= self.ext_odds / 7:
+            return None
+        main, self.rng = self.rng, rng
+        try:
+            desc, info = self.draw(op=OP_SAMPLE)
+            info["invalid"] = None
+            if self.chance(invalid_odds):
+                change = dict(self.pick(SAMPLE_FAULTS))
+                if change.get("row_len") == "K-1":
+                    change["row_len"] = desc.fanout - 1 if desc.fanout > 1 else 2
+                desc = desc.copy(**change)
+                info["invalid"] = change
+                info["fmt"] = (f"{FORMATS[desc.in_fmt]}/{OP_NAMES[desc.op]}/"
+                               f"{OUT_NAMES[desc.out_fmt]}")
+        finally:
+            self.rng = main
+        return desc, info
+
     # placement
 
-    def feature_table(self, in_fmt, row_bytes, stride, elem):
-        """(base, lines available, rows) of a new table or of an earlier one of the same format."""
+    def feature_table(self, in_fmt, row_bytes, stride, elem, keep=True):
+        """(base, lines available, rows) of a new table or of an earlier one of the same format.
+        A table that is not kept is never offered for reuse."""
         reuse = [t for t in self.tables if t[0] == in_fmt and t[2] * LINE >= row_bytes]
         if reuse and self.chance(0.3):
             _, base, lines = self.pick(reuse)
@@ -197,7 +240,8 @@ class RandomJobs:
         base = self.env.alloc.take(lines * LINE, LINE)
         special = 0.0 if in_fmt == IN_INT8 or self.chance(0.5) else 0.02
         self.env.memory.write(base, random_elements(lines * LINE // elem, in_fmt, self.rng, special))
-        self.tables.append((in_fmt, base, lines))
+        if keep:
+            self.tables.append((in_fmt, base, lines))
         return base, lines, rows, False
 
     def array(self, values, offset_in_line):
@@ -224,14 +268,20 @@ class RandomJobs:
         info = {}
         in_fmt = self.pick(list(FORMATS)) if in_fmt is None else in_fmt
         op = self.pick(list(OPS)) if op is None else op
-        out_fmt = self.pick(output_formats(in_fmt, op))
+        sample_job = op == OP_SAMPLE
+        if sample_job:
+            fanout = self.fanout()
+            out_fmt, r = OUT_INT32, fanout
+        else:
+            out_fmt = self.pick(output_formats(in_fmt, op))
+            r = self.row_length()
         elem, out_elem = IN_ELEM[in_fmt], OUT_ELEM[out_fmt]
-        r = self.row_length()
         row_bytes, out_row_bytes = r * elem, r * out_elem
 
         # feature table
         stride = self.stride(row_bytes, elem, self.table_bytes)
-        feat_base, avail_lines, most_rows, reused = self.feature_table(in_fmt, row_bytes, stride, elem)
+        feat_base, avail_lines, most_rows, reused = self.feature_table(in_fmt, row_bytes, stride,
+                                                                       elem, not sample_job)
         feat_rows = most_rows if reused and self.chance(0.5) else self.between(1, most_rows)
         need = -(-((feat_rows - 1) * stride + row_bytes) // LINE)
         feat_lines = self.between(need, avail_lines) if avail_lines > need and self.chance(0.4) else need
@@ -242,6 +292,9 @@ class RandomJobs:
         if self.chance(0.2) and out_stride % LINE == 0 and out_stride + out_elem <= STRIDE_MAX:
             out_stride += out_elem * self.between(1, 8)
         node_cap = max(1, min(160, self.out_bytes // out_stride))
+        if sample_job:
+            # picks are read on the descriptor port, so their number is kept near 2,048
+            node_cap = max(1, min(node_cap, 2048 // fanout))
 
         # graph
         lines_per_edge = -(-row_bytes // LINE) + (1 if stride % LINE else 0)
@@ -312,14 +365,14 @@ class RandomJobs:
             row_len=r, col_base=col_phys - 4 * edge_first, feat_stride=stride,
             out_stride=out_stride, feat_base=feat_base, feat_rows=feat_rows, feat_lines=feat_lines,
             out_base=out_phys - node_first * out_stride, **fields,
-            **self.extension(d, edge_cap))
+            **(self.sample_extension(fanout) if sample_job else self.extension(d, edge_cap)))
         bad = check(desc)
         if bad:
             raise AssertionError(f"generator drew an illegal descriptor (mask {bad:#x}): {desc}")
 
         info.update(
-            fmt=f"{FORMATS[in_fmt]}/{OPS[op]}/{OUTPUTS[out_fmt]}", r=r, nodes=nodes, edges=edges,
-            edge_first=edge_first, max_degree=int(d.max()) if nodes else 0,
+            fmt=f"{FORMATS[in_fmt]}/{OP_NAMES[op]}/{OUTPUTS[out_fmt]}", r=r, nodes=nodes,
+            edges=edges, edge_first=edge_first, max_degree=int(d.max()) if nodes else 0,
             hubs=int(np.sum(d > self.threshold)),
             zero_nodes=int(np.sum(d == 0)), repeated=repeated, reused=reused,
             indptr=starts, indices=indices, weights=weights,
@@ -327,8 +380,10 @@ class RandomJobs:
         if desc.sampled:
             # indptr, indices and weights become the sampled adjacency, drawn by the
             # independent sampler, for the checks against NumPy and SciPy
-            pointer, columns, picked, _ = sampled_graph(desc, starts, indices, weights)
-            info.update(indptr=pointer, indices=columns, weights=picked, picks=int(pointer[-1]))
+            pointer, columns, picked, positions = sampled_graph(desc, starts, indices, weights)
+            info.update(indptr=pointer, indices=columns, weights=picked, picks=int(pointer[-1]),
+                        pick_edges=[int(starts[n]) + p for n, node in enumerate(positions)
+                                    for p in node])
         return desc, info
 
 
@@ -370,8 +425,8 @@ class Coverage:
     def add(self, desc, info):
         c = self.counts
         c["in_fmt"][FORMATS[desc.in_fmt]] += 1
-        c["op"][OPS[desc.op]] += 1
-        c["out_fmt"][OUTPUTS[desc.out_fmt]] += 1
+        c["op"][OP_NAMES[desc.op]] += 1
+        c["out_fmt"][OUT_NAMES[desc.out_fmt]] += 1
         r = desc.row_len
         c["row_len"]["1-8" if r <= 8 else "9-16" if r <= 16 else "17-32" if r <= 32 else
                      "33-64" if r <= 64 else "65-256" if r <= 256 else "257-1024"] += 1
@@ -397,11 +452,15 @@ class Coverage:
             c["wfrac"][desc.wfrac] += 1
         if desc.in_fmt == IN_INT8 and desc.out_fmt != OUT_INT32:
             c["scale"]["special" if desc.int8_scale in SPECIAL_SCALES else "normal"] += 1
+        if info.get("invalid"):
+            c["sampling"]["SAMPLE jobs failing the check"] += 1
         if not desc.ext:
             c["sampling"]["no extension"] += 1
         elif not desc.sample:
             c["sampling"]["sampling off"] += 1
         else:
+            if desc.op == OP_SAMPLE:
+                c["sampling"]["SAMPLE jobs"] += 1
             c["sampling"]["with replacement" if desc.replace else "without replacement"] += 1
             c["sampling"]["K=1" if desc.fanout == 1 else "K=64" if desc.fanout == 64 else
                           "K 2..63"] += 1
