@@ -9,12 +9,13 @@ from cocotb.triggers import ClockCycles
 from randomgen import ThreeFry
 
 from abx_model import Descriptor, JobResult, Record, fp, predicted_counters, run_job
-from abx_model.desc import (BAD_EXT_RESERVED, BAD_EXT_RING, BAD_FANOUT, DESC_BYTES, ERR_ABORT,
-                            ERR_DESC_CHECK, ERR_DESC_FETCH, ERR_FEAT_READ, ERR_INDEX_RANGE,
-                            ERR_INDEX_READ, ERR_NONE, ERR_ROWPTR_BAD, ERR_ROWPTR_READ,
-                            ERR_WEIGHT_READ, IN_BF16, IN_FP32, IN_INT8, LINE, OP_MEAN, OP_SUM,
-                            OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32, STATUS_ABORTED, STATUS_ERROR,
-                            STATUS_INVALID, STATUS_OK, check)
+from abx_model.desc import (BAD_EXT_RESERVED, BAD_EXT_RING, BAD_FANOUT, BAD_OP, BAD_OUT_FMT,
+                            BAD_SAMPLE_OP, DESC_BYTES, ERR_ABORT, ERR_DESC_CHECK, ERR_DESC_FETCH,
+                            ERR_FEAT_READ, ERR_INDEX_RANGE, ERR_INDEX_READ, ERR_NONE,
+                            ERR_ROWPTR_BAD, ERR_ROWPTR_READ, ERR_WEIGHT_READ, IN_BF16, IN_FP32,
+                            IN_INT8, LINE, OP_MEAN, OP_SAMPLE, OP_SUM, OP_WSUM, OUT_BF16,
+                            OUT_FP32, OUT_INT32, STATUS_ABORTED, STATUS_ERROR, STATUS_INVALID,
+                            STATUS_OK, check)
 from abx_model.job import lines_of
 from abx_model.reduce import output_row, reduce_nodes, row_bytes_of
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
@@ -165,6 +166,11 @@ def independent_result(mem, desc, ext, ring, index, ring_log2, fetch=(False, Fal
         return result
     # in a ring of two entries the extension is never read
     bad = check(desc) | (1 << BAD_EXT_RING if ring_log2 == 1 else ext.bad)
+    if desc.op == OP_SAMPLE and ext.sample and ring_log2 != 1:
+        # the version 1.0 check of the plain descriptor rejects op 5 and its INT32 output
+        bad &= ~(1 << BAD_OP | (1 << BAD_OUT_FMT if desc.out_fmt == OUT_INT32 else 0))
+        if desc.row_len != ext.fanout or desc.out_fmt != OUT_INT32:
+            bad |= 1 << BAD_SAMPLE_OP
     record = Record(desc.job_id, ring, STATUS_OK, ERR_NONE, index)
     result = JobResult(desc, record)
     result.pick_lines = set()
@@ -900,9 +906,10 @@ async def test_ds1_back_to_back(dut):
                                       replace=int(env.rng.integers(0, 2)))
             post_sampled(env, 0, desc, ext)
         else:
-            # op 5 with sampling enabled: not built in this release, so it fails the check
+            # op 5 with sampling enabled and FP32 output fails BAD_SAMPLE_OP
             desc, ext = small_sampled(env, nodes=12, fanout=8)
-            job = post_sampled(env, 0, desc.copy(op=5, row_len=8, out_fmt=2, in_fmt=IN_INT8), ext)
+            job = post_sampled(env, 0, desc.copy(op=5, row_len=8, out_fmt=OUT_FP32, in_fmt=IN_INT8),
+                               ext)
             stimulus(job.independent.record.status == STATUS_INVALID, "op 5 job not invalid")
     await env.doorbell(0)
     await finish(env, len(kinds), problems)
