@@ -65,7 +65,11 @@ without a record and gives the fetch-error records of a failing pair. It
 forms each node's picks with its own Threefry-2x32-20 and the sampling rule
 of the specification, reduces the picked rows in pick order with d' in
 place of d, names the first failing pick in pick order in an error record,
-and counts picks, Floyd replacements and pick-line lookups.
+and counts picks, Floyd replacements and pick-line lookups. A SAMPLE job
+(op 5) takes the same picks and writes each node's row of K column indices
+in pick order, padded with 0xFFFFFFFF, as an ordinary INT32 row of the
+writeback model. It reads no weight or feature line and adds nothing to the
+feature and cache counts.
 
 The model checks at import that NumPy float32 addition rounds to nearest
 even and keeps subnormals on the machine, and refuses to run otherwise.
@@ -257,6 +261,14 @@ check, and the test fails if any bit of the mask is set.
        sampling off and the other fields at any value. Fanout 1, 64 or any
        value between, with or without replacement (capped by the job's
        edge budget), and random seeds with the ends 0 and all ones
+   * - SAMPLE jobs
+     - after each job, with odds of one seventh of the extended share, an
+       extra SAMPLE job with R = K (1, 64 or any value between), INT32
+       output, either mode, any feature format and about 2,048 picks at
+       most. In 15% of them one field is changed so that the check fails
+       (FP32 or BF16 output, sample 0, op 6, ext 0 or R = K - 1). They come
+       from a generator of their own, so the other jobs of a seed are drawn
+       as before
 
 A run draws its read latency range, write latency, pause odds (the same on
 every channel) and ring priorities from the seed, posts each job on a random
@@ -279,7 +291,10 @@ against the model and independently. The checks are:
   port, and IRQ_STATUS.done set exactly when a job had irq_en;
 - PICKS, PICK_REPLACE and PICK_LOOKUP against the model, unless a job was
   aborted, and the rows of sampled jobs on the adjacency that the
-  independent sampler draws.
+  independent sampler draws;
+- the rows of SAMPLE jobs bit for bit against the independent sampler's
+  lists, and for a SAMPLE job that fails its check an untouched output
+  region, IRQ_STATUS.error and the error registers.
 
 Each batch has its own cycle budget for the watchdog, set from its line
 requests, nodes and edges. Every job of a run is printed on a line starting
@@ -399,9 +414,16 @@ picked edges, the extension's check bits and mark, the 16-bit mask, errors
 at the first failing pick in pick order, and ring pairs (a pair advancing
 RING_HEAD by two and wrapping, a half-posted pair beside lower rings, a
 pair in a two-entry ring, a marked slot alone, fetch errors on either and
-both lines). ``test_testbench_rings`` runs the testbench's ring and pair
-handling, its pick-line read check and its random extensions against the
-model without a simulator.
+both lines). ``test_sample_jobs`` checks the model's SAMPLE jobs: rows
+against the test's sampler on randomgen for fanouts 1, 10 and 64 in both
+modes at degrees 0, 1, K - 1, K, K + 1 and 100,000, distinct positions
+without replacement, the rows' bursts, an aggregation job with the same
+seed against a NumPy sum and mean over the neighbors that the SAMPLE rows
+list, the op-5 cases of the descriptor check (two-entry ring included),
+range and pick-line errors at the first failing pick in pick order, and the
+pick counts. ``test_testbench_rings`` runs the testbench's ring and pair
+handling, its pick-line read check, its random extensions and its SAMPLE
+jobs against the model without a simulator.
 
 The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_rings``, ``test_abx_errors``, ``test_abx_ops``,
@@ -1258,7 +1280,10 @@ Operations and formats
        ``_slots128`` (128), ``_out32`` (32), ``_out256`` (256),
        ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and
        ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
-       is a mean over 767-element rows with runs of degree-0 nodes)
+       is a mean over 767-element rows with runs of degree-0 nodes).
+       ``top_random_mix``, ``_slots128``, ``_nocache`` and ``_cache32``
+       draw SAMPLE jobs (one of them failing its check in
+       ``top_random_mix``)
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
      - written
    * - cache invalidate, fence, fill errors
@@ -1506,10 +1531,12 @@ jobs only lines that some job needs.
      - written, 0.4112 picks per cycle at a 153.0-cycle round trip, bound
        0.4183, target 0.3556
    * - S4: SAMPLE jobs
-     - none
-     - SAMPLE jobs are not built. The pick lists, distinct positions and
-       uniformity that S4 asks for are checked on the sampler's testbench
-       and by ``make test-model``
+     - none at the top level apart from the random mixes
+     - the model predicts SAMPLE jobs, and ``test_sample_jobs`` checks its
+       rows against the test's sampler at fanouts 1, 10 and 64 in both
+       modes, distinct positions without replacement, and an aggregation
+       over the listed neighbors. Uniformity is checked on the sampler's
+       testbench
      - not yet written
    * - S5: errors of sampled jobs
      - ``test_s5_sampled_errors`` (``make test-top_sampling_part1``)
