@@ -99,10 +99,14 @@ module abx_sampler_beat
     h_beat.tag = head.tag;
     h_beat.slot = head.slot;
     h_beat.pos = 32'(head.index) + 32'(h_second);
-    h_beat.edge_num = head.edge_num[h_second];
+    if (head.kind == ITEM_ZERO) begin
+      h_beat.run = head.edge_num[0];
+    end else begin
+      h_beat.edge_num = head.edge_num[h_second];
+    end
     h_beat.first = head.kind != ITEM_NODE || ((head.first || carry_first_q) && !half_q);
-    h_beat.last = head.kind != ITEM_NODE || (head.last && !split);
-    h_beat.err = head.err;
+    h_beat.last  = head.kind != ITEM_NODE || (head.last && !split);
+    h_beat.err   = head.err;
     if (picks) begin
       if (half_q) begin
         h_beat.count = 3'd1;

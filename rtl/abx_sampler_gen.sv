@@ -88,7 +88,7 @@ module abx_sampler_gen
     issue_block.index = it_index_q;
     issue_block.mode = it_pass ? MODE_PASS : it_mode_q;
     issue_block.degree = it_q.graph_degree;
-    issue_block.edge_base = it_q.edge_base;
+    issue_block.edge_base = it_q.kind == ITEM_ZERO ? it_q.zero_run : it_q.edge_base;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

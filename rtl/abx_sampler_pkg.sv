@@ -25,7 +25,9 @@ package abx_sampler_pkg;
     MODE_REPLACE = 2'd3
   } pick_mode_e;
 
-  // one generator block: up to two picks of one node, or an item without picks
+  // one generator block: up to two picks of one node, or an item without picks.
+  // a degree-0 run has no picks, so its length rides in edge_base here and in
+  // the pair, and in edge_num[0] of the head, to keep the pick queue's width
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;

@@ -243,6 +243,7 @@ class Bench:
         self.picks_out = 0
         self.prev_edge = None
         self.prev_req = None
+        self.zero_runs = []
 
     # driving
 
@@ -380,7 +381,8 @@ class Bench:
         beat = dict(kind=read_signal(dut.edge_kind_o), tag=read_signal(dut.edge_tag_o),
                     slot=read_signal(dut.edge_slot_o), pos=read_signal(dut.edge_pos_o),
                     split=read_signal(dut.edge_split_o), edge_num=read_signal(dut.edge_num_o),
-                    count=read_signal(dut.edge_count_o), first=read_signal(dut.edge_first_o),
+                    count=read_signal(dut.edge_count_o), run=read_signal(dut.edge_run_o),
+                    first=read_signal(dut.edge_first_o),
                     last=read_signal(dut.edge_last_o), err=read_signal(dut.edge_err_o))
         if None in beat.values() or None in (lane_bits, index_bits, weight_bits):
             return None
@@ -404,6 +406,12 @@ class Bench:
             self.broken = True
             return
         aborted = job.abort_raised is not None and job.abort_raised <= now
+        # a degree-0 run's beat carries the run's length, every other beat 0
+        want_run = item["zero_run"] if item["kind"] == ITEM_ZERO else 0
+        if beat["run"] != want_run:
+            self.error(f"{where}: run {beat['run']}, want {want_run}")
+        if item["kind"] == ITEM_ZERO:
+            self.zero_runs.append((job.uid, item["node"], beat["run"]))
         if item["kind"] != ITEM_NODE or item["err"] != ERR_NONE:
             if beat["count"] != 0 or not beat["first"] or not beat["last"]:
                 self.error(f"{where}: marker beat has count {beat['count']} "

@@ -51,6 +51,7 @@ module tb_abx_sampler
     output logic [ 31:0] edge_num_o,
     output logic [127:0] edge_lane_edge_o,
     output logic [  2:0] edge_count_o,
+    output logic [ 31:0] edge_run_o,
     output logic [127:0] edge_index_o,
     output logic [127:0] edge_weight_o,
     output logic         edge_first_o,
@@ -140,6 +141,7 @@ module tb_abx_sampler
   assign edge_num_o = edge_beat.edge_num;
   assign edge_lane_edge_o = edge_beat.lane_edge;
   assign edge_count_o = edge_beat.count;
+  assign edge_run_o = edge_beat.run;
   assign edge_index_o = edge_beat.index;
   assign edge_weight_o = edge_beat.weight;
   assign edge_first_o = edge_beat.first;

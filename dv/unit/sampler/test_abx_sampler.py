@@ -252,6 +252,33 @@ async def test_positions_distinct(dut):
 
 
 @cocotb.test()
+async def test_zero_run_lengths(dut):
+    """Degree-0 runs of several lengths at the start, middle and end of jobs: each run's
+    beat carries the length of the walker's run, and every other beat a run of 0."""
+    rng = await start(dut, 107)
+    layouts = [
+        [("zero", 100, 1), ("node", 101, 0, 5), ("zero", 102, 2), ("node", 104, 5, 40),
+         ("zero", 105, 3)],
+        [("zero", 200, 1000), ("node", 1200, 0, 3), ("node", 1201, 3, 70), ("zero", 1202, 17),
+         ("node", 1219, 73, 1), ("zero", 1220, 123_456)],
+        [("node", 300, 0, 9), ("zero", 301, 64), ("zero", 365, 5), ("node", 370, 9, 2)],
+    ]
+    jobs = [Job(uid, uid % 4, nodes, replace=uid == 1, fanout=4, seed=rng.getrandbits(64),
+                op=OP_WSUM if uid == 2 else OP_SUM) for uid, nodes in enumerate(layouts)]
+    number_slots(jobs)
+    mem = Memory(rng, latency=(10, 80), interleave=True, pause=0.05, port_ready=0.8)
+    bench = Bench(dut, rng, jobs, mem, edge_ready=0.7, item_rate=0.8)
+    await release_reset(dut, bench)
+    await bench.run(50_000)
+    bench.check_counters()
+    want = [(uid, entry[1], entry[2]) for uid, nodes in enumerate(layouts)
+            for entry in nodes if entry[0] == "zero"]
+    if bench.zero_runs != want:
+        bench.error(f"degree-0 beats {bench.zero_runs}, want {want}")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_chi_square_uniform(dut):
     """20,000 picks of each mode over nodes of degree 97: uniform at p = 0.001."""
     rng = await start(dut, 104)
