@@ -186,6 +186,10 @@ Channels
      - sampler, gather issue
      - ``edge_beat_t``, up to 2 picks of one node, each with its edge number
      - valid/ready
+   * - ``list``
+     - gather issue, writeback
+     - ``list_rec_t``, the picks of one SAMPLE beat, a degree-0 run or a job end
+     - valid/ready, one record at every job end, in job order
    * - ``alloc`` (4)
      - gather issue, reorder
      - ``rob_meta_t`` (142 bits) per entry
@@ -558,9 +562,12 @@ index i of the beat's first pick, lane l carries ``col[b + p_{i+l}]`` and its
 weight, and ``lane_edge[l]`` carries ``b + p_{i+l}``, because picks are not
 consecutive. ``edge_num`` is the edge of lane 0 and ``split`` the pick count.
 A degree-0 run, a job end and an item with a walker error travel in beats of
-their own. A pick whose index or weight line failed starts a beat of its own
-with ERR_INDEX_READ or ERR_WEIGHT_READ, which gather issue applies to lane
-0. A weighted sum leaves one pick per beat, one pick per cycle, because two
+their own. The beat of a degree-0 run carries the run's length in ``run``,
+which is 0 on every other beat. A run has no picks, so its length travels
+through the generator and the pick queue in the edge-base field, and the
+pick queue keeps its width. A pick whose index or weight line failed starts
+a beat of its own with ERR_INDEX_READ or ERR_WEIGHT_READ, which gather issue
+applies to lane 0. A weighted sum leaves one pick per beat, one pick per cycle, because two
 would need four word reads per cycle, twice the line data RAM and the
 lookups. No stated target needs the higher rate.
 
@@ -621,6 +628,71 @@ switches and updates ``port1_active`` once the port giving them up reports
 no cache read presented to it. This keeps one writer per reorder bank, and a
 read presented to the giving port, which must keep its port until taken, is
 issued and returned before the switch.
+
+SAMPLE jobs
+~~~~~~~~~~~
+
+A SAMPLE job aggregates nothing. Its picks are formed and looked up in the
+sampler as for any sampled job, and gather issue turns its node and
+degree-0 beats into records on ``list`` in place of reorder entries and
+feature reads. The job end still takes its marker entry and travels through
+the reorder buffer. A beat is marked as listed one stage after it is taken,
+from the job context (``sampled`` set and op SAMPLE). Its index words go
+through the address stages as the base with a stride of 0, so they get the
+bounds check of every beat against ``feat_rows`` and leave as the row
+address. A listed beat takes no lane in the lane decision and holds the line
+walk for one cycle without an entry.
+
+The list former (``abx_gather_issue_list``) registers the beat queue head
+every cycle and forms a beat's record in the cycle after the beat leaves the
+queue. The pop ends the line walk's longest path, so it loads a single flop
+in the list former. The record is pushed into a four-entry record queue,
+which drives ``list_valid_o`` and ``list_o``. The beat queue head waits while
+the record queue is full, counting a record still being formed, and for
+nothing else behind the list. The records are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Beat
+     - Record
+     - Fields
+   * - node beat of a SAMPLE job
+     - LIST_PICKS
+     - ``node``, ``pos`` and ``last`` of the beat, ``picks`` (the beat's
+       count), ``index`` (the beat's index words, 0 past the count), ``err``
+       and ``err_edge``
+   * - degree-0 beat of a SAMPLE job
+     - LIST_ZERO
+     - ``node``, ``run``
+   * - job end of a SAMPLE job
+     - LIST_END
+     - ``err``, ``node`` and ``err_edge`` of the job's first failed record, or
+       ERR_NONE with ``node`` and ``err_edge`` 0
+   * - job end of any other job
+     - LIST_JOB
+     - ``tag`` alone
+
+Every record carries its job's tag, and fields not listed are 0. A node
+counter is loaded with ``node_first`` at the job's first listed beat and
+steps by 1 after a node's last beat and by ``run`` after a degree-0 beat. A
+record fails on its first failing pick in pick order, with that pick's
+``lane_edge`` in ``err_edge``. The beat's read error belongs to lane 0,
+because the sampler starts a beat at a pick whose line failed, and it takes
+precedence over an index not below ``feat_rows`` on the same pick. A node beat
+with a walker error and no picks fails with that error. After a failed record
+the job pushes nothing until its end, and an aborted job pushes its end
+record alone.
+
+Every job end pushes its record in the cycle after it leaves the beat queue.
+That is after the job's other records and no later than its marker entry is
+allocated, so a LIST_END is never held behind its own job's entries, and a
+LIST_JOB record is pushed only once every other entry of its job has been
+allocated. The
+edge count event counts the picks of SAMPLE jobs as for other sampled jobs.
+Gather issue takes a SAMPLE beat per cycle, the sampler's rate, and the
+aggregation path keeps its rate and latency.
 
 Feature cache
 -------------

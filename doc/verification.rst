@@ -326,8 +326,8 @@ are checked against the specification's block (key 0x2222222211111111,
 counter (6, 7) gives 0x36E7F0AB, 0x20BA3A0B) and against each other.
 
 Every test checks each beat (kind, tag, slot, ``pos``, ``first``,
-``last``, count and ``split``, ``edge_num``, ``lane_edge``, index and
-weight words, error), that pick-line reads are line-aligned, that no two
+``last``, count and ``split``, ``edge_num``, ``lane_edge``, ``run``, index
+and weight words, error), that pick-line reads are line-aligned, that no two
 reads in flight name one destination and every read returns, that a job
 end leaves only with none of its reads outstanding, and that handshakes
 hold. The events must satisfy hits + misses + merges = lookups and misses =
@@ -354,6 +354,10 @@ equal the reference's counts.
    * - ``test_positions_distinct``
      - without replacement, every list has min(d, K) distinct positions in
        [0, d)
+   * - ``test_zero_run_lengths``
+     - degree-0 runs of 1 to 123,456 nodes at the start, middle and end of
+       three jobs, one of them a weighted sum, each run's beat carrying the
+       length of the walker's run
    * - ``test_chi_square_uniform``
      - 20,000 picks of each mode over 1,000 nodes of degree 97 at fanout
        20, uniform at p = 0.001 by SciPy's chi-square test

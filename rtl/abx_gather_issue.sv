@@ -44,6 +44,10 @@ module abx_gather_issue
     input  logic [1:0] feat_idle_i,
     input  logic [1:0] cache_busy_i,
 
+    output logic      list_valid_o,
+    input  logic      list_ready_i,
+    output list_rec_t list_o,
+
     output events_t events_o
 );
 
@@ -177,7 +181,7 @@ module abx_gather_issue
       in_head.next_slot = in_beat.next_slot;
       in_head.next_pos = in_beat.next_pos;
       in_head.split = in_beat.split;
-      in_head.edge_num = in_beat.edge_num;
+      in_head.edge_num = in_beat.kind == ITEM_ZERO ? in_beat.run : in_beat.edge_num;
       in_head.pick_edge = in_beat.lane_edge[1];
       in_head.count = in_beat.count;
       in_head.last = in_beat.last;
@@ -188,10 +192,15 @@ module abx_gather_issue
 
   // beats of sampled jobs are marked after the first stage, from flops
   head_t formed_head;
+  job_ctx_t formed_ctx;
+
+  assign formed_ctx = job_ctx_i[pipe_head_q[0].tag];
 
   always_comb begin
     formed_head = pipe_head_q[0];
-    formed_head.sampled = job_ctx_i[pipe_head_q[0].tag].sampled && pipe_head_q[0].kind == ITEM_NODE;
+    formed_head.sampled = formed_ctx.sampled && pipe_head_q[0].kind == ITEM_NODE;
+    formed_head.listed = formed_ctx.sampled && formed_ctx.op == OP_SAMPLE
+        && pipe_head_q[0].kind != ITEM_JOB_END;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,9 +219,14 @@ module abx_gather_issue
   // beside it may be idle, so neither loads them then.
   job_ctx_t edge_ctx;
   job_ctx_t smp_ctx;
+  logic smp_listed;
 
   assign edge_ctx = job_ctx_i[edge_i.tag];
-  assign smp_ctx  = job_ctx_i[smp_i.tag];
+  assign smp_ctx = job_ctx_i[smp_i.tag];
+
+  // a SAMPLE job reads no rows, so its index words pass through the address
+  // stages unchanged, as a base with a stride of 0, and leave as row_addr
+  assign smp_listed = smp_ctx.sampled && smp_ctx.op == OP_SAMPLE;
 
   for (genvar i = 0; i < Lanes4; i++) begin : g_addr
     logic [31:0] index_q;
@@ -227,10 +241,18 @@ module abx_gather_issue
         stride_q <= '0;
         rows_q   <= '0;
       end else if (take_smp ? smp_fire : edge_fire) begin
-        index_q  <= take_smp ? smp_i.index[i] : edge_i.index[i];
-        base_q   <= take_smp ? smp_ctx.feat_base : edge_ctx.feat_base;
-        stride_q <= take_smp ? smp_ctx.feat_stride : edge_ctx.feat_stride;
-        rows_q   <= take_smp ? smp_ctx.feat_rows : edge_ctx.feat_rows;
+        index_q <= take_smp ? smp_i.index[i] : edge_i.index[i];
+        if (!take_smp) begin
+          base_q   <= edge_ctx.feat_base;
+          stride_q <= edge_ctx.feat_stride;
+        end else if (smp_listed) begin
+          base_q   <= AddrW'(smp_i.index[i]);
+          stride_q <= '0;
+        end else begin
+          base_q   <= smp_ctx.feat_base;
+          stride_q <= smp_ctx.feat_stride;
+        end
+        rows_q <= take_smp ? smp_ctx.feat_rows : edge_ctx.feat_rows;
       end
     end
 
@@ -311,6 +333,26 @@ module abx_gather_issue
       .abort_o       (lane_abort)
   );
 
+  // list records of SAMPLE jobs and one at every job end. the queue head waits
+  // for room in the record queue, never for anything behind it.
+  logic list_room;
+  logic list_hold;
+
+  abx_gather_issue_list u_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_ctx_i   (job_ctx_i),
+      .job_abort_i (job_abort_q),
+      .queue_head_i(queue_head),
+      .load_i      (queue_pop),
+      .room_o      (list_room),
+      .list_valid_o(list_valid_o),
+      .list_ready_i(list_ready_i),
+      .list_o      (list_o)
+  );
+
+  assign list_hold = (queue_head.head.listed || queue_head.head.kind == ITEM_JOB_END) && !list_room;
+
   // line walk and reorder allocation
   logic port1_active;
   logic change_pending;
@@ -329,6 +371,7 @@ module abx_gather_issue
       .rst_ni            (rst_ni),
       .job_ctx_i         (job_ctx_i),
       .queue_valid_i     (queue_valid),
+      .queue_hold_i      (list_hold),
       .queue_pop_o       (queue_pop),
       .queue_head_i      (queue_head),
       .lane_active_i     (lane_active),
@@ -437,5 +480,11 @@ module abx_gather_issue
   `ABX_ASSERT_IMPLIES(HoldAlone, use_hold && pipe_push, job_done)
   `ABX_COVER(OtherEndHeld, job_done && !use_hold && (edge_end_q || smp_end_q))
   `ABX_ASSERT_NEVER(QueueOverflow, pipe_valid_q[AddrStages-1] && !queue_push_ready)
+  `ABX_ASSERT_IMPLIES(NoEntryForListedBeat, queue_pop && queue_head.head.listed, lane_active == '0)
+  `ABX_ASSERT_IMPLIES(
+      ListedBeatOfSampleJob, queue_pop && queue_head.head.listed,
+      job_ctx_i[queue_head.head.tag].sampled && job_ctx_i[queue_head.head.tag].op == OP_SAMPLE)
+  `ABX_ASSERT_NEVER(PopWithoutListRoom, queue_pop && list_hold)
+  `ABX_COVER(HeldForListRoom, queue_valid && list_hold)
 
 endmodule

@@ -144,6 +144,18 @@ module abx_gather_issue_lanes
         decide_err = queue_head_i.head.err;
       end
     endcase
+    // the nodes and runs of a SAMPLE job go to the list and take no entry
+    if (queue_head_i.head.listed) begin
+      lane_active = '0;
+      lane_entries = '0;
+      lane_marker = '0;
+      lane_closes = '0;
+      decide_err = ERR_NONE;
+      decide_err_edge = '0;
+      decide_fail = 1'b0;
+      decide_abort = 1'b0;
+      decide_dropping = dropping_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

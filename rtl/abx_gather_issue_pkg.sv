@@ -5,6 +5,9 @@ package abx_gather_issue_pkg;
   localparam int unsigned Lanes4 = EdgesPerBeat;
   localparam int unsigned EntriesW = 7;
 
+  // a degree-0 run reads no edge, so edge_num holds the run's length on its
+  // beat; listed marks the node and run beats of a SAMPLE job, which become
+  // list records and take no reorder entry
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -16,6 +19,7 @@ package abx_gather_issue_pkg;
     edge_idx_t edge_num;
     edge_idx_t pick_edge;
     logic sampled;
+    logic listed;
     logic [2:0] count;
     logic last;
     err_e err;

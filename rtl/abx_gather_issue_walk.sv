@@ -13,6 +13,7 @@ module abx_gather_issue_walk
     input job_ctx_t [NumJobs-1:0] job_ctx_i,
 
     input  logic       queue_valid_i,
+    input  logic       queue_hold_i,
     output logic       queue_pop_o,
     input  addressed_t queue_head_i,
 
@@ -88,7 +89,7 @@ module abx_gather_issue_walk
   logic s_finish;
   logic s_load;
 
-  assign s_load = queue_valid_i && (!s_valid_q || s_finish);
+  assign s_load = queue_valid_i && !queue_hold_i && (!s_valid_q || s_finish);
   assign queue_pop_o = s_load;
 
   // entries walked this cycle

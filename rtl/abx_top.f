@@ -34,6 +34,7 @@ abx_sampler.sv
 abx_gather_issue_pkg.sv
 abx_gather_issue_addr.sv
 abx_gather_issue_lanes.sv
+abx_gather_issue_list.sv
 abx_gather_issue_walk.sv
 abx_gather_issue_port.sv
 abx_gather_issue.sv

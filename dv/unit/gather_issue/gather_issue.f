@@ -4,6 +4,7 @@
 ../../../rtl/abx_gather_issue_pkg.sv
 ../../../rtl/abx_gather_issue_addr.sv
 ../../../rtl/abx_gather_issue_lanes.sv
+../../../rtl/abx_gather_issue_list.sv
 ../../../rtl/abx_gather_issue_walk.sv
 ../../../rtl/abx_gather_issue_port.sv
 ../../../rtl/abx_gather_issue.sv

@@ -14,6 +14,8 @@ module tb_abx_gather_issue
     input logic [NumJobs-1:0][RowBytesW-1:0] row_bytes_i,
     input logic [NumJobs-1:0] job_abort_i,
     input logic [NumJobs-1:0] job_sampled_i,
+    input logic [NumJobs-1:0][2:0] job_op_i,
+    input logic [NumJobs-1:0][31:0] node_first_i,
 
     input  logic         edge_valid_i,
     output logic         edge_ready_o,
@@ -26,6 +28,7 @@ module tb_abx_gather_issue
     input  logic [  2:0] edge_split_i,
     input  logic [ 31:0] edge_num_i,
     input  logic [  2:0] edge_count_i,
+    input  logic [ 31:0] edge_run_i,
     input  logic [127:0] edge_index_i,
     input  logic [127:0] edge_weight_i,
     input  logic         edge_first_i,
@@ -42,6 +45,7 @@ module tb_abx_gather_issue
     input  logic [ 31:0] smp_num_i,
     input  logic [127:0] smp_lane_edge_i,
     input  logic [  2:0] smp_count_i,
+    input  logic [ 31:0] smp_run_i,
     input  logic [127:0] smp_index_i,
     input  logic [127:0] smp_weight_i,
     input  logic         smp_first_i,
@@ -78,7 +82,20 @@ module tb_abx_gather_issue
     output logic       port1_drain_o,
     input  logic [1:0] feat_idle_i,
     input  logic [1:0] cache_busy_i,
-    output logic [2:0] edges_o
+    output logic [2:0] edges_o,
+
+    output logic        list_valid_o,
+    input  logic        list_ready_i,
+    output logic [ 1:0] list_kind_o,
+    output logic [ 1:0] list_tag_o,
+    output logic [31:0] list_node_o,
+    output logic [31:0] list_run_o,
+    output logic [ 6:0] list_pos_o,
+    output logic [ 1:0] list_picks_o,
+    output logic [63:0] list_index_o,
+    output logic        list_last_o,
+    output logic [ 7:0] list_err_o,
+    output logic [31:0] list_err_edge_o
 );
 
   job_ctx_t [NumJobs-1:0] job_ctx;
@@ -88,6 +105,7 @@ module tb_abx_gather_issue
   rob_meta_t [3:0] meta;
   feat_req_t [1:0] req;
   events_t events;
+  list_rec_t list;
 
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
@@ -98,6 +116,8 @@ module tb_abx_gather_issue
       job_ctx[j].row_bytes = row_bytes_i[j];
       job_ctx[j].bypass = 1'b1;
       job_ctx[j].sampled = job_sampled_i[j];
+      job_ctx[j].op = op_e'(job_op_i[j]);
+      job_ctx[j].node_first = node_first_i[j];
     end
   end
 
@@ -110,6 +130,7 @@ module tb_abx_gather_issue
   assign edge_beat.split = edge_split_i;
   assign edge_beat.edge_num = edge_num_i;
   assign edge_beat.count = edge_count_i;
+  assign edge_beat.run = edge_run_i;
   assign edge_beat.index = edge_index_i;
   assign edge_beat.weight = edge_weight_i;
   assign edge_beat.first = edge_first_i;
@@ -128,6 +149,7 @@ module tb_abx_gather_issue
   assign smp_beat.edge_num = smp_num_i;
   assign smp_beat.lane_edge = smp_lane_edge_i;
   assign smp_beat.count = smp_count_i;
+  assign smp_beat.run = smp_run_i;
   assign smp_beat.index = smp_index_i;
   assign smp_beat.weight = smp_weight_i;
   assign smp_beat.first = smp_first_i;
@@ -169,6 +191,9 @@ module tb_abx_gather_issue
       .port1_drain_o     (port1_drain_o),
       .feat_idle_i       (feat_idle_i),
       .cache_busy_i      (cache_busy_i),
+      .list_valid_o      (list_valid_o),
+      .list_ready_i      (list_ready_i),
+      .list_o            (list),
       .events_o          (events)
   );
 
@@ -193,5 +218,16 @@ module tb_abx_gather_issue
   end
 
   assign edges_o = events.edges;
+
+  assign list_kind_o = list.kind;
+  assign list_tag_o = list.tag;
+  assign list_node_o = list.node;
+  assign list_run_o = list.run;
+  assign list_pos_o = list.pos;
+  assign list_picks_o = list.picks;
+  assign list_index_o = list.index;
+  assign list_last_o = list.last;
+  assign list_err_o = list.err;
+  assign list_err_edge_o = list.err_edge;
 
 endmodule

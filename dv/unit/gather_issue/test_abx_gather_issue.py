@@ -8,15 +8,17 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ENT_DATA, ENT_MARKER = 0, 1
+LIST_PICKS, LIST_ZERO, LIST_END, LIST_JOB = 0, 1, 2, 3
+OP_SUM, OP_SAMPLE = 0, 5
 ERR_NONE, ERR_ROWPTR_READ, ERR_INDEX_READ, ERR_INDEX_RANGE, ERR_ABORT = 0, 3, 5, 7, 10
 FIELDS = ["kind", "slot", "pos", "byte_lo", "byte_len", "row_off", "weight", "edge_first",
           "edge_last", "slot_last", "edge_num", "err"]
 
 
-def marker_beat(kind, slot):
+def marker_beat(kind, slot, run=0):
     return dict(kind=kind, slot=slot, pos=0, next_slot=0, next_pos=0, split=0, edge_num=0,
                 lane_edge=[0] * 4, count=0, index=[0] * 4, weight=[0] * 4, first=1, last=1,
-                err=ERR_NONE)
+                err=ERR_NONE, run=run)
 
 
 class Job:
@@ -24,6 +26,8 @@ class Job:
     the start of the next."""
 
     sampled = False
+    sample = False
+    node_first = 0
 
     def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, join=0.0,
                  max_degree=13, node_count=None):
@@ -92,6 +96,8 @@ class SampledJob:
     the table is then fixed by rows."""
 
     sampled = True
+    sample = False
+    node_first = 0
 
     def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, nodes=None,
                  rows=None, node_count=None, beats=None):
@@ -165,6 +171,105 @@ def empty_beat(slot, base, pos, first, last, err=ERR_NONE):
                 first=first, last=last, err=err)
 
 
+class SampleJob(SampledJob):
+    """A SAMPLE job: its nodes' picks and its degree-0 runs become list records, and only
+    its job end takes a reorder entry. layout holds ("zero", run) and, per node, (base, picks,
+    indices) or (base, picks, indices, read_errors) with the positions i whose index line
+    failed. Slots are random, because SAMPLE beats carry no meaningful slot."""
+
+    sample = True
+
+    def __init__(self, rng, tag, layout, rows=100, aborted=False, node_first=None, pairs=0.7):
+        beats = []
+        for entry in layout:
+            slot = rng.randrange(128)
+            if entry[0] == "zero":
+                beats.append(marker_beat(ITEM_ZERO, slot, run=entry[1]))
+                continue
+            base, picks, indices = entry[:3]
+            failed = set(entry[3]) if len(entry) > 3 else set()
+            i = 0
+            while i < len(picks):
+                pair = i + 1 < len(picks) and i + 1 not in failed and rng.random() < pairs
+                count = 2 if pair else 1
+                beats.append(pick_beat(slot, base, picks, i, count, indices,
+                                       err=ERR_INDEX_READ if i in failed else ERR_NONE))
+                i += count
+        super().__init__(rng, tag, aborted=aborted, rows=rows, beats=beats)
+        self.node_first = rng.getrandbits(32) if node_first is None else node_first
+
+
+def random_layout(rng, nodes, rows, bad_rate=0.0, err_rate=0.0):
+    """Nodes of 1 to 64 picks between degree-0 runs of random length."""
+    layout = []
+    base = rng.randrange(1 << 28)
+    for _ in range(nodes):
+        if rng.random() < 0.2:
+            layout.append(("zero", rng.choice([1, 2, 3, 7, 100, 65_536, rng.getrandbits(20)])))
+            continue
+        degree = rng.randrange(1, 300)
+        fanout = rng.choice([1, 2, 3, 4, 5, 16, 64])
+        picks = [rng.randrange(degree) for _ in range(fanout)]
+        indices = [rng.randrange(rows, 1 << 32) if rng.random() < bad_rate else
+                   rng.randrange(rows) for _ in picks]
+        failed = [i for i in range(len(picks)) if rng.random() < err_rate]
+        layout.append((base, picks, indices, failed))
+        base += degree
+    return layout
+
+
+def expected_list(jobs_in_order):
+    """List records in push order. A SAMPLE job's node counter starts at node_first, steps
+    by 1 after a node's last beat and by the run after a degree-0 beat. A record's error is
+    that of its first failing pick in pick order, the beat's read error on lane 0 before an
+    index not below feat_rows; after a failed record the job pushes nothing until its end,
+    and an aborted job pushes only its end. Every job end pushes LIST_END for a SAMPLE job
+    and LIST_JOB for any other."""
+    out = []
+    node = None
+    failure = None
+    for job, beat in jobs_in_order:
+        if beat["kind"] == ITEM_JOB_END:
+            if job.sample:
+                err, err_node, err_edge = failure or (ERR_NONE, 0, 0)
+                out.append(dict(kind=LIST_END, tag=job.tag, node=err_node, run=0, pos=0,
+                                picks=0, index=[0, 0], last=0, err=err, err_edge=err_edge))
+            else:
+                out.append(dict(kind=LIST_JOB, tag=job.tag, node=0, run=0, pos=0, picks=0,
+                                index=[0, 0], last=0, err=ERR_NONE, err_edge=0))
+            node = None
+            failure = None
+            continue
+        if not job.sample:
+            continue
+        if node is None:
+            node = job.node_first
+        if job.aborted or failure:
+            continue
+        if beat["kind"] == ITEM_ZERO:
+            out.append(dict(kind=LIST_ZERO, tag=job.tag, node=node, run=beat["run"], pos=0,
+                            picks=0, index=[0, 0], last=0, err=ERR_NONE, err_edge=0))
+            node = (node + beat["run"]) & 0xFFFFFFFF
+            continue
+        count = beat["count"]
+        err, err_edge = ERR_NONE, 0
+        if beat["err"] != ERR_NONE:
+            err, err_edge = beat["err"], beat["lane_edge"][0] if count else beat["edge_num"]
+        else:
+            for i in range(count):
+                if beat["index"][i] >= job.rows:
+                    err, err_edge = ERR_INDEX_RANGE, beat["lane_edge"][i]
+                    break
+        out.append(dict(kind=LIST_PICKS, tag=job.tag, node=node, run=0, pos=beat["pos"],
+                        picks=count, index=beat["index"][:2], last=beat["last"], err=err,
+                        err_edge=err_edge))
+        if err != ERR_NONE:
+            failure = (err, node, err_edge)
+        if beat["last"]:
+            node = (node + 1) & 0xFFFFFFFF
+    return out
+
+
 def expected_entries(jobs_in_order):
     """Reorder entries in allocation order, with the line address of data entries.
 
@@ -182,6 +287,9 @@ def expected_entries(jobs_in_order):
 
     for job, beat in jobs_in_order:
         tag = job.tag
+        # a SAMPLE job's nodes and runs go to the list alone
+        if job.sample and beat["kind"] != ITEM_JOB_END:
+            continue
         if beat["kind"] == ITEM_ZERO:
             if job.aborted:
                 out.append(marker(beat["slot"], 0, ERR_ABORT, 0))
@@ -270,9 +378,11 @@ def known_lane(handle, width, i):
 
 
 EDGE_PINS = ("kind", "tag", "slot", "pos", "next_slot", "next_pos", "split", "num", "count",
-             "index", "weight", "first", "last", "err")
-SMP_PINS = ("kind", "tag", "slot", "pos", "split", "num", "lane_edge", "count", "index",
+             "run", "index", "weight", "first", "last", "err")
+SMP_PINS = ("kind", "tag", "slot", "pos", "split", "num", "lane_edge", "count", "run", "index",
             "weight", "first", "last", "err")
+LIST_FIELDS = dict(kind=2, tag=2, node=32, run=32, pos=7, picks=2, index=64, last=1, err=8,
+                   err_edge=32)
 
 
 def drive_beat(dut, pending, source="edge"):
@@ -281,6 +391,7 @@ def drive_beat(dut, pending, source="edge"):
         job, beat = pending
         values = dict(kind=beat["kind"], tag=job.tag, slot=beat["slot"], pos=beat["pos"],
                       split=beat["split"], num=beat["edge_num"], count=beat["count"],
+                      run=beat.get("run", 0) if source == "smp" else 0,
                       index=pack(beat["index"], 32), weight=pack(beat["weight"], 32),
                       first=beat["first"], last=beat["last"], err=beat["err"])
         if source == "edge":
@@ -345,13 +456,15 @@ def install(dut, contexts):
     dut.feat_rows_i.value = pack([j.rows if j else 0 for j in jobs], 32)
     dut.row_bytes_i.value = pack([j.row_bytes if j else 0 for j in jobs], 13)
     dut.job_sampled_i.value = sum(1 << t for t, j in enumerate(jobs) if j and j.sampled)
+    dut.job_op_i.value = pack([OP_SAMPLE if j and j.sample else OP_SUM for j in jobs], 3)
+    dut.node_first_i.value = pack([j.node_first if j else 0 for j in jobs], 32)
     dut.job_abort_i.value = sum(1 << t for t, j in enumerate(jobs) if j and j.aborted)
 
 
 async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, ready=0.8,
               latency=(5, 200), max_cycles=100_000, clock=True, stop_after=None,
               first_cycle=False, busy_rate=0.0, stall=(0.0, 0.0, 0.0), end_delay=(0, 0),
-              together=False):
+              together=False, list_ready=1.0, list_stretch=0):
     """Reset, then feed the jobs and check every entry and read against the model.
 
     Each job's entry goes to the job-source port once no earlier job of its tag is left,
@@ -361,7 +474,11 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     port at that rate, and the setting must not change while the giving port has one.
     stall holds back the edge beats, the sampler beats and the job entries at those
     rates, end_delay delays the job ends of the two sources, and together presents them
-    in one cycle. Returns the number of
+    in one cycle. list_ready is the rate at which list records are taken; with list_stretch
+    the list is instead held off and let go in turns of up to that many cycles each.
+    Every list record is checked in order against the model, and with the list always
+    ready a job end's record must be out by the time its reorder entry is. Returns the
+    number of
     port-1 switches and, per job, the cycles in which its two job ends were taken.
     """
     if two_ports is None:
@@ -385,12 +502,14 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
     dut.port1_enable_i.value = int(two_ports)
     dut.feat_idle_i.value = 3
     dut.cache_busy_i.value = 0
+    dut.list_ready_i.value = 0
     contexts = {}
     install(dut, contexts)
     for _ in range(3):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
         assert int(dut.req_valid_o.value) == 0, "feature read offered in reset"
+        assert int(dut.list_valid_o.value) == 0, "list record offered in reset"
         assert int(dut.alloc_valid_o.value) == 0, "reorder entry allocated in reset"
         assert int(dut.port1_active_o.value) == int(two_ports), "port-1 setting not reset"
     await RisingEdge(dut.clk_i)
@@ -398,6 +517,11 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
 
     beats = [(job, beat) for job in jobs for beat in job.beats]
     expected = expected_entries(beats)
+    want_list = expected_list(beats)
+    list_taken = []
+    list_open = 1
+    list_turn = 0
+    ends_seen = 0
     sources = [Source("edge", jobs, stall[0], end_delay[0], source_rng, together),
                Source("smp", jobs, stall[1], end_delay[1], source_rng, together)]
     sources[0].partner, sources[1].partner = sources[1], sources[0]
@@ -494,9 +618,26 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
         busy_before = busy
         busy = int(rng.random() < busy_rate) | (int(rng.random() < busy_rate) << 1)
         dut.cache_busy_i.value = busy
+        if list_stretch:
+            if list_turn == 0:
+                list_open ^= 1
+                list_turn = rng.randrange(1, list_stretch + 1)
+            list_turn -= 1
+        else:
+            list_open = int(rng.random() < list_ready)
+        dut.list_ready_i.value = list_open
 
         await ReadOnly()
         take(cycle)
+        if int(dut.list_valid_o.value) and list_open:
+            got = {f: int(getattr(dut, f"list_{f}_o").value) for f in LIST_FIELDS}
+            got["index"] = [lane(got["index"], 32, i) for i in range(2)]
+            number = len(list_taken)
+            assert number < len(want_list), f"cycle {cycle}: list record {number} {got} " \
+                f"beyond the model"
+            assert got == want_list[number], (
+                f"cycle {cycle}: list record {number}: got {got} want {want_list[number]}")
+            list_taken.append(got)
         if int(dut.port1_active_o.value) != active:
             assert not busy_before >> active & 1, (
                 f"cycle {cycle}: switched with a cache read presented")
@@ -529,6 +670,12 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
                 completed[number] = True
             if "end_of" in want:
                 finished.add(id(want["end_of"]))
+                ends_seen += 1
+                if list_ready == 1.0 and not list_stretch:
+                    ends_out = sum(r["kind"] in (LIST_END, LIST_JOB) for r in list_taken)
+                    assert ends_out >= ends_seen, (
+                        f"cycle {cycle}: job end entry {number} allocated before its list "
+                        f"record left")
             assert number - retired < rob_entries, f"entry {number} past the free space"
         for p in range(2):
             if int(dut.req_valid_o.value) >> p & 1 and int(dut.req_ready_i.value) >> p & 1:
@@ -551,9 +698,11 @@ async def run(dut, seed, jobs, rob_entries, two_ports=None, toggle_every=0, read
                 requested.add(number)
                 outstanding[p][number] = cycle + rng.randrange(*latency)
         if not any(s.queue or s.pending for s in sources) and retired == len(expected) and \
-                len(allocated) == len(expected):
+                len(allocated) == len(expected) and len(list_taken) == len(want_list):
             break
     assert len(allocated) == len(expected), f"allocated {len(allocated)} of {len(expected)}"
+    assert len(list_taken) == len(want_list), (
+        f"{len(list_taken)} of {len(want_list)} list records taken")
     assert next_job == len(jobs) and src_pending is None, "job entries left over"
     want_requests = {n for n, e in enumerate(expected) if e["kind"] == ENT_DATA}
     assert requested == want_requests, "data entries not requested exactly once"
@@ -789,3 +938,147 @@ async def sampled_abort_empty_beats(dut):
                        (33, ERR_NONE, 0)], failing
     await run(dut, 38, [aborted] + after, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0),
               end_delay=(3, 3))
+
+
+def list_summary(records, kinds=(LIST_PICKS, LIST_ZERO, LIST_END)):
+    """Per record: kind, node, run, picks and the failure, for the hand-written checks."""
+    return [(r["kind"], r["node"], r["run"], r["picks"], r["last"], r["err"], r["err_edge"])
+            for r in records if r["kind"] in kinds]
+
+
+def records_of(job):
+    return expected_list([(job, b) for b in job.beats])
+
+
+@cocotb.test()
+async def sample_job_nodes_and_runs(dut):
+    """A SAMPLE job with nodes of 1, 2 and 3 picks and degree-0 runs at its start, middle and
+    end: one record per beat, nodes numbered from node_first, and no reorder entry but the
+    job end's."""
+    rng = random.Random(41)
+    layout = [("zero", 3), (2000, [4], [7]), (2100, [9, 1], [8, 9]), ("zero", 1),
+              (2200, [5, 0, 2], [10, 11, 12]), ("zero", 5)]
+    job = SampleJob(rng, 1, layout, node_first=1000, pairs=1.0)
+    assert list_summary(records_of(job)) == [
+        (LIST_ZERO, 1000, 3, 0, 0, ERR_NONE, 0),
+        (LIST_PICKS, 1003, 0, 1, 1, ERR_NONE, 0),
+        (LIST_PICKS, 1004, 0, 2, 1, ERR_NONE, 0),
+        (LIST_ZERO, 1005, 1, 0, 0, ERR_NONE, 0),
+        (LIST_PICKS, 1006, 0, 2, 0, ERR_NONE, 0),
+        (LIST_PICKS, 1006, 0, 1, 1, ERR_NONE, 0),
+        (LIST_ZERO, 1007, 5, 0, 0, ERR_NONE, 0),
+        (LIST_END, 0, 0, 0, 0, ERR_NONE, 0)]
+    assert [(r["pos"], r["index"]) for r in records_of(job) if r["kind"] == LIST_PICKS] == [
+        (0, [7, 0]), (0, [8, 9]), (0, [10, 11]), (2, [12, 0])]
+    # the same layout split one pick per beat, and a node counter that wraps
+    single = SampleJob(rng, 2, layout, node_first=0xFFFF_FFFE, pairs=0.0)
+    assert [r["node"] for r in records_of(single)] == [
+        0xFFFF_FFFE, 1, 2, 2, 3, 4, 4, 4, 5, 0]
+    jobs = [Job(rng, 0, node_count=20), job, single, Job(rng, 3, node_count=20)]
+    await run(dut, 41, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0))
+
+
+@cocotb.test()
+async def sample_job_range_error(dut):
+    """An index not below feat_rows on the second pick of a node fails its record with that
+    pick's edge; later records of the job are dropped and the job end carries the error."""
+    rng = random.Random(42)
+    rows = 100
+    layout = [(3000, [4, 8], [1, 2]), ("zero", 2), (3100, [57, 12, 30], [5, rows + 7, 9]),
+              (3200, [1], [3]), ("zero", 4)]
+    job = SampleJob(rng, 0, layout, rows=rows, node_first=500, pairs=1.0)
+    assert list_summary(records_of(job)) == [
+        (LIST_PICKS, 500, 0, 2, 1, ERR_NONE, 0),
+        (LIST_ZERO, 501, 2, 0, 0, ERR_NONE, 0),
+        (LIST_PICKS, 503, 0, 2, 0, ERR_INDEX_RANGE, 3112),
+        (LIST_END, 503, 0, 0, 0, ERR_INDEX_RANGE, 3112)]
+    # the failing pick leads its beat when it cannot pair
+    alone = SampleJob(rng, 1, layout, rows=rows, node_first=500, pairs=0.0)
+    assert list_summary(records_of(alone))[-2:] == [
+        (LIST_PICKS, 503, 0, 1, 0, ERR_INDEX_RANGE, 3112),
+        (LIST_END, 503, 0, 0, 0, ERR_INDEX_RANGE, 3112)]
+    # of two failing picks the first in pick order is named
+    both = SampleJob(rng, 2, [(4000, [57, 12], [rows, rows + 1]), (4100, [3], [3])], rows=rows,
+                     node_first=7, pairs=1.0)
+    assert list_summary(records_of(both)) == [
+        (LIST_PICKS, 7, 0, 2, 1, ERR_INDEX_RANGE, 4057),
+        (LIST_END, 7, 0, 0, 0, ERR_INDEX_RANGE, 4057)]
+    jobs = [job, Job(rng, 3, node_count=10), alone, both, SampleJob(rng, 0, layout, rows=1000)]
+    await run(dut, 42, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0), end_delay=(3, 3))
+
+
+@cocotb.test()
+async def sample_job_read_error(dut):
+    """A read error on a beat fails its record with ERR_INDEX_READ on the beat's first pick,
+    ahead of an index out of range later in the same beat."""
+    rng = random.Random(43)
+    rows = 100
+    layout = [(5000, [40, 9, 2], [1, 2, rows + 5], [1]), ("zero", 9), (5100, [0], [0])]
+    job = SampleJob(rng, 2, layout, rows=rows, node_first=60, pairs=1.0)
+    assert list_summary(records_of(job)) == [
+        (LIST_PICKS, 60, 0, 1, 0, ERR_NONE, 0),
+        (LIST_PICKS, 60, 0, 2, 1, ERR_INDEX_READ, 5009),
+        (LIST_END, 60, 0, 0, 0, ERR_INDEX_READ, 5009)]
+    # a read error on the first pick of a node whose index is also out of range
+    first = SampleJob(rng, 3, [(6000, [3, 1], [rows, 1], [0])], rows=rows, node_first=9,
+                      pairs=1.0)
+    assert list_summary(records_of(first)) == [
+        (LIST_PICKS, 9, 0, 2, 1, ERR_INDEX_READ, 6003),
+        (LIST_END, 9, 0, 0, 0, ERR_INDEX_READ, 6003)]
+    jobs = [Job(rng, 0, node_count=10), job, first, Job(rng, 1, err_rate=0.05)]
+    await run(dut, 43, jobs, int(dut.RobEntries.value), stall=(0.2, 0.2, 0.0))
+
+
+@cocotb.test()
+async def sample_job_aborted(dut):
+    """An aborted SAMPLE job pushes its end record alone, and the jobs around it are
+    untouched."""
+    rng = random.Random(44)
+    layout = random_layout(rng, 30, 1000)
+    aborted = SampleJob(rng, 1, layout, rows=1000, aborted=True)
+    assert list_summary(records_of(aborted)) == [(LIST_END, 0, 0, 0, 0, ERR_NONE, 0)]
+    jobs = [SampleJob(rng, 0, random_layout(rng, 20, 1000), rows=1000), aborted,
+            Job(rng, 2, node_count=20), SampledJob(rng, 3, node_count=10),
+            SampleJob(rng, 0, random_layout(rng, 20, 1000), rows=1000)]
+    await run(dut, 44, jobs, int(dut.RobEntries.value), stall=(0.3, 0.3, 0.1), end_delay=(4, 4))
+
+
+def mixed_with_sample(rng, kinds, rows=1000, **errors):
+    """Jobs in the order of kinds ("S" SAMPLE, "s" sampled, "u" unsampled), tags in turn."""
+    jobs = []
+    for n, kind in enumerate(kinds):
+        if kind == "S":
+            jobs.append(SampleJob(rng, n % 4, random_layout(rng, rng.randrange(1, 40), rows,
+                                                            **errors), rows=rows))
+        elif kind == "s":
+            jobs.append(SampledJob(rng, n % 4, node_count=15))
+        else:
+            jobs.append(Job(rng, n % 4, node_count=15))
+    return jobs
+
+
+@cocotb.test()
+async def sample_jobs_between_aggregation(dut):
+    """SAMPLE jobs between sampled and unsampled aggregation jobs, with failures now and then:
+    every job end pushes its record in job order, LIST_JOB for the aggregation jobs."""
+    rng = random.Random(45)
+    jobs = mixed_with_sample(rng, "uSsSuSSsuSuusSS", bad_rate=0.01, err_rate=0.01)
+    kinds = [r["kind"] for r in expected_list([(j, b) for j in jobs for b in j.beats])
+             if r["kind"] in (LIST_END, LIST_JOB)]
+    assert kinds == [LIST_END if j.sample else LIST_JOB for j in jobs], kinds
+    _, ends = await run(dut, 45, jobs, int(dut.RobEntries.value), stall=(0.3, 0.3, 0.2),
+                        end_delay=(6, 6))
+    assert all(None not in ends[id(job)] for job in jobs)
+
+
+@cocotb.test()
+async def list_backpressure(dut):
+    """The list held off for stretches and taken at random: no record is lost or reordered,
+    and the aggregation jobs around the SAMPLE jobs still complete."""
+    rng = random.Random(46)
+    jobs = mixed_with_sample(rng, "SSuSsSS", bad_rate=0.005)
+    await run(dut, 46, jobs, int(dut.RobEntries.value), list_stretch=60)
+    await RisingEdge(dut.clk_i)
+    jobs = mixed_with_sample(rng, "SuSSsuS")
+    await run(dut, 47, jobs, int(dut.RobEntries.value), clock=False, list_ready=0.3,
+              stall=(0.1, 0.1, 0.0))
