@@ -57,7 +57,6 @@ module abx_writeback
   // one response entry per burst outstanding, the specification's limit
   localparam int unsigned RespDepth = 16;
   localparam int unsigned SchedDepth = 8;
-  localparam int unsigned OutstandingW = $clog2(RespDepth + 1);
   localparam int unsigned PendingW = 16;
   localparam int unsigned AgeW = 8;
 
@@ -87,6 +86,7 @@ module abx_writeback
   err_e end_err;
   node_t end_node;
   edge_idx_t end_edge;
+  logic end_take;
 
   // bursts
   logic burst_valid;
@@ -108,6 +108,7 @@ module abx_writeback
   logic [LineAddrW-1:0] aw_line_q;
   logic [LenW-1:0] aw_len_q;
   logic aw_free;
+  logic burst_stopped;
   logic burst_drop;
   logic load_burst;
   logic load_record;
@@ -124,6 +125,7 @@ module abx_writeback
   w_kind_e sched_kind;
   logic [LenW-1:0] sched_len;
   job_tag_t sched_tag;
+  logic record_beat;
   logic [LenW-1:0] beat_q;
 
   logic resp_push;
@@ -143,18 +145,9 @@ module abx_writeback
   logic recq_valid;
   logic recq_ready;
   job_tag_t recq_tag;
+  logic rec_idle;
   logic [15:0] rec_cpl_index;
-  logic rec_fetch_error;
-  logic rec_invalid;
-  status_e rec_status;
-  err_e rec_err;
-  node_t rec_node;
-  edge_idx_t rec_edge;
   line_t record_data;
-  logic [15:0] w_job_id;
-  logic [1:0] w_ring;
-  logic [15:0] w_ring_index;
-  logic [BadBits-1:0] w_bad;
   logic [15:0] cpl_mask;
   logic [LineAddrW-1:0] ring_line_q;
   logic [25:0] ring_upper_q;
@@ -162,57 +155,12 @@ module abx_writeback
   logic [16:0] record_low;
   logic [LineAddrW-1:0] record_line;
 
-  // record fields of each job's context
-  typedef struct packed {
-    logic [15:0] job_id;
-    logic [1:0] ring;
-    logic [15:0] ring_index;
-    logic [15:0] cpl_index;
-    logic [BadBits-1:0] bad;
-    logic invalid;
-    logic fetch_error;
-  } record_ctx_t;
-
-  function automatic record_ctx_t record_ctx_of(input job_ctx_t ctx);
-    record_ctx_t fields;
-    fields.job_id = ctx.job_id;
-    fields.ring = ctx.ring;
-    fields.ring_index = ctx.ring_index;
-    fields.cpl_index = ctx.cpl_index;
-    fields.bad = ctx.bad;
-    fields.invalid = ctx.invalid;
-    fields.fetch_error = ctx.fetch_error;
-    return fields;
-  endfunction
-
-  record_ctx_t [NumJobs-1:0] record_ctx_q;
-
-  // per-job state
-  logic [NumJobs-1:0] abort_seen_q;
-  logic [NumJobs-1:0] wr_err_q;
-  node_t [NumJobs-1:0] wr_err_node_q;
-  logic [NumJobs-1:0][31:0] rows_q;
-  logic [NumJobs-1:0][OutstandingW-1:0] outstanding_q;
-  status_e [NumJobs-1:0] end_status_q;
-  err_e [NumJobs-1:0] end_err_q;
-  node_t [NumJobs-1:0] end_node_q;
-  edge_idx_t [NumJobs-1:0] end_edge_q;
-  status_e [NumJobs-1:0] rec_status_q;
-  err_e [NumJobs-1:0] rec_err_q;
-  node_t [NumJobs-1:0] rec_node_q;
-  edge_idx_t [NumJobs-1:0] rec_edge_q;
-  logic [NumJobs-1:0][31:0] rec_rows_q;
-  logic [NumJobs-1:0] rec_sent_q;
-
   // rows written
   logic carry_ok_q;
   logic [BurstRowsW-1:0] rows_counted;
   logic [PendingW-1:0] rows_pending_q;
   logic [3:0] rows_drain;
   events_t events_q;
-
-  logic cpl_done_valid_q;
-  cpl_done_t cpl_done_q;
 
   logic [$clog2(NumJobs+1)-1:0] unused_record_count;
   logic [$clog2(SchedDepth+1)-1:0] unused_sched_count;
@@ -288,6 +236,42 @@ module abx_writeback
       .clear_i  (cnt_clear_i)
   );
 
+  abx_writeback_jobs #(
+      .RespDepth(RespDepth)
+  ) u_jobs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_ctx_i         (job_ctx_i),
+      .job_abort_i       (job_abort_i),
+      .end_take_i        (end_take),
+      .end_tag_i         (line_tag),
+      .end_status_i      (end_status),
+      .end_err_i         (end_err),
+      .end_node_i        (end_node),
+      .end_edge_i        (end_edge),
+      .load_burst_i      (load_burst),
+      .burst_tag_i       (burst_tag),
+      .burst_stopped_o   (burst_stopped),
+      .b_take_i          (b_take),
+      .resp_record_i     (resp_record),
+      .resp_tag_i        (resp_tag),
+      .b_ok_i            (b_ok),
+      .resp_node_i       (resp_node),
+      .rows_counted_i    (rows_counted),
+      .load_record_i     (load_record),
+      .record_tag_i      (recq_tag),
+      .record_idle_o     (rec_idle),
+      .record_cpl_index_o(rec_cpl_index),
+      .beat_record_i     (record_beat),
+      .beat_tag_i        (sched_tag),
+      .record_data_o     (record_data),
+      .cpl_done_valid_o  (cpl_done_valid_o),
+      .cpl_done_o        (cpl_done_o)
+  );
+
+  assign end_take = line_valid && line_ready && line_end;
+  assign record_beat = sched_valid && sched_kind == W_RECORD;
+
   // job ends queue up for their records, which follow every response of the job
   abx_fifo #(
       .Width(JobTagW),
@@ -308,34 +292,16 @@ module abx_writeback
   assign aw_free = !aw_valid_q || m_axi_awready_i;
   // an error response drops the job's next burst in the cycle it arrives, so
   // that no AW of the job is raised after it.
-  assign burst_drop = abort_seen_q[burst_tag] || job_abort_i[burst_tag] || wr_err_q[burst_tag]
-      || (b_take && !resp_record && !b_ok && resp_tag == burst_tag);
+  assign burst_drop = burst_stopped || (b_take && !resp_record && !b_ok && resp_tag == burst_tag);
 
-  assign load_record = recq_valid && outstanding_q[recq_tag] == '0 && rows_pending_q == '0
-      && aw_free && resp_ready && sched_ready;
+  assign load_record = recq_valid && rec_idle && rows_pending_q == '0 && aw_free && resp_ready
+      && sched_ready;
   assign pass_end = !load_record && burst_valid && burst_end;
   assign drop_burst = !load_record && burst_valid && !burst_end && burst_drop && sched_ready;
   assign load_burst = !load_record && burst_valid && !burst_end && !burst_drop && aw_free
       && resp_ready && sched_ready;
   assign burst_ready = pass_end || drop_burst || load_burst;
 
-  // the record reads a registered copy of its job's context, so no path runs
-  // from the context to the W channel. a context is written before its job
-  // starts and holds until the job's completion frees the tag, and a record
-  // comes long after the start, so the copy is always current here.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_ctx_q <= '0;
-    end else begin
-      for (int job = 0; job < NumJobs; job++) begin
-        record_ctx_q[job] <= record_ctx_of(job_ctx_i[job]);
-      end
-    end
-  end
-
-  assign rec_cpl_index = record_ctx_q[recq_tag].cpl_index;
-  assign rec_fetch_error = record_ctx_q[recq_tag].fetch_error;
-  assign rec_invalid = record_ctx_q[recq_tag].invalid;
   assign cpl_mask = 16'(~(17'h1ffff << cpl_size_log2_i));
 
   // the ring base, its upper part plus one and the slot mask are taken a cycle
@@ -390,33 +356,6 @@ module abx_writeback
   assign m_axi_awqos_o = 4'd0;
   assign m_axi_awvalid_o = aw_valid_q;
 
-  // record status, first match wins
-  always_comb begin
-    rec_status = STATUS_OK;
-    rec_err = ERR_NONE;
-    rec_node = '0;
-    rec_edge = '0;
-    if (rec_fetch_error) begin
-      rec_status = STATUS_ERROR;
-      rec_err = ERR_DESC_FETCH;
-    end else if (rec_invalid) begin
-      rec_status = STATUS_INVALID;
-      rec_err = ERR_DESC_CHECK;
-    end else if (wr_err_q[recq_tag]) begin
-      rec_status = STATUS_ERROR;
-      rec_err = ERR_OUT_WRITE;
-      rec_node = wr_err_node_q[recq_tag];
-    end else if (end_status_q[recq_tag] != STATUS_OK) begin
-      rec_status = end_status_q[recq_tag];
-      rec_err = end_err_q[recq_tag];
-      rec_node = end_node_q[recq_tag];
-      rec_edge = end_edge_q[recq_tag];
-    end else if (abort_seen_q[recq_tag] || job_abort_i[recq_tag]) begin
-      rec_status = STATUS_ABORTED;
-      rec_err = ERR_ABORT;
-    end
-  end
-
   // write schedule, in address order
   always_comb begin
     sched_push = 1'b0;
@@ -449,27 +388,10 @@ module abx_writeback
   );
 
   assign sched_kind = w_kind_e'(sched_data[SchedW-1-:2]);
-  assign sched_len = sched_data[JobTagW+:LenW];
-  assign sched_tag = sched_data[JobTagW-1:0];
+  assign sched_len  = sched_data[JobTagW+:LenW];
+  assign sched_tag  = sched_data[JobTagW-1:0];
 
   // data stage
-  assign w_job_id = record_ctx_q[sched_tag].job_id;
-  assign w_ring = record_ctx_q[sched_tag].ring;
-  assign w_ring_index = record_ctx_q[sched_tag].ring_index;
-  assign w_bad = record_ctx_q[sched_tag].bad;
-  always_comb begin
-    record_data = '0;
-    record_data[15:0] = w_job_id;
-    record_data[17:16] = w_ring;
-    record_data[23:20] = rec_status_q[sched_tag];
-    record_data[31:24] = rec_err_q[sched_tag];
-    record_data[47:32] = w_ring_index;
-    record_data[95:64] = rec_node_q[sched_tag];
-    record_data[127:96] = rec_edge_q[sched_tag];
-    record_data[159:128] = rec_rows_q[sched_tag];
-    record_data[160+:BadBits] = w_bad;
-  end
-
   always_comb begin
     m_axi_wvalid_o = 1'b0;
     m_axi_wdata_o = data;
@@ -552,29 +474,10 @@ module abx_writeback
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_ok_q       <= 1'b1;
-      rows_pending_q   <= '0;
-      events_q         <= '0;
-      abort_seen_q     <= '0;
-      wr_err_q         <= '0;
-      wr_err_node_q    <= '0;
-      rows_q           <= '0;
-      outstanding_q    <= '0;
-      end_status_q     <= '{default: STATUS_OK};
-      end_err_q        <= '{default: ERR_NONE};
-      end_node_q       <= '0;
-      end_edge_q       <= '0;
-      rec_status_q     <= '{default: STATUS_OK};
-      rec_err_q        <= '{default: ERR_NONE};
-      rec_node_q       <= '0;
-      rec_edge_q       <= '0;
-      rec_rows_q       <= '0;
-      rec_sent_q       <= '0;
-      cpl_done_valid_q <= 1'b0;
-      cpl_done_q       <= '0;
+      carry_ok_q     <= 1'b1;
+      rows_pending_q <= '0;
+      events_q       <= '0;
     end else begin
-      cpl_done_valid_q <= 1'b0;
-
       if (b_take && !resp_record) begin
         carry_ok_q <= (!resp_mid || resp_rows != '0) ? b_ok : carry_ok_q && b_ok;
       end
@@ -583,67 +486,9 @@ module abx_writeback
           - PendingW'(rows_drain);
       events_q <= '0;
       events_q.rows <= rows_drain;
-
-      for (int t = 0; t < NumJobs; t++) begin
-        // the tag's abort input stays high for one cycle after cpl_done, so the
-        // state of a finished job is cleared in the cycle cpl_done is shown.
-        if (cpl_done_valid_q && cpl_done_q.tag == job_tag_t'(t)) begin
-          abort_seen_q[t]  <= 1'b0;
-          wr_err_q[t]      <= 1'b0;
-          wr_err_node_q[t] <= '0;
-          rows_q[t]        <= '0;
-          end_status_q[t]  <= STATUS_OK;
-          end_err_q[t]     <= ERR_NONE;
-          end_node_q[t]    <= '0;
-          end_edge_q[t]    <= '0;
-          rec_sent_q[t]    <= 1'b0;
-        end else begin
-          if (job_abort_i[t]) begin
-            abort_seen_q[t] <= 1'b1;
-          end
-          if (b_take && !resp_record && resp_tag == job_tag_t'(t)) begin
-            rows_q[t] <= rows_q[t] + 32'(rows_counted);
-            if (!b_ok && !wr_err_q[t]) begin
-              wr_err_q[t]      <= 1'b1;
-              wr_err_node_q[t] <= resp_node;
-            end
-          end
-          if (line_valid && line_ready && line_end && line_tag == job_tag_t'(t)) begin
-            end_status_q[t] <= end_status;
-            end_err_q[t]    <= end_err;
-            end_node_q[t]   <= end_node;
-            end_edge_q[t]   <= end_edge;
-          end
-          if (load_record && recq_tag == job_tag_t'(t)) begin
-            rec_sent_q[t]   <= 1'b1;
-            rec_status_q[t] <= rec_status;
-            rec_err_q[t]    <= rec_err;
-            rec_node_q[t]   <= rec_node;
-            rec_edge_q[t]   <= rec_edge;
-            rec_rows_q[t]   <= (rec_fetch_error || rec_invalid) ? '0 : rows_q[t];
-          end
-        end
-
-        outstanding_q[t] <= outstanding_q[t]
-            + OutstandingW'(load_burst && burst_tag == job_tag_t'(t))
-            - OutstandingW'(b_take && !resp_record && resp_tag == job_tag_t'(t));
-      end
-
-      if (b_take && resp_record) begin
-        cpl_done_valid_q        <= 1'b1;
-        cpl_done_q.tag          <= resp_tag;
-        cpl_done_q.record_ok    <= b_ok;
-        cpl_done_q.status       <= rec_status_q[resp_tag];
-        cpl_done_q.err          <= rec_err_q[resp_tag];
-        cpl_done_q.err_node     <= rec_node_q[resp_tag];
-        cpl_done_q.err_edge     <= rec_edge_q[resp_tag];
-        cpl_done_q.rows_written <= rec_rows_q[resp_tag];
-      end
     end
   end
 
-  assign cpl_done_valid_o = cpl_done_valid_q;
-  assign cpl_done_o = cpl_done_q;
   assign events_o = events_q;
 
   // the ring base is line aligned, and OKAY and EXOKAY count alike
@@ -667,7 +512,7 @@ module abx_writeback
         end else if (abort_age_q[t] != '1) begin
           abort_age_q[t] <= abort_age_q[t] + 1'b1;
         end
-        if (cpl_done_valid_q && cpl_done_q.tag == job_tag_t'(t)) begin
+        if (cpl_done_valid_o && cpl_done_o.tag == job_tag_t'(t)) begin
           wrote_q[t] <= 1'b0;
         end else if (load_burst && burst_tag == job_tag_t'(t)) begin
           wrote_q[t]     <= 1'b1;
@@ -681,7 +526,6 @@ module abx_writeback
                     load_burst && abort_age_q[burst_tag] > AgeW'(AbortDrainCycles))
   `ABX_ASSERT_NEVER(LineWrittenTwice,
                     load_burst && wrote_q[burst_tag] && burst_line <= last_line_q[burst_tag])
-  `ABX_ASSERT_NEVER(TwoRecords, load_record && rec_sent_q[recq_tag])
   `ABX_ASSERT_NEVER(RecordQueueFull, pass_end && !recq_ready)
   `ABX_ASSERT_NEVER(BurstCrossesPage, load_burst && 7'(burst_line[5:0]) + 7'(burst_len) > 7'd63)
   `ABX_ASSERT_NEVER(ResponseWithoutBurst, m_axi_bvalid_i && !resp_valid)
@@ -690,16 +534,6 @@ module abx_writeback
                                                                 m_axi_wlast_o})
   `ABX_ASSERT_NEVER(PendingOverflow, rows_pending_q > PendingW'(60000))
 
-  // the copies read by a record must match the live context
-  logic load_ctx_current;
-  logic beat_ctx_current;
-
-  assign load_ctx_current = record_ctx_q[recq_tag] == record_ctx_of(job_ctx_i[recq_tag]);
-  assign beat_ctx_current = record_ctx_q[sched_tag] == record_ctx_of(job_ctx_i[sched_tag]);
-
-  `ABX_ASSERT_IMPLIES(RecordLoadCopyCurrent, load_record, load_ctx_current)
-  `ABX_ASSERT_IMPLIES(RecordBeatCopyCurrent, sched_valid && sched_kind == W_RECORD,
-                      beat_ctx_current)
 `endif
 
 endmodule

@@ -4,4 +4,5 @@
 ../../../rtl/abx_writeback_combine.sv
 ../../../rtl/abx_writeback_burst.sv
 ../../../rtl/abx_writeback_counters.sv
+../../../rtl/abx_writeback_jobs.sv
 ../../../rtl/abx_writeback.sv
