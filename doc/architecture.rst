@@ -111,7 +111,8 @@ Units
      - 32 lanes combined and one 64-byte output piece per cycle
    * - 11
      - ``abx_writeback``
-     - write combining, output write manager, completion records, counters
+     - write combining, output write manager, completion records, counters,
+       rows of SAMPLE jobs
      - one 64-byte beat per cycle
    * - 12
      - ``abx_sampler``
@@ -234,6 +235,11 @@ Channels
      - normalization, writeback
      - ``out_piece_t``, up to 64 bytes of a row, whole rows of one line,
        or job end
+     - valid/ready
+   * - ``list``
+     - gather issue, writeback
+     - ``list_rec_t``, picks of a SAMPLE job, degree-0 run, or one record
+       per job end
      - valid/ready
    * - ``cpl_done``
      - writeback, command processor
@@ -1295,6 +1301,116 @@ counter clear is dropped. Each counter is kept in two halves of 32 bits. The
 upper half steps when the lower one wraps, which a flop of the lower half's
 bits 31:4 predicts, so a read always sees the whole count.
 
+The unit is split into submodules along its pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``abx_writeback``
+     - list queue and job-end order, address stage, write schedule, W and B
+       channels, rows written
+   * - ``abx_writeback_rows``
+     - row former of SAMPLE jobs
+   * - ``abx_writeback_combine``
+     - row addresses, combining pieces into lines
+   * - ``abx_writeback_burst``
+     - runs of lines cut into bursts, line data queue
+   * - ``abx_writeback_jobs``
+     - per-job state, record status, context copy, record beat and
+       ``cpl_done``
+   * - ``abx_writeback_counters``
+     - the 30 counters
+
+SAMPLE jobs
+~~~~~~~~~~~
+
+A SAMPLE job (``sampled`` set and op ``OP_SAMPLE`` in its context)
+aggregates nothing, so normalization hands writeback only its job end. Its
+rows come from gather issue as list records (``list_rec_t``), which enter a
+list queue of four entries in flops. Gather issue pushes the records in
+dispatch order. A LIST_PICKS record carries up to two index words of one
+node, a LIST_ZERO record one run of degree-0 nodes, and every job end gives
+exactly one record, LIST_END for a SAMPLE job and LIST_JOB for any other job
+(INVALID and fetch-error jobs included).
+
+The row former ``abx_writeback_rows`` serves LIST_PICKS, LIST_ZERO and
+LIST_END whenever they are at the head of the list queue. It has two row
+buffers of 64 words. Picks are written into the buffer being filled at their
+positions, and the last record of the node closes the row, which then waits
+in order to be sent while the other buffer fills. A LIST_ZERO record closes
+an entry that uses no buffer. The row at the head leaves as pieces of up to
+16 words (64 bytes), one per cycle from an output register, in the piece
+format of normalization. ``row_off`` is 64 times the piece index, ``nbytes``
+is 64 except on the last piece of the row, and ``row_last`` marks that last
+piece. Word i of the row is the pick at position i for i below d' and
+0xFFFFFFFF from d' to K - 1, and every word of a degree-0 row is 0xFFFFFFFF.
+The padding is applied as a piece is read out, so a buffer is never cleared.
+A run of c nodes leaves as c rows of consecutive nodes.
+
+Pieces of the row former take priority at the combiner input. They join the
+combining path ahead of the address arithmetic, so bursts, rows written, the
+ROWS counter, write errors and abort act on SAMPLE rows exactly as on other
+rows. A node with d' = K = 64 takes 32 list records and leaves as 4 pieces.
+Because one buffer fills while the other is sent, rows of one line each
+leave at one piece per cycle when each takes a single record, which is the
+rate of the write port.
+
+A record with an error fails its node. The row being formed is dropped, and
+so is every later record of the job up to LIST_END. Records of a job whose
+abort input is high are dropped as well, and a row of that job that has not
+started is dropped before its first piece, so no row is cut short by the
+row former. LIST_END is taken only when both buffers and the output
+register are empty. It is then held until the job end of the same job
+passes, and no further record is served while it is held.
+
+Job ends
+~~~~~~~~
+
+Pieces of normalization are taken as before, except a job end.
+
+- The job end of a job T other than a SAMPLE job is taken only together
+  with LIST_JOB at the head of the list queue, which is popped with it.
+  ``JobEndMeetsListJob`` checks that the head is LIST_JOB with the tag of T.
+- The job end of a SAMPLE job S is taken only while the LIST_END of S is
+  held, and it releases that LIST_END. ``SampleEndAfterListEnd`` checks the
+  tag. When the err of LIST_END is not ERR_NONE, the job end goes on with
+  status ERROR, that err, err_node set to the node of LIST_END and err_edge
+  to its err_edge. Otherwise the status carried on the job end stands, and
+  the record follows the usual order of write error, job-end status and
+  abort.
+
+Because LIST_END waits until every row of S has left the row former, and
+rows of later jobs cannot pass the job end of S, rows and records stay in
+job order. ``RowSourcesMeet`` checks that a piece of the row former and a
+row piece of normalization are never offered together.
+
+Further assertions check that the records of a job arrive in order
+(``PicksStartNode``, ``PicksFollow``, ``PicksBeforeLast``, ``RunInsideNode``,
+``EndInsideNode`` and ``RecordAfterFailure``), that LIST_PICKS, LIST_ZERO and
+LIST_END name a SAMPLE job and LIST_JOB any other job
+(``ListRecordsOfSample`` and ``ListJobNotSample``), and that the list input
+and the pieces of the row former hold while stalled (``ListInHeld``,
+``ListHeld`` and ``RowPieceHeld``).
+
+The list queue cannot deadlock against writeback or the execute side.
+
+- The list waits on the execute side only through LIST_JOB of a job T,
+  which is popped with the job end of T. Gather issue pushes LIST_JOB(T)
+  after allocating every reorder entry of T, so the pieces and the job end
+  of T reach writeback without further help from gather issue.
+- The execute side waits on the list only at the job end of a SAMPLE job S.
+  LIST_END of S is pushed no later than the reorder entry of that job end,
+  behind records of older jobs only. Those records drain by the first rule
+  or through the row former, which needs nothing but the combiner, so
+  LIST_END of S reaches the head and is taken.
+
+Both rules rest on the list and the job ends being in the same job order,
+which ``JobEndMeetsListJob`` and ``SampleEndAfterListEnd`` check at every
+job end.
+
 Storage
 =======
 
@@ -1317,7 +1433,8 @@ contexts and their copy in normalization, the row-pointer window, the cache
 bank's request queue and MSHRs, the cache core's read slots, the slot table,
 the reorder byte counts and output buffer, unpack's input queue, the
 node-result queues of the reduction and normalization, the sampler's Floyd
-set and line store tags, and the counters. The reduction's block delays are
+set and line store tags, writeback's row buffers of SAMPLE jobs, and the
+counters. The reduction's block delays are
 shift registers in flops.
 
 The default build places the arrays below in macros. Before the sampler,

@@ -71,5 +71,6 @@ abx_writeback_combine.sv
 abx_writeback_burst.sv
 abx_writeback_counters.sv
 abx_writeback_jobs.sv
+abx_writeback_rows.sv
 abx_writeback.sv
 abx_top.sv

@@ -14,6 +14,11 @@ module abx_writeback
     output logic       out_ready_o,
     input  out_piece_t out_i,
 
+    // picks of SAMPLE jobs and a place holder for every other job
+    input  logic      list_valid_i,
+    output logic      list_ready_o,
+    input  list_rec_t list_i,
+
     // completion ring
     input  addr_t           cpl_base_i,
     input  logic      [4:0] cpl_size_log2_i,
@@ -59,6 +64,7 @@ module abx_writeback
   localparam int unsigned SchedDepth = 8;
   localparam int unsigned PendingW = 16;
   localparam int unsigned AgeW = 8;
+  localparam int unsigned ListDepth = 4;
 
   typedef enum logic [1:0] {
     W_SEND   = 2'd0,
@@ -70,6 +76,30 @@ module abx_writeback
   localparam int unsigned RespW = 1 + JobTagW + BurstRowsW + 1 + 32;
 
   logic live_q;
+
+  // list and pieces into the combiner
+  logic head_valid;
+  logic head_ready;
+  list_rec_t head;
+  logic head_job;
+  logic rows_list_ready;
+  logic rows_valid;
+  logic rows_ready;
+  out_piece_t rows_piece;
+  logic rows_end_valid;
+  job_tag_t rows_end_tag;
+  err_e rows_end_err;
+  node_t rows_end_node;
+  edge_idx_t rows_end_edge;
+  logic out_end;
+  logic out_sample;
+  logic out_allowed;
+  logic out_take;
+  out_piece_t norm_piece;
+  logic piece_valid;
+  logic piece_ready;
+  out_piece_t piece;
+  logic [$clog2(ListDepth+1)-1:0] unused_list_count;
 
   // combined lines
   logic line_valid;
@@ -174,13 +204,74 @@ module abx_writeback
     end
   end
 
+  abx_fifo #(
+      .Width($bits(list_rec_t)),
+      .Depth(ListDepth)
+  ) u_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(list_valid_i),
+      .push_ready_o(list_ready_o),
+      .push_data_i (list_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_ready),
+      .pop_data_o  (head),
+      .count_o     (unused_list_count)
+  );
+
+  assign head_job = head.kind == LIST_JOB;
+
+  abx_writeback_rows u_rows (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_ctx_i    (job_ctx_i),
+      .job_abort_i  (job_abort_i),
+      .list_valid_i (head_valid && !head_job),
+      .list_ready_o (rows_list_ready),
+      .list_i       (head),
+      .piece_valid_o(rows_valid),
+      .piece_ready_i(rows_ready),
+      .piece_o      (rows_piece),
+      .end_valid_o  (rows_end_valid),
+      .end_tag_o    (rows_end_tag),
+      .end_err_o    (rows_end_err),
+      .end_node_o   (rows_end_node),
+      .end_edge_o   (rows_end_edge),
+      .end_done_i   (out_take && out_end && out_sample)
+  );
+
+  // a job end waits for its list record: LIST_JOB at the head for most jobs,
+  // and for a SAMPLE job its LIST_END, after which every one of its rows has
+  // entered the combiner
+  assign out_end = out_i.kind == OUT_JOB_END;
+  assign out_sample = job_ctx_i[out_i.tag].sampled && job_ctx_i[out_i.tag].op == OP_SAMPLE;
+  assign out_allowed = !out_end || (out_sample ? rows_end_valid : head_valid && head_job);
+
+  always_comb begin
+    norm_piece = out_i;
+    if (out_end && out_sample && rows_end_err != ERR_NONE) begin
+      norm_piece.status   = STATUS_ERROR;
+      norm_piece.err      = rows_end_err;
+      norm_piece.err_node = rows_end_node;
+      norm_piece.err_edge = rows_end_edge;
+    end
+  end
+
+  // rows of a SAMPLE job go first, since its job end waits for them
+  assign piece_valid = rows_valid || (out_valid_i && out_allowed);
+  assign piece = rows_valid ? rows_piece : norm_piece;
+  assign rows_ready = piece_ready;
+  assign out_ready_o = piece_ready && !rows_valid && out_allowed;
+  assign out_take = out_valid_i && out_ready_o;
+  assign head_ready = head_job ? out_take && out_end && !out_sample : rows_list_ready;
+
   abx_writeback_combine u_combine (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .job_ctx_i   (job_ctx_i),
-      .out_valid_i (out_valid_i),
-      .out_ready_o (out_ready_o),
-      .out_i       (out_i),
+      .out_valid_i (piece_valid),
+      .out_ready_o (piece_ready),
+      .out_i       (piece),
       .line_valid_o(line_valid),
       .line_ready_i(line_ready),
       .line_end_o  (line_end),
@@ -494,6 +585,18 @@ module abx_writeback
   // the ring base is line aligned, and OKAY and EXOKAY count alike
   logic unused_inputs;
   assign unused_inputs = ^{m_axi_bid_i, m_axi_bresp_i[0], cpl_base_i[5:0]};
+
+  // list against the job ends
+  `ABX_ASSERT_HANDSHAKE(ListInHeld, list_valid_i, list_ready_o, list_i)
+  `ABX_ASSERT_IMPLIES(JobEndMeetsListJob, out_take && out_end && !out_sample,
+                      head_valid && head_job && head.tag == out_i.tag)
+  `ABX_ASSERT_IMPLIES(SampleEndAfterListEnd, out_take && out_end && out_sample,
+                      rows_end_valid && rows_end_tag == out_i.tag)
+  `ABX_ASSERT_IMPLIES(ListJobNotSample, list_valid_i && list_i.kind == LIST_JOB,
+                      !(job_ctx_i[list_i.tag].sampled && job_ctx_i[list_i.tag].op == OP_SAMPLE))
+  `ABX_ASSERT_IMPLIES(ListRecordsOfSample, list_valid_i && list_i.kind != LIST_JOB,
+                      job_ctx_i[list_i.tag].sampled && job_ctx_i[list_i.tag].op == OP_SAMPLE)
+  `ABX_ASSERT_NEVER(RowSourcesMeet, rows_valid && out_valid_i && !out_end)
 
 `ifndef SYNTHESIS
   logic [NumJobs-1:0][AgeW-1:0] abort_age_q;

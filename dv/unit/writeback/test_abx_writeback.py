@@ -25,6 +25,11 @@ OUT_PIECE = [
     ("kind", 2), ("tag", 2), ("node", 32), ("row_off", 13), ("nbytes", 7), ("data", 512),
     ("row_last", 1), ("extra_rows", 2), ("status", 4), ("err", 8), ("err_node", 32), ("err_edge", 32),
 ]
+LIST_REC = [
+    ("kind", 2), ("tag", 2), ("node", 32), ("run", 32), ("pos", 7), ("picks", 2), ("index", 64),
+    ("last", 1), ("err", 8), ("err_edge", 32),
+]
+LIST_PICKS, LIST_ZERO, LIST_END, LIST_JOB = range(4)
 CPL_DONE = [
     ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
     ("err_edge", 32), ("rows_written", 32),
@@ -45,6 +50,8 @@ COUNTERS = ["active", "feat_beat0", "feat_beat1", "tree_busy", "index_stall", "e
             "pick_merge"]
 STATUS_OK, STATUS_INVALID, STATUS_ERROR, STATUS_ABORTED = range(4)
 ERR_DESC_FETCH, ERR_DESC_CHECK, ERR_FEAT_READ, ERR_OUT_WRITE, ERR_ABORT = 1, 2, 8, 9, 10
+ERR_INDEX_READ, ERR_INDEX_RANGE = 5, 7
+OP_SAMPLE, OUT_INT32 = 5, 2
 CPL_BASE = 0x7_0000_0000
 
 
@@ -159,10 +166,13 @@ class Bench:
         self.abort = 0
         self.abort_cycle = {}
         self.events = {}
+        self.list_queue = []
+        self.list_pause = 0.2
 
     async def start(self):
         dut = self.dut
-        for name in ["job_ctx_i", "job_abort_i", "out_valid_i", "out_i", "cpl_base_i",
+        for name in ["job_ctx_i", "job_abort_i", "out_valid_i", "out_i", "list_valid_i", "list_i",
+                     "cpl_base_i",
                      "cpl_size_log2_i", "events_i", "cnt_rd_idx_i", "cnt_clear_i",
                      "m_axi_awready_i", "m_axi_wready_i", "m_axi_bid_i", "m_axi_bresp_i",
                      "m_axi_bvalid_i"]:
@@ -178,6 +188,7 @@ class Bench:
         dut.rst_ni.value = 1
         self.set_contexts()
         cocotb.start_soon(self._subordinate())
+        cocotb.start_soon(self._lists())
 
     def set_contexts(self):
         flat = 0
@@ -238,8 +249,36 @@ class Bench:
             due = max(self.cycle + delay, self.b_queue[-1][0] + 1 if self.b_queue else 0)
             self.b_queue.append((due, 2 if error else 0, aw["addr"], aw["len"]))
 
-    async def drive(self, pieces, gap=0.2):
+    async def _lists(self):
+        """List records in order, with pauses; a record may abort its job once taken."""
         dut = self.dut
+        while True:
+            if not self.list_queue:
+                await FallingEdge(dut.clk_i)
+                continue
+            record = self.list_queue.pop(0)
+            while self.rng.random() < self.list_pause:
+                dut.list_valid_i.value = 0
+                await FallingEdge(dut.clk_i)
+            dut.list_i.value = pack(LIST_REC, record)
+            dut.list_valid_i.value = 1
+            while True:
+                await ReadOnly()
+                fire = int(dut.list_ready_o.value)
+                await FallingEdge(dut.clk_i)
+                if fire:
+                    break
+            dut.list_valid_i.value = 0
+            if record.get("abort"):
+                self.abort |= 1 << record["tag"]
+                self.abort_cycle[record["tag"]] = self.cycle
+                dut.job_abort_i.value = self.abort
+
+    async def drive(self, pieces, gap=0.2, lists=True):
+        """Pieces in order; with lists, each job end's LIST_JOB record is queued first."""
+        dut = self.dut
+        if lists:
+            self.list_queue += [dict(kind=LIST_JOB, tag=p["tag"]) for p in pieces if p["kind"] == 1]
         for piece in pieces:
             while self.rng.random() < gap:
                 await FallingEdge(dut.clk_i)
@@ -647,3 +686,293 @@ async def pick_counters(dut):
         dut.cnt_rd_idx_i.value = index
         await FallingEdge(dut.clk_i)
         assert int(dut.cnt_rd_data_o.value) == totals[index], name
+
+
+NO_PICK = 0xFFFFFFFF
+
+
+class SampleJob(Job):
+    """A SAMPLE job: row n holds node n's picks as 32-bit words, padded to K with 0xFFFFFFFF."""
+
+    def __init__(self, rng, tag, job_id, base, stride, fanout, first, degrees, cpl_index,
+                 fail=None, end_status=STATUS_OK, end_err=0, end_node=0):
+        super().__init__(rng, tag, job_id, base, stride, 4 * fanout, first, 0, cpl_index,
+                         end_status=end_status, end_err=end_err, end_node=end_node)
+        self.ctx.update(op=OP_SAMPLE, sampled=1, fanout=fanout, row_len=fanout,
+                        out_fmt=OUT_INT32)
+        self.fanout = fanout
+        self.degrees = list(degrees)
+        self.count = len(self.degrees)
+        self.picks = {first + i: [rng.getrandbits(32) for _ in range(d)]
+                      for i, d in enumerate(self.degrees)}
+        # fail is (node, pick position, code, edge): that record fails the node and the job
+        self.fail = fail
+        written = self.picks if fail is None else {n: p for n, p in self.picks.items()
+                                                   if n < fail[0]}
+        self.rows = {n: b"".join(w.to_bytes(4, "little")
+                                 for w in p + [NO_PICK] * (fanout - len(p)))
+                     for n, p in written.items()}
+
+    def list_records(self, rng, per_record=None):
+        """Records in order: picks one or two at a time (per_record fixes it), one per degree-0
+        run, and the end; after a failed record only the end follows."""
+        out = []
+        nodes = sorted(self.picks)
+        index = 0
+        while index < len(nodes):
+            node = nodes[index]
+            picks = self.picks[node]
+            if not picks:
+                run = 1
+                while index + run < len(nodes) and not self.picks[nodes[index + run]]:
+                    run += 1
+                out.append(dict(kind=LIST_ZERO, tag=self.tag, node=node, run=run))
+                index += run
+                continue
+            pos = 0
+            while pos < len(picks):
+                take = min(len(picks) - pos, per_record or rng.choice([1, 2, 2, 2]))
+                record = dict(kind=LIST_PICKS, tag=self.tag, node=node, pos=pos, picks=take,
+                              index=sum(w << (32 * k) for k, w in enumerate(picks[pos:pos + take])),
+                              last=int(pos + take == len(picks)))
+                if self.fail and self.fail[0] == node and pos <= self.fail[1] < pos + take:
+                    record.update(err=self.fail[2], err_edge=self.fail[3])
+                    out.append(record)
+                    out.append(dict(kind=LIST_END, tag=self.tag, node=node, err=self.fail[2],
+                                    err_edge=self.fail[3]))
+                    return out
+                out.append(record)
+                pos += take
+            index += 1
+        out.append(dict(kind=LIST_END, tag=self.tag))
+        return out
+
+    def pieces(self, rng, size=None, shared=False):
+        # normalization hands writeback nothing of a SAMPLE job but its end
+        return [dict(kind=1, tag=self.tag, **self.end)]
+
+
+def degree_list(rng, count, fanout, zero_runs):
+    """Degrees d' <= K with K itself and values below it, and degree-0 runs at the given places."""
+    degrees = [rng.choice([fanout, fanout, rng.randint(1, fanout)]) for _ in range(count)]
+    for start, length in zero_runs:
+        degrees[start:start + length] = [0] * length
+    return degrees
+
+
+async def run_sample_jobs(bench, jobs, rng, gap=0.2, per_record=None):
+    for job in jobs:
+        bench.list_queue += job.list_records(rng, per_record)
+    pieces = []
+    for job in jobs:
+        pieces += job.pieces(rng)
+    await bench.drive(pieces, gap=gap, lists=False)
+
+
+def ok_rows(bench, job):
+    ok_bytes = set()
+    for _, (_, resp, addr, length) in bench.b_log:
+        if resp == 0:
+            ok_bytes.update(range(addr, addr + 64 * (length + 1)))
+    return sum(all(job.row_addr(n) + b in ok_bytes for b in range(len(d)))
+               for n, d in job.rows.items())
+
+
+# (K, out_stride, offset of out_base in its line, node count, degree-0 runs)
+SAMPLE_SHAPES = [
+    (1, 4, 8, 300, [(0, 3), (100, 40), (290, 10)]),
+    (10, 44, 20, 120, [(0, 1), (50, 7), (119, 1)]),
+    (16, 68, 60, 90, [(0, 5), (40, 1), (85, 5)]),
+    (17, 68, 36, 90, [(0, 2), (30, 30), (88, 2)]),
+    (64, 260, 2, 60, [(0, 4), (20, 3), (57, 3)]),
+]
+
+
+@cocotb.test()
+async def sample_rows(dut):
+    """SAMPLE jobs of K = 1, 10, 16, 17 and 64 with rows off the line grid and degree-0 runs at
+    the start, middle and end: every row, its padding, rows_written and the bursts."""
+    rng = random.Random(31)
+    jobs = []
+    for i, (fanout, stride, offset, count, runs) in enumerate(SAMPLE_SHAPES):
+        base = 0x1_0000_0000 * (i + 1) + 4096 * rng.randrange(0, 8) + offset
+        jobs.append(SampleJob(rng, i % 4, 0x300 + i, base, stride, fanout, rng.randrange(0, 40),
+                              degree_list(rng, count, fanout, runs), i))
+    bench = Bench(dut, 31, jobs[:4])
+    await bench.start()
+    done = 0
+    for start in range(0, len(jobs), 4):
+        group = jobs[start:start + 4]
+        bench.jobs = group
+        bench.set_contexts()
+        await run_sample_jobs(bench, group, rng)
+        done += len(group)
+        await bench.wait_done(done)
+        for job in group:
+            check_job(bench, job, STATUS_OK, 0, rows=job.count)
+            assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] \
+                == job.expected_bursts(), job.ctx["job_id"]
+    bench.jobs = jobs
+    check_protocol(bench, jobs)
+
+
+@cocotb.test()
+async def sample_between_jobs(dut):
+    """SAMPLE jobs between aggregation jobs: records in job order and rows in job order."""
+    rng = random.Random(32)
+    jobs = [
+        Job(rng, 0, 0x400, 0x1_0000_0000 + 100, 256, 256, 0, 40, 0),
+        SampleJob(rng, 1, 0x401, 0x2_0000_0000 + 4000, 40, 10, 5,
+                  degree_list(rng, 70, 10, [(0, 2), (30, 5), (68, 2)]), 1),
+        Job(rng, 2, 0x402, 0x3_0000_0000 + 6, 24, 24, 3, 60, 2),
+        SampleJob(rng, 3, 0x403, 0x4_0000_0000 + 64, 256, 64, 0,
+                  degree_list(rng, 25, 64, [(10, 2)]), 3),
+    ]
+    bench = Bench(dut, 32, jobs)
+    await bench.start()
+    pieces = []
+    for job in jobs:
+        if isinstance(job, SampleJob):
+            bench.list_queue += job.list_records(rng)
+        else:
+            bench.list_queue.append(dict(kind=LIST_JOB, tag=job.tag))
+        pieces += job.pieces(rng)
+    await bench.drive(pieces, lists=False)
+    await bench.wait_done(len(jobs))
+    for job in jobs:
+        check_job(bench, job, STATUS_OK, 0, rows=job.count)
+        assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] == job.expected_bursts()
+    check_protocol(bench, jobs)
+    assert [d["tag"] for _, d in bench.done] == [j.tag for j in jobs]
+    # every burst, rows and records alike, belongs to a job no older than the one before it
+    order = [a["addr"] >> 32 for a in bench.aw_log]
+    owner = [7 if region == 7 else region - 1 for region in order]
+    rows_order = [o for o in owner if o != 7]
+    assert rows_order == sorted(rows_order), rows_order
+    records = [(a["addr"] - CPL_BASE) // 64 for a in bench.aw_log if a["addr"] >> 32 == 7]
+    assert records == [0, 1, 2, 3], records
+    for job in jobs:
+        record_at = next(i for i, a in enumerate(bench.aw_log)
+                         if a["addr"] == CPL_BASE + 64 * job.ctx["cpl_index"])
+        last_row = max(i for i, a in enumerate(bench.aw_log) if owner[i] == jobs.index(job))
+        assert last_row < record_at
+
+
+@cocotb.test()
+async def sample_failed_node(dut):
+    """A failed pick record drops its node's row and the rest of the job; the record names the
+    node and the edge."""
+    rng = random.Random(33)
+    degrees = degree_list(rng, 80, 17, [(0, 2), (20, 3)])
+    degrees[45] = 17
+    jobs = [
+        SampleJob(rng, 0, 0x500, 0x1_0000_0000 + 36, 68, 17, 10, degrees, 0,
+                  fail=(55, 9, ERR_INDEX_RANGE, 123456)),
+        SampleJob(rng, 1, 0x501, 0x2_0000_0000 + 8, 8, 2, 0, degree_list(rng, 50, 2, [(5, 5)]), 1,
+                  fail=(0, 0, ERR_INDEX_READ, 77)),
+        Job(rng, 2, 0x502, 0x3_0000_0000, 64, 64, 0, 20, 2),
+    ]
+    bench = Bench(dut, 33, jobs)
+    await bench.start()
+    await run_sample_jobs(bench, jobs[:2], rng)
+    await bench.drive(jobs[2].pieces(rng))
+    await bench.wait_done(3)
+    check_job(bench, jobs[0], STATUS_ERROR, ERR_INDEX_RANGE, node=55, edge=123456, rows=45)
+    check_job(bench, jobs[1], STATUS_ERROR, ERR_INDEX_READ, node=0, edge=77, rows=0)
+    check_job(bench, jobs[2], STATUS_OK, 0, rows=20)
+    check_protocol(bench, jobs)
+
+
+@cocotb.test()
+async def sample_write_error(dut):
+    """SLVERR on a row burst of a SAMPLE job: no later burst of the job, ERR_OUT_WRITE at the
+    first node of the failing burst, rows_written from the OKAY bursts."""
+    rng = random.Random(34)
+    job = SampleJob(rng, 2, 0x600, 0x8_0000_0000 + 1000, 76, 17, 0,
+                    degree_list(rng, 200, 17, [(0, 3), (60, 20), (197, 3)]), 5)
+    other = Job(rng, 3, 0x601, 0x9_0000_0000, 128, 128, 0, 50, 6)
+    failing = job.expected_bursts()[4]
+    bad_line = (failing[0] >> 6) + failing[1]
+    bench = Bench(dut, 34, [job, other], error_lines={bad_line}, b_delay=(30, 60))
+    await bench.start()
+    await run_sample_jobs(bench, [job], rng)
+    await bench.drive(other.pieces(rng))
+    await bench.wait_done(2)
+    lo, hi = failing[0], failing[0] + 64 * (failing[1] + 1)
+    first_node = min(n for n in job.rows if job.row_addr(n) + job.ctx["out_row_bytes"] > lo
+                     and job.row_addr(n) < hi)
+    error_seen = [c for c, b in bench.b_log if b[1] == 2][0]
+    assert all(a["start"] <= error_seen for a in row_bursts(bench, job)), "burst after the error"
+    check_job(bench, job, STATUS_ERROR, ERR_OUT_WRITE, node=first_node, rows=ok_rows(bench, job),
+              check_memory=False)
+    check_job(bench, other, STATUS_OK, 0, rows=50)
+    check_protocol(bench, [job, other])
+
+
+@cocotb.test()
+async def sample_abort(dut):
+    """An abort inside a SAMPLE job, taken with a pick record: no burst of the job later than the
+    drain limit, status ABORTED, rows_written from the OKAY bursts and a prefix in memory."""
+    rng = random.Random(35)
+    job = SampleJob(rng, 1, 0x700, 0xA_0000_0000 + 12, 260, 64, 0,
+                    degree_list(rng, 150, 64, [(0, 2), (70, 10)]), 7)
+    other = Job(rng, 2, 0x701, 0xB_0000_0000, 256, 256, 0, 30, 8)
+    bench = Bench(dut, 35, [job, other], aw_pause=0.5)
+    await bench.start()
+    records = job.list_records(rng)
+    cut = next(i for i, r in enumerate(records) if r.get("node") == 40)
+    records[cut]["abort"] = True
+    bench.list_queue += records
+    await bench.drive(job.pieces(rng), lists=False)
+    await bench.drive(other.pieces(rng))
+    await bench.wait_done(2)
+    aborted_at = bench.abort_cycle[job.tag]
+    late = [a for a in row_bursts(bench, job) if a["start"] > aborted_at + DRAIN_CYCLES]
+    assert not late, late
+    rows = ok_rows(bench, job)
+    check_job(bench, job, STATUS_ABORTED, ERR_ABORT, rows=rows, check_memory=False)
+    for n in range(rows):
+        got = bytes(bench.memory.get(job.row_addr(n) + i, 0xEE) for i in range(256))
+        assert got == job.rows[n], f"row {n}"
+    check_job(bench, other, STATUS_OK, 0, rows=30)
+    check_protocol(bench, [job, other])
+
+
+@cocotb.test()
+async def sample_backpressure(dut):
+    """Pauses on the list and on every write channel, with the list often empty."""
+    rng = random.Random(36)
+    jobs = [SampleJob(rng, t, 0x800 + t, 0x1_0000_0000 * (t + 1) + 4 * rng.randrange(0, 16), 4 * k,
+                      k, 0, degree_list(rng, 120, k, [(0, 1), (60, 4), (118, 2)]), t)
+            for t, k in enumerate([1, 3, 16, 33])]
+    bench = Bench(dut, 36, jobs, aw_pause=0.6, w_pause=0.6, b_delay=(1, 80))
+    bench.list_pause = 0.7
+    await bench.start()
+    await run_sample_jobs(bench, jobs, rng, gap=0.5)
+    await bench.wait_done(len(jobs), limit=60000)
+    for job in jobs:
+        check_job(bench, job, STATUS_OK, 0, rows=job.count)
+        assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] == job.expected_bursts()
+    check_protocol(bench, jobs)
+
+
+@cocotb.test()
+async def sample_full_rate(dut):
+    """Rows of one line each leave at one piece per cycle, from pick records of two picks and
+    from a long degree-0 run alike."""
+    rng = random.Random(37)
+    picks = SampleJob(rng, 0, 0x900, 0x2_0000_0000, 64, 2, 0, [2] * 400, 0)
+    zeros = SampleJob(rng, 1, 0x901, 0x3_0000_0000, 256, 64, 0, [0] * 100, 1)
+    bench = Bench(dut, 37, [picks, zeros], aw_pause=0.0, w_pause=0.0, b_delay=(20, 20))
+    bench.list_pause = 0.0
+    await bench.start()
+    for job in (picks, zeros):
+        start = bench.cycle
+        await run_sample_jobs(bench, [job], rng, gap=0.0, per_record=2)
+        await bench.wait_done(1 + job.tag)
+        cycles = bench.cycle - start
+        beats = sum(a["len"] + 1 for a in row_bursts(bench, job))
+        check_job(bench, job, STATUS_OK, 0, rows=job.count)
+        dut._log.info("%d row beats in %d cycles", beats, cycles)
+        assert beats == 400 and cycles < beats + 120, (beats, cycles)
+

@@ -5,4 +5,5 @@
 ../../../rtl/abx_writeback_burst.sv
 ../../../rtl/abx_writeback_counters.sv
 ../../../rtl/abx_writeback_jobs.sv
+../../../rtl/abx_writeback_rows.sv
 ../../../rtl/abx_writeback.sv
