@@ -176,6 +176,9 @@ module abx_top
   logic smp_valid;
   logic smp_ready;
   edge_beat_t smp_beat;
+  logic list_valid;
+  logic list_ready;
+  list_rec_t list_rec;
 
   // gather issue to reorder and ports
   logic [EdgesPerBeat-1:0] alloc_valid;
@@ -436,6 +439,9 @@ module abx_top
       .port1_drain_o     (port1_drain),
       .feat_idle_i       (feat_idle),
       .cache_busy_i      (cache_busy),
+      .list_valid_o      (list_valid),
+      .list_ready_i      (list_ready),
+      .list_o            (list_rec),
       .events_o          (ev_gather)
   );
 
@@ -753,6 +759,9 @@ module abx_top
       .out_valid_i     (out_valid),
       .out_ready_o     (out_ready),
       .out_i           (out_piece),
+      .list_valid_i    (list_valid),
+      .list_ready_o    (list_ready),
+      .list_i          (list_rec),
       .cpl_base_i      (cpl_base),
       .cpl_size_log2_i (cpl_size_log2),
       .cpl_done_valid_o(cpl_done_valid),
