@@ -931,6 +931,11 @@ A slot is freed (``slot_free``) in the cycle after the retire beat that
 carries its last entry is accepted, because the acceptance follows the ready
 of unpack.
 
+The allocation pointer, the write switch and the banks are placed in
+``abx_neighbor_reorder``. The byte budget, the retire select and the head
+pointer form ``abx_neighbor_reorder_select``, and the read stage, the slot
+table and the output buffer form ``abx_neighbor_reorder_retire``.
+
 Each entry that carries a read is written exactly once, by stage 4 of a
 cache bank (hit), by a fill delivery (MSHR target) or by its port
 (non-allocating or bypassed read). A marker entry is never written. Retire

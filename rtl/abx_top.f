@@ -44,6 +44,8 @@ abx_feature_cache_switch.sv
 abx_feature_cache_bank.sv
 abx_feature_cache_core.sv
 abx_feature_cache.sv
+abx_neighbor_reorder_select.sv
+abx_neighbor_reorder_retire.sv
 abx_neighbor_reorder.sv
 abx_unpack_pkg.sv
 abx_unpack_lane.sv

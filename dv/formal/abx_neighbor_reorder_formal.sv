@@ -299,7 +299,7 @@ module abx_neighbor_reorder_formal
   logic head_ready;
   logic [2:0] head_wait_q;
 
-  assign head = u_dut.head_q;
+  assign head = u_dut.head;
   assign head_ready = busy_q[head] && (written_q[head] && !landing_q[head] || marker_q[head]);
 
   // wrap counts for the cover run

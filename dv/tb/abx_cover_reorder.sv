@@ -10,7 +10,7 @@ module abx_cover_reorder (
 
 endmodule
 
-bind abx_neighbor_reorder abx_cover_reorder u_cover_reorder (
+bind abx_neighbor_reorder_select abx_cover_reorder u_cover_reorder (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .full_i(32'(count_q) == RobEntries)
