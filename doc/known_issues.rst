@@ -28,9 +28,10 @@ Features not built
      - Reason and effect
    * - SAMPLE jobs (op 5)
      - The specification defines op 5, which writes each node's picks as
-       column indices. It is not built. Op 5 still fails the descriptor
-       check with BAD_OP, and BAD_SAMPLE_OP is never set. The list queue of
-       design review DS-2 and its test come with it.
+       column indices. The command processor checks op 5 as specified and
+       dispatches a passing one as a sampled job with op 5, but the units
+       behind it do not write its rows yet. The list queue of design review
+       DS-2 and its test come with it.
 
 Rate limits
 ===========

@@ -45,6 +45,8 @@ module abx_cmd_check
   logic int32_ok;
   logic [BadBits-1:0] bad_early;
   logic has_ext;
+  logic sample_ext;
+  logic sample_op;
 
   // stage registers
   logic s0_valid_q;
@@ -95,6 +97,8 @@ module abx_cmd_check
   end
 
   assign has_ext = desc.ext && ext_pair_i;
+  assign sample_ext = has_ext && ext_sample_i;
+  assign sample_op = desc.op == 3'(OP_SAMPLE);
 
   assign int8_job = desc.in_fmt == 2'(IN_INT8);
   assign int32_ok = int8_job && (desc.op == 3'(OP_SUM) || desc.op == 3'(OP_WSUM)
@@ -104,10 +108,10 @@ module abx_cmd_check
   always_comb begin
     bad_early = '0;
     bad_early[BAD_ROW_LEN] = desc.row_len == '0 || desc.row_len > RowLenW'(MaxRowLen);
-    bad_early[BAD_OP] = desc.op > 3'(OP_MIN);
+    bad_early[BAD_OP] = desc.op > 3'(OP_SAMPLE) || (sample_op && !sample_ext);
     bad_early[BAD_IN_FMT] = desc.in_fmt > 2'(IN_INT8);
     bad_early[BAD_OUT_FMT] = desc.out_fmt > 2'(OUT_INT32)
-        || (desc.out_fmt == 2'(OUT_INT32) && !int32_ok);
+        || (desc.out_fmt == 2'(OUT_INT32) && !int32_ok && !(sample_op && sample_ext));
     bad_early[BAD_FEAT_ALIGN] = desc.feat_base_lo[5:0] != '0;
     bad_early[BAD_FEAT_STRIDE] = (desc.feat_stride & ((16'd1 << elem_shift) - 16'd1)) != '0
         || desc.feat_stride < 16'(row_bytes);
@@ -120,11 +124,12 @@ module abx_cmd_check
     bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0c || desc.rsvd5 != '0
         || desc.rsvd11 != '0 || desc.rsvd15 != '0;
 
-    // extension, with op 5 still failing BAD_OP and BAD_SAMPLE_OP never set
-    bad_early[BAD_FANOUT] = has_ext && ext_sample_i
-        && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
+    // extension
+    bad_early[BAD_FANOUT] = sample_ext && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
     bad_early[BAD_EXT_RESERVED] = has_ext && (!ext_mark_i || ext_rsvd_i);
     bad_early[BAD_EXT_RING] = desc.ext && !ext_pair_i;
+    bad_early[BAD_SAMPLE_OP] = sample_op && sample_ext
+        && (desc.row_len != RowLenW'(ext_fanout_i) || desc.out_fmt != 2'(OUT_INT32));
   end
 
   // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
@@ -246,7 +251,10 @@ module abx_cmd_check
   `ABX_ASSERT_IMPLIES(
       ExtFieldsHeld, ext_pair_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q),
       $stable({ext_mark_i, ext_rsvd_i, ext_sample_i, ext_replace_i, ext_fanout_i, ext_seed_i}))
-  `ABX_ASSERT_NEVER(SampleOpFlagged, out_valid_o && ctx_o.bad[BAD_SAMPLE_OP])
+  `ABX_ASSERT_IMPLIES(SampleOpOnOpFive, out_valid_o && ctx_o.bad[BAD_SAMPLE_OP],
+                      ctx_o.op == OP_SAMPLE)
+  `ABX_ASSERT_IMPLIES(SampleJobSampled, out_valid_o && !ctx_o.invalid && ctx_o.op == OP_SAMPLE,
+                      ctx_o.sampled && ctx_o.out_fmt == OUT_INT32)
   `ABX_ASSERT_IMPLIES(SampledValid, out_valid_o && ctx_o.sampled,
                       !ctx_o.invalid && ctx_o.fanout != '0 && ctx_o.fanout <= 7'(MaxFanout))
   `ABX_ASSERT_NEVER(OverlappingChecks,

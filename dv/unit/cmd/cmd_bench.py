@@ -284,20 +284,23 @@ def encode_desc(d):
     return b"".join(x.to_bytes(4, "little") for x in w)
 
 
-def expected_bad(d):
+def expected_bad(d, ext=None):
+    """Check bits of the descriptor's own fields. ext is the (sample, fanout) pair of an
+    extension that was read, None when none was."""
     bad = 0
+    sample_job = d["op"] == 5 and ext is not None and ext[0] == 1
     elem = ELEM.get(d["in_fmt"], 1)
     oelem = OUT_ELEM.get(d["out_fmt"], 4)
     row_bytes = d["row_len"] * elem
     out_row_bytes = d["row_len"] * oelem
     if not 1 <= d["row_len"] <= 1024:
         bad |= 1 << BAD["ROW_LEN"]
-    if d["op"] > 4:
+    if d["op"] > 5 or (d["op"] == 5 and not sample_job):
         bad |= 1 << BAD["OP"]
     if d["in_fmt"] > 2:
         bad |= 1 << BAD["IN_FMT"]
     int32_ok = d["in_fmt"] == 2 and d["op"] in (0, 1, 3, 4)
-    if d["out_fmt"] > 2 or (d["out_fmt"] == 2 and not int32_ok):
+    if d["out_fmt"] > 2 or (d["out_fmt"] == 2 and not int32_ok and not sample_job):
         bad |= 1 << BAD["OUT_FMT"]
     if d["feat_base"] % 64:
         bad |= 1 << BAD["FEAT_ALIGN"]
@@ -315,12 +318,14 @@ def expected_bad(d):
         bad |= 1 << BAD["WFRAC"]
     if d["rsvd"]:
         bad |= 1 << BAD["RESERVED"]
+    if sample_job and (d["row_len"] != ext[1] or d["out_fmt"] != 2):
+        bad |= 1 << BAD["SAMPLE_OP"]
     return bad
 
 
-def expected_ctx(d, ring, ring_index, cpl_index):
+def expected_ctx(d, ring, ring_index, cpl_index, ext=None):
     """Decoded and derived context fields, from the specification and the architecture."""
-    bad = expected_bad(d)
+    bad = expected_bad(d, ext)
     elem = ELEM.get(d["in_fmt"], 1)
     oelem = OUT_ELEM.get(d["out_fmt"], 4)
     r = d["row_len"]
@@ -436,11 +441,14 @@ def expected_job_ctx(job, desc, ring, cpl_index):
         ctx = {name: 0 for name, _ in JOB_CTX}
         ctx.update(ring=ring, ring_index=job["ring_index"], cpl_index=cpl_index, fetch_error=1)
         return ctx
-    ctx = expected_ctx(desc, ring, job["ring_index"], cpl_index)
+    ext = None
+    if job["ext"] is not None:
+        w1 = line_word(job["ext"], 1)
+        ext = (w1 & 1, (w1 >> 8) & 0x7F)
+    ctx = expected_ctx(desc, ring, job["ring_index"], cpl_index, ext)
     ctx["bad"] |= job["extra"]
     ctx["invalid"] = int(ctx["bad"] != 0)
     if job["ext"] is not None:
-        w1 = line_word(job["ext"], 1)
         ctx["sampled"] = int(w1 & 1 == 1 and not ctx["invalid"])
         ctx["replace"] = (w1 >> 1) & 1
         ctx["fanout"] = (w1 >> 8) & 0x7F

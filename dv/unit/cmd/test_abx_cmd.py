@@ -680,7 +680,7 @@ async def extension_check_bits(dut):
         default_ext(fanout=0, extra={12: 0x100}),
     ]
     descs = [default_desc(job_id=0xB00 + i, ext=1) for i in range(len(extensions))]
-    # descriptor faults beside the extension's, and op 5 still failing BAD_OP
+    # descriptor faults beside the extension's, and op 5 with R not K
     descs.append(default_desc(job_id=0xB80, ext=1, row_len=0))
     extensions.append(default_ext(fanout=65))
     descs.append(default_desc(job_id=0xB81, ext=1, op=5))
@@ -706,13 +706,88 @@ async def extension_check_bits(dut):
     assert all(b == ext_rsvd for b in bad[7:22]), bad[7:22]
     assert bad[22] == fanout | ext_rsvd
     assert bad[23] == 1 << BAD["ROW_LEN"] | fanout
-    assert bad[24] == 1 << BAD["OP"]
-    assert bad[25] == 1 << BAD["OP"] | 1 << BAD["OUT_FMT"]
+    assert bad[24] == 1 << BAD["SAMPLE_OP"]
+    assert bad[25] == 1 << BAD["SAMPLE_OP"]
     assert bad[26] == 1 << BAD["RESERVED"]
     assert bad[27] & ext_rsvd
-    assert not any(b >> BAD["SAMPLE_OP"] & 1 for b in bad)
+    assert not any(b >> BAD["SAMPLE_OP"] & 1 for b in bad[:24] + bad[26:])
     assert [j["ctx"]["sampled"] for j in bench.starts[:7]] == [0, 0, 0, 1, 1, 0, 0]
     assert not any(j["ctx"]["sampled"] for j in bench.starts[7:])
+
+
+@cocotb.test()
+async def sample_job_check(dut):
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    await setup_completion(bench, 6)
+    op_bit = 1 << BAD["OP"]
+    fmt_bit = 1 << BAD["OUT_FMT"]
+    sample_bit = 1 << BAD["SAMPLE_OP"]
+    fanout_bit = 1 << BAD["FANOUT"]
+    sample = dict(op=5, row_len=16, out_fmt=2, out_stride=64)
+    # descriptor fields, extension (None for a plain descriptor) and the mask of the record
+    cases = [
+        (sample, default_ext(fanout=16), 0),
+        (dict(sample, in_fmt=2), default_ext(fanout=16, replace=1), 0),
+        (dict(sample, in_fmt=1, row_len=64, out_stride=260), default_ext(fanout=64), 0),
+        (sample, None, op_bit | fmt_bit),
+        (dict(sample, out_fmt=0), None, op_bit),
+        (sample, default_ext(sample=0, fanout=16), op_bit | fmt_bit),
+        (dict(sample, out_fmt=0), default_ext(sample=0, fanout=16), op_bit),
+        (sample, default_ext(fanout=15), sample_bit),
+        (dict(sample, row_len=17, out_stride=68), default_ext(fanout=16), sample_bit),
+        (dict(sample, out_fmt=0), default_ext(fanout=16), sample_bit),
+        (dict(sample, out_fmt=1), default_ext(fanout=16), sample_bit),
+        (dict(sample, out_fmt=1, row_len=8), default_ext(fanout=16), sample_bit),
+        (dict(sample, op=6), default_ext(fanout=16), op_bit | fmt_bit),
+        (dict(sample, op=6, out_fmt=0), default_ext(fanout=16), op_bit),
+        (dict(sample, op=7), None, op_bit | fmt_bit),
+        (dict(sample, op=7, out_fmt=0), None, op_bit),
+        (sample, default_ext(fanout=0), fanout_bit | sample_bit),
+        (dict(sample, row_len=65, out_stride=260), default_ext(fanout=65), fanout_bit),
+        (sample, default_ext(fanout=100), fanout_bit | sample_bit),
+        (dict(sample, feat_rows=0), default_ext(fanout=16), 1 << BAD["FEAT_FIT"]),
+        (dict(sample, wfrac=2), default_ext(fanout=16), 1 << BAD["WFRAC"]),
+        (dict(sample, out_stride=60), default_ext(fanout=16), 1 << BAD["OUT_STRIDE"]),
+        (dict(sample, in_fmt=3), default_ext(fanout=16), 1 << BAD["IN_FMT"]),
+    ]
+    items = []
+    for n, (fields, ext, _) in enumerate(cases):
+        items.append(default_desc(job_id=0xF00 + n, ext=int(ext is not None), **fields))
+        if ext is not None:
+            items.append(ext)
+    image = RingImage(bench, 3, 0xA0_0000, 6, 0)
+    tail = image.fill(0, items)
+    await image.program()
+    await image.post(tail)
+    await check_images(bench, [image], 6)
+    assert [j["ctx"]["job_id"] for j in bench.starts] == [0xF00 + n for n in range(len(cases))]
+    for n, (job, (_, _, mask)) in enumerate(zip(bench.starts, cases)):
+        ctx = job["ctx"]
+        assert ctx["bad"] == mask, (n, hex(ctx["bad"]), hex(mask))
+        assert ctx["invalid"] == int(mask != 0), n
+        assert ctx["sampled"] == int(mask == 0), n
+    for job in bench.starts[:3]:
+        ctx = job["ctx"]
+        assert ctx["op"] == 5 and ctx["out_fmt"] == 2
+        assert ctx["out_row_bytes"] == 4 * ctx["row_len"] == 4 * ctx["fanout"], ctx["row_len"]
+
+    # a ring of two entries never reads the extension, so op 5 fails BAD_OP there
+    bench.starts.clear()
+    small = RingImage(bench, 0, 0xB0_0000, 1, 1)
+    await small.program()
+    phases = [(sample, op_bit | fmt_bit), (dict(sample, out_fmt=0), op_bit)]
+    for n, (fields, mask) in enumerate(phases):
+        small.put(n % 2, default_desc(job_id=0xF80 + n, ext=1, **fields))
+        await small.post(n + 1)
+        await bench.wait_until(lambda: len(bench.starts) == n + 1 and not bench.done_queue)
+        ctx = bench.starts[-1]["ctx"]
+        assert ctx["bad"] == mask | 1 << BAD["EXT_RING"], (n, hex(ctx["bad"]))
+        assert ctx["sampled"] == 0
+        diff = compare_ctx(ctx, expected_job_ctx(small.expected[n], small.expected[n]["desc"], 0,
+                                                 (len(cases) + n) % 64))
+        assert not diff, (n, diff)
+    assert await bench.read(ring_reg(0, RING_HEAD)) == 0
 
 
 @cocotb.test()
