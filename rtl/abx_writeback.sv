@@ -243,7 +243,7 @@ module abx_writeback
   // a job end waits for its list record: LIST_JOB at the head for most jobs,
   // and for a SAMPLE job its LIST_END, after which every one of its rows has
   // entered the combiner
-  assign out_end = out_i.kind == OUT_JOB_END;
+  assign out_end = out_valid_i && out_i.kind == OUT_JOB_END;
   assign out_sample = job_ctx_i[out_i.tag].sampled && job_ctx_i[out_i.tag].op == OP_SAMPLE;
   assign out_allowed = !out_end || (out_sample ? rows_end_valid : head_valid && head_job);
 
