@@ -35,6 +35,7 @@ abx_sampler.sv
 abx_gather_issue_pkg.sv
 abx_gather_issue_addr.sv
 abx_gather_issue_lanes.sv
+abx_gather_issue_list.sv
 abx_gather_issue_walk.sv
 abx_gather_issue_port.sv
 abx_gather_issue.sv
@@ -45,6 +46,8 @@ abx_feature_cache_switch.sv
 abx_feature_cache_bank.sv
 abx_feature_cache_core.sv
 abx_feature_cache.sv
+abx_neighbor_reorder_select.sv
+abx_neighbor_reorder_retire.sv
 abx_neighbor_reorder.sv
 abx_unpack_pkg.sv
 abx_unpack_lane.sv
@@ -71,5 +74,7 @@ abx_norm_pack.sv
 abx_writeback_combine.sv
 abx_writeback_burst.sv
 abx_writeback_counters.sv
+abx_writeback_jobs.sv
+abx_writeback_rows.sv
 abx_writeback.sv
 abx_top.sv
