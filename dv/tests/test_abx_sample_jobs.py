@@ -305,11 +305,10 @@ async def test_sample_rows(dut):
         spec = sample_spec(env, base, fanout, replace, offset=offset, stride=stride,
                            in_fmt=FORMATS[fanout])
         jobs.append(post_sample(env, replace, spec))
-    # the hub and its neighbors alone, a run of degree-0 nodes alone, and no node at all
+    # the hub and its neighbors alone, and a run of degree-0 nodes alone
     jobs.append(post_sample(env, 0, sample_spec(env, base, 64, node_first=11, node_count=3,
                                                 seed=0x2222222211111111)))
     jobs.append(post_sample(env, 1, sample_spec(env, base, 10, 1, node_first=13, node_count=4)))
-    jobs.append(post_sample(env, 1, sample_spec(env, base, 10, node_first=5, node_count=0)))
     for job in jobs:
         problems.model += model_sample_problems(job)
     stimulus(any(j.reference.replacements for j in jobs), "no Floyd replacement in the jobs")
@@ -343,6 +342,31 @@ async def test_sample_rows(dut):
              f"{got['PICK_REPLACE']} replacements, {reads} pick-line reads, "
              f"{env.cycles.now} cycles")
     problems.done("SAMPLE rows")
+
+
+@cocotb.test()
+async def test_sample_empty_jobs(dut):
+    """A SAMPLE job and a sampled sum with node_count 0 beside a SAMPLE job of degree-0 nodes
+    alone: records with no row, and nothing written."""
+    env = await bring_up(dut, rings=(0, 1), budget=30_000)
+    problems = Findings(dut)
+    base = graph_table(env, [0, 0, 4, 0, 0, 0, 70], rows=128)
+    jobs = [post_sample(env, 0, sample_spec(env, base, 10, node_first=2, node_count=0)),
+            post_sample(env, 1, sample_spec(env, base, 3, 1, node_first=3, node_count=3)),
+            post_sampled(env, 0, base.copy(node_first=2, node_count=0, row_len=16),
+                         Ext(sample=1, fanout=5, seed=new_seed(env.rng)))]
+    problems.model += model_sample_problems(jobs[0]) + model_sample_problems(jobs[1])
+    problems.model += model_problems(jobs[2:])
+    before = Counter(env.desc_mem.addresses)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await collect(env, len(jobs), problems)
+    for job in jobs[:2]:
+        check_sample_job(env, job, problems)
+    await drain(env, problems)
+    found, _ = desc_read_problems(env, jobs, before)
+    problems += found
+    problems.done("SAMPLE empty jobs")
 
 
 AGGREGATE_DEGREES = [0, 3, 0, 0, 12, 25, 1, 40, 0, 2000, 17, 64, 65, 0, 9, 33, 0, 0]
@@ -695,9 +719,13 @@ async def test_sample_abort(dut):
     await collect(env, dispatched + len(others), problems)
     while await env.read(REG_ABORT) & 1:
         await env.wait_cycles(50)
-    if follower.record is None:
-        await env.write(REG_RING + RING_CTRL, 1 | 1 << 4)
-        await collect(env, 1, problems)
+
+    # the ring runs what is left in it, and a job posted since, once enabled again
+    again = post_sample(env, 0, sample_spec(env, base, 20, 1, node_first=200, node_count=30))
+    problems.model += model_sample_problems(again)
+    await env.write(REG_RING + RING_CTRL, 1 | 1 << 4)
+    await env.doorbell(0)
+    await collect(env, 1 + (follower.record is None), problems)
 
     rec = victim.record
     stimulus(rec is not None and rec.status == STATUS_ABORTED,
@@ -720,16 +748,16 @@ async def test_sample_abort(dut):
         problems.append(f"{len(late)} bursts of the aborted job started more than 64 cycles "
                         f"after the abort")
     stimulus(0 < rows < d.node_count, f"abort after {rows} of {d.node_count} rows")
-    for job in [follower] + [j for j in others if is_sample(j)]:
-        if job is follower and follower.record.status == STATUS_ABORTED:
-            continue
-        check_sample_job(env, job, problems)
+    cut = [victim] + [follower] * (follower.record.status == STATUS_ABORTED)
+    for job in [follower, again] + [j for j in others if is_sample(j)]:
+        if job not in cut:
+            check_sample_job(env, job, problems)
     log(dut, f"abort: {rows} rows of {d.node_count} written, follower {follower.record}")
     await drain(env, problems)
 
-    jobs = [victim, follower] + others
-    reread = set(env.slot_reads_of(follower))
-    found, reads = desc_read_problems(env, jobs, before, loose=(victim,), reread=reread)
+    jobs = [victim, follower, again] + others
+    reread = set() if dispatched == 2 else set(env.slot_reads_of(follower))
+    found, reads = desc_read_problems(env, jobs, before, loose=cut, reread=reread)
     problems += found
     got = await all_counters(env)
     problems += pick_counter_problems(got, jobs, reads, exact=False)
