@@ -859,6 +859,34 @@ async def sample_between_jobs(dut):
 
 
 @cocotb.test()
+async def record_fields_full_width(dut):
+    """Job IDs and ring indices with their top bits set, on aggregation and SAMPLE jobs."""
+    rng = random.Random(14)
+    jobs = [
+        Job(rng, 0, 0xFFFF, 0x1_0000_0000 + 64, 64, 64, 0, 12, 0),
+        SampleJob(rng, 1, 0x8000, 0x2_0000_0000 + 8, 16, 4, 3, degree_list(rng, 20, 4, [(5, 2)]), 1),
+        Job(rng, 2, 0xA5C3, 0x3_0000_0000, 32, 32, 7, 9, 2),
+        SampleJob(rng, 3, 0x7FFE, 0x4_0000_0000 + 4, 8, 2, 0, degree_list(rng, 15, 2, []), 3),
+    ]
+    for job, index in zip(jobs, [0xFFFF, 0x8000, 0x5A3C, 0x7FFF]):
+        job.ctx["ring_index"] = index
+    bench = Bench(dut, 14, jobs)
+    await bench.start()
+    pieces = []
+    for job in jobs:
+        if isinstance(job, SampleJob):
+            bench.list_queue += job.list_records(rng)
+        else:
+            bench.list_queue.append(dict(kind=LIST_JOB, tag=job.tag))
+        pieces += job.pieces(rng)
+    await bench.drive(pieces, lists=False)
+    await bench.wait_done(len(jobs))
+    for job in jobs:
+        check_job(bench, job, STATUS_OK, 0, rows=job.count)
+    check_protocol(bench, jobs)
+
+
+@cocotb.test()
 async def sample_failed_node(dut):
     """A failed pick record drops its node's row and the rest of the job; the record names the
     node and the edge."""
