@@ -3,7 +3,11 @@
 module abx_sampler
   import abx_pkg::*;
   import abx_sampler_pkg::*;
-(
+#(
+    parameter int unsigned Lines        = StoreLines,
+    parameter int unsigned QueueEntries = QueueDepth,
+    parameter int unsigned MissEntries  = MissDepth
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  job_ctx_t   [NumJobs-1:0] job_ctx_i,
@@ -66,15 +70,18 @@ module abx_sampler
   logic [1:0] read;
   logic [1:0][StoreRowW-1:0] read_row;
   logic [1:0][DescDataW-1:0] read_data;
-  logic [StoreLines-1:0] line_ready;
-  logic [StoreLines-1:0] line_err;
+  logic [Lines-1:0] line_ready;
+  logic [Lines-1:0] line_err;
   logic [NumJobs-1:0] job_busy;
   logic [2:0] lookups;
   logic [2:0] hits;
   logic [2:0] misses;
   logic [2:0] merges;
 
-  abx_sampler_lookup u_lookup (
+  abx_sampler_lookup #(
+      .Lines      (Lines),
+      .MissEntries(MissEntries)
+  ) u_lookup (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_ctx_i     (job_ctx_i),
@@ -108,11 +115,11 @@ module abx_sampler
   logic head_valid;
   logic head_ready;
   queue_entry_t head_entry;
-  logic [$clog2(QueueDepth + 1)-1:0] unused_queue_count;
+  logic [$clog2(QueueEntries + 1)-1:0] unused_queue_count;
 
   abx_fifo #(
       .Width($bits(queue_entry_t)),
-      .Depth(QueueDepth)
+      .Depth(QueueEntries)
   ) u_pick_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -126,7 +133,9 @@ module abx_sampler
   );
 
   // beat former
-  abx_sampler_beat u_beat (
+  abx_sampler_beat #(
+      .Lines(Lines)
+  ) u_beat (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_abort_i   (job_abort_q),

@@ -3,7 +3,9 @@
 module abx_sampler_beat
   import abx_pkg::*;
   import abx_sampler_pkg::*;
-(
+#(
+    parameter int unsigned Lines = StoreLines
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,14 +15,14 @@ module abx_sampler_beat
     output logic         queue_ready_o,
     input  queue_entry_t queue_i,
 
-    input  logic [StoreLines-1:0]                line_ready_i,
-    input  logic [StoreLines-1:0]                line_err_i,
-    input  logic [   NumJobs-1:0]                job_busy_i,
-    output logic [           1:0]                release_o,
-    output logic [           1:0][ StoreIdW-1:0] release_line_o,
-    output logic [           1:0]                read_o,
-    output logic [           1:0][StoreRowW-1:0] read_row_o,
-    input  logic [           1:0][DescDataW-1:0] read_data_i,
+    input  logic [  Lines-1:0]                line_ready_i,
+    input  logic [  Lines-1:0]                line_err_i,
+    input  logic [NumJobs-1:0]                job_busy_i,
+    output logic [        1:0]                release_o,
+    output logic [        1:0][ StoreIdW-1:0] release_line_o,
+    output logic [        1:0]                read_o,
+    output logic [        1:0][StoreRowW-1:0] read_row_o,
+    input  logic [        1:0][DescDataW-1:0] read_data_i,
 
     output logic       edge_valid_o,
     input  logic       edge_ready_i,

@@ -3,7 +3,10 @@
 module abx_sampler_lookup
   import abx_pkg::*;
   import abx_sampler_pkg::*;
-(
+#(
+    parameter int unsigned Lines       = StoreLines,
+    parameter int unsigned MissEntries = MissDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,14 +28,14 @@ module abx_sampler_lookup
     input  desc_rsp_t rsp_i,
 
     // beat former: releases, word reads and line state
-    input  logic [           1:0]                release_i,
-    input  logic [           1:0][ StoreIdW-1:0] release_line_i,
-    input  logic [           1:0]                read_i,
-    input  logic [           1:0][StoreRowW-1:0] read_row_i,
-    output logic [           1:0][DescDataW-1:0] read_data_o,
-    output logic [StoreLines-1:0]                line_ready_o,
-    output logic [StoreLines-1:0]                line_err_o,
-    output logic [   NumJobs-1:0]                job_busy_o,
+    input  logic [        1:0]                release_i,
+    input  logic [        1:0][ StoreIdW-1:0] release_line_i,
+    input  logic [        1:0]                read_i,
+    input  logic [        1:0][StoreRowW-1:0] read_row_i,
+    output logic [        1:0][DescDataW-1:0] read_data_o,
+    output logic [  Lines-1:0]                line_ready_o,
+    output logic [  Lines-1:0]                line_err_o,
+    output logic [NumJobs-1:0]                job_busy_o,
 
     output logic [2:0] lookups_o,
     output logic [2:0] hits_o,
@@ -128,21 +131,21 @@ module abx_sampler_lookup
   end
 
   // line store state
-  logic [StoreLines-1:0] ent_valid_q;
-  logic [StoreLines-1:0] ent_live_q;
-  logic [StoreLines-1:0] ent_pending_q;
-  logic [StoreLines-1:0][1:0] ent_got_q;
-  logic [StoreLines-1:0] ent_err_q;
-  job_tag_t [StoreLines-1:0] ent_tag_q;
-  logic [StoreLines-1:0][LineNumW-1:0] ent_line_q;
-  logic [StoreLines-1:0][RefW-1:0] ent_ref_q;
+  logic [Lines-1:0] ent_valid_q;
+  logic [Lines-1:0] ent_live_q;
+  logic [Lines-1:0] ent_pending_q;
+  logic [Lines-1:0][1:0] ent_got_q;
+  logic [Lines-1:0] ent_err_q;
+  job_tag_t [Lines-1:0] ent_tag_q;
+  logic [Lines-1:0][LineNumW-1:0] ent_line_q;
+  logic [Lines-1:0][RefW-1:0] ent_ref_q;
 
   // number of a one-hot entry, one reduction per bit so that no chain forms
-  function automatic logic [StoreIdW-1:0] encode(input logic [StoreLines-1:0] hot);
-    logic [  StoreIdW-1:0] number;
-    logic [StoreLines-1:0] mask;
+  function automatic logic [StoreIdW-1:0] encode(input logic [Lines-1:0] hot);
+    logic [StoreIdW-1:0] number;
+    logic [Lines-1:0] mask;
     for (int b = 0; b < StoreIdW; b++) begin
-      for (int e = 0; e < StoreLines; e++) begin
+      for (int e = 0; e < Lines; e++) begin
         mask[e] = 1'((e >> b) & 1);
       end
       number[b] = |(hot & mask);
@@ -153,7 +156,7 @@ module abx_sampler_lookup
   // stage l: associative lookup, allocation and the queue push
   logic abort;
   logic [1:0] need;
-  logic [1:0][StoreLines-1:0] match;
+  logic [1:0][Lines-1:0] match;
   logic [1:0] found;
   logic [1:0] found_pending;
   logic [1:0][StoreIdW-1:0] found_id;
@@ -175,7 +178,7 @@ module abx_sampler_lookup
 
   for (genvar l = 0; l < 2; l++) begin : g_match
     assign need[l] = b_valid_q && b_q.need[l] && !abort;
-    for (genvar e = 0; e < StoreLines; e++) begin : g_compare
+    for (genvar e = 0; e < Lines; e++) begin : g_compare
       assign match[l][e] = ent_valid_q[e] && ent_live_q[e] && ent_tag_q[e] == b_q.head.tag
           && ent_line_q[e] == b_q.line[l];
     end
@@ -186,22 +189,22 @@ module abx_sampler_lookup
 
   // two free entries per cycle, the lowest and the highest, as one-hot
   // vectors so that the reference counts need no decode of an encoded number
-  logic [StoreLines-1:0] free;
-  logic [StoreLines-1:0] free_lo_hot;
-  logic [StoreLines-1:0] free_hi_hot;
-  logic [1:0][StoreLines-1:0] pick_hot;
+  logic [Lines-1:0] free;
+  logic [Lines-1:0] free_lo_hot;
+  logic [Lines-1:0] free_hi_hot;
+  logic [1:0][Lines-1:0] pick_hot;
 
   assign free = ~ent_valid_q;
 
   // free entries at or below, and at or above, each entry, as prefix ORs of
   // logarithmic depth
-  logic [StoreLines-1:0] free_up;
-  logic [StoreLines-1:0] free_down;
+  logic [Lines-1:0] free_up;
+  logic [Lines-1:0] free_down;
 
   always_comb begin
     free_up   = free;
     free_down = free;
-    for (int span = 1; span < StoreLines; span *= 2) begin
+    for (int span = 1; span < Lines; span *= 2) begin
       free_up   = free_up | (free_up << span);
       free_down = free_down | (free_down >> span);
     end
@@ -264,11 +267,11 @@ module abx_sampler_lookup
   end
 
   // entry updates
-  logic [StoreLines-1:0][1:0] inc;
-  logic [StoreLines-1:0][1:0] dec;
-  logic [StoreLines-1:0] rsp_here;
+  logic [Lines-1:0][1:0] inc;
+  logic [Lines-1:0][1:0] dec;
+  logic [Lines-1:0] rsp_here;
 
-  for (genvar e = 0; e < StoreLines; e++) begin : g_entry
+  for (genvar e = 0; e < Lines; e++) begin : g_entry
     logic take_lo;
     logic take_hi;
 
@@ -336,7 +339,7 @@ module abx_sampler_lookup
   logic req_load;
   logic req_sel;
   logic prio_q;
-  logic [1:0][$clog2(MissDepth + 1)-1:0] unused_miss_count;
+  logic [1:0][$clog2(MissEntries + 1)-1:0] unused_miss_count;
 
   assign miss_push[0] = '{line: b_q.line[0], id: free_lo};
   assign miss_push[1] = '{line: b_q.line[1], id: free_hi};
@@ -344,7 +347,7 @@ module abx_sampler_lookup
   for (genvar l = 0; l < 2; l++) begin : g_miss
     abx_fifo #(
         .Width($bits(miss_t)),
-        .Depth(MissDepth)
+        .Depth(MissEntries)
     ) u_miss_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -401,9 +404,9 @@ module abx_sampler_lookup
   assign line_err_o   = ent_err_q;
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_busy
-    logic [StoreLines-1:0] of_job;
+    logic [Lines-1:0] of_job;
 
-    for (genvar e = 0; e < StoreLines; e++) begin : g_tag
+    for (genvar e = 0; e < Lines; e++) begin : g_tag
       assign of_job[e] = ent_tag_q[e] == job_tag_t'(j);
     end
 
@@ -431,7 +434,7 @@ module abx_sampler_lookup
 
 `ifndef SYNTHESIS
   // reads on the port, for the checks only
-  logic [StoreLines-1:0] issued_q;
+  logic [Lines-1:0] issued_q;
   logic req_fire;
   logic rsp_last;
 
@@ -470,9 +473,8 @@ module abx_sampler_lookup
   `ABX_ASSERT_HANDSHAKE(RequestStable, pk_req_valid_o, pk_req_ready_i, pk_req_o)
   `ABX_ASSERT_KNOWN(RequestValidKnown, pk_req_valid_o)
   `ABX_ASSERT_KNOWN(ResponseValidKnown, pk_rsp_valid_i)
-  `ABX_ASSERT_IMPLIES(
-      ResponseOfOwnLine, pk_rsp_valid_i,
-      rsp_i.dest < DescDestW'(StoreLines) && ent_pending_q[rsp_i.dest[StoreIdW-1:0]])
+  `ABX_ASSERT_IMPLIES(ResponseOfOwnLine, pk_rsp_valid_i,
+                      rsp_i.dest < DescDestW'(Lines) && ent_pending_q[rsp_i.dest[StoreIdW-1:0]])
   `ABX_ASSERT_IMPLIES(ResponseBeatOnce, pk_rsp_valid_i,
                       !ent_got_q[rsp_i.dest[StoreIdW-1:0]][rsp_i.beat])
   `ABX_ASSERT_IMPLIES(OneLiveMatch, b_valid_q, $onehot0(match[0]) && $onehot0(match[1]))
