@@ -7,4 +7,6 @@
 ../../../rtl/abx_sampler_lookup.sv
 ../../../rtl/abx_sampler_beat.sv
 ../../../rtl/abx_sampler.sv
+../../formal/abx_sampler_gen_sva.sv
+../../formal/abx_sampler_sva.sv
 tb_abx_sampler.sv
