@@ -124,14 +124,13 @@ Checks not run
        ``rd_mgr_descriptor``) covers two. The padding and the grant are
        checked in simulation (``make test-unit_rd_mgr_desc``, built with five
        clients, and the assertion ``GrantBeyondClients``).
-   * - sampler proofs
-     - The proofs named for the sampler in this release, that a node's picks
-       without replacement are distinct and in range and that every pick
-       leaves the sampler once and in order, are not written. Simulation
-       checks both in ``make test-unit_sampler``, whose bench compares every
-       beat in order with the reference, and the assertions
-       ``FloydDistinct`` (the two picks of a block) and ``PickBelowDegree``
-       check part of the first in every simulation.
+   * - sampler pick path proof depth
+     - The proof that every pick leaves the sampler once and in order
+       (``make formal``, run ``sampler_picks``) is bounded at 14
+       cycles, which covers the first few picks after reset but no wrap of
+       the pick queue. It runs with no abort. The checker
+       ``abx_sampler_sva`` checks the same in every simulation of the
+       sampler, aborts included.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level

@@ -619,11 +619,14 @@ choice at allocation), and shadow state follows that one alone, so a
 property shown for it holds for every one. The assertions are immediate
 assertions in the harness. Every property of the table below also runs as a
 concurrent assertion in simulation, in the unit's RTL or in a checker that
-``dv/formal/abx_neighbor_reorder_sva.sv`` and
-``dv/formal/abx_feature_cache_bank_sva.sv`` bind into the unit. The checkers
-are listed in ``dv/tb/abx_tb.f`` and in the unit file lists of the reorder
-buffer and the feature cache, so they run in every unit and top-level test of
-those units. They keep their own shadow of the unit's inputs, for every entry
+``dv/formal/abx_neighbor_reorder_sva.sv``,
+``dv/formal/abx_feature_cache_bank_sva.sv``,
+``dv/formal/abx_sampler_gen_sva.sv`` and ``dv/formal/abx_sampler_sva.sv``
+bind into the unit. The checkers are listed in ``dv/tb/abx_tb.f`` and in the
+unit file lists of the reorder buffer, the feature cache and the sampler, so
+they run in every unit and top-level test of those units. The sampler's
+checkers also follow aborted jobs, whose remaining picks may be dropped, and
+check at every job end that no pick of the job is left. They keep their own shadow of the unit's inputs, for every entry
 and line rather than one picked one.
 
 Runs
@@ -675,6 +678,31 @@ Runs
      - abc bmc3
      - 11 cycles
      - 240 s
+   * - ``sampler_gen``
+     - ``abx_sampler_gen``
+     - fanout up to 8, degree below 16, Threefry words free
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 9)
+     - 68 s
+   * - ``sampler_picks``
+     - ``abx_sampler``
+     - 4 lines, 4-entry pick queue, 2-entry miss queues, generator cut
+     - abc bmc3
+     - 14 cycles
+     - 206 s
+
+The generator's run is unbounded. Its harness replaces the Threefry
+pipeline by one register and leaves the two words of every block free, so
+the proof holds for every sequence of words. Floyd's argument does not depend
+on the words, and range and distinctness follow from the multiply's bound
+``floor(u * m / 2^32) < m``, which the proof covers for every u. The
+harness keeps its own copy of the node sequencer and of the picks that have
+reached the Floyd stage, and states that the generator's sequencer and pick
+set agree with them. The pick path run is bounded, because the induction would need
+invariants on the pick queue's contents. A pick needs about ten cycles from
+the lookup to a beat lane, since its line is read first, so the run covers
+the first few picks after reset and no wrap of the pick queue. Its wall time
+was taken with the generator's run beside it.
 
 The read manager's runs are unbounded. The harness states invariants that
 hold in every reachable state: every ID lies in exactly one place (never
@@ -808,6 +836,15 @@ Properties
        target the line of its own fill
      - ``feature_cache_bank_data``
      - ``HitFilledLine``, ``TargetOwnFill``
+   * - every pick of a node lies in [0, d), and without replacement no two
+       picks of a node are equal
+     - ``sampler_gen``
+     - ``PickInRange``, ``PickDistinct``
+   * - every pick that enters the lookup leaves once, in entry order, as a
+       beat lane with its own edge, position, job and slot, and no pick
+       leaves that did not enter
+     - ``sampler_picks``
+     - ``PickOrder``, ``PickLost``
 
 The read manager's invariants are aids to the induction on the unit's
 internal state and run only in the proof.
@@ -848,6 +885,16 @@ The harnesses keep these rules of the neighbouring units:
        and its line is the picked line. The cover task also holds every
        ready input asserted and the port-1 drain off, which only shortens
        the search for its traces.
+   * - generator
+     - Items hold until taken. A node has d below 16 and d' as the walker
+       forms it from d, K and replace, and every job has a fanout K of 1 to
+       8, held for the run. Aborts are free.
+   * - pick path
+     - Blocks hold until taken, carry picks only on nodes, at most two from
+       an even position, and stay within the fanout of 64. Edge bases and
+       offsets are below 64 and the index and weight bases below 4096, so
+       picks share lines often. Each line returns its two beats once, after
+       its request. No job is aborted.
 
 Planted faults
 --------------
