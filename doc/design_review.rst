@@ -418,9 +418,9 @@ cache-less build. The sampler's own tests run under unit_sampler
        per degree-0 run, and writeback pads words d' to K - 1. The fix is
        specified, but SAMPLE jobs are not built in this version (op 5 fails
        BAD_OP).
-     - None yet. The test of SAMPLE jobs with degree-0 runs at the start,
-       middle and end of a job, checking every row and rows_written, comes
-       with SAMPLE jobs.
+     - top_sample_jobs ``test_sample_rows`` (degree-0 runs at the start,
+       middle and end of SAMPLE jobs of fanouts 1, 10 and 64, every row and
+       rows_written checked)
    * - DS-3
      - A partly posted pair at the head of the highest-priority ring blocked
        every lower ring. SLVERR on the first line of a pair left the

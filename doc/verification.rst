@@ -436,8 +436,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
 ``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
 ``test_abx_review_cases``, ``test_abx_counters_at_completion``,
-``test_abx_reset_x``, ``test_abx_sampling`` and ``test_abx_sampling_rates``)
-with toplevel ``abx_tb_top``, the file lists
+``test_abx_reset_x``, ``test_abx_sampling``, ``test_abx_sampling_rates`` and
+``test_abx_sample_jobs``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -456,10 +456,71 @@ simulator's random start) and the runs ``top_review_partial_row`` and
 ``top_review_next_stream`` go on the simulator only, as do the sampling
 rate runs ``top_sampling_s1`` to ``_s3``, the runs of ``test_s6_determinism``
 at the build parameter ends (``top_sampling_s6_*``),
-``top_sampling_weighted_nocache`` and ``unit_sampler_random_start``. Every
-other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
+``top_sampling_weighted_nocache``, ``unit_sampler_random_start``, and the
+SAMPLE job runs ``top_sample_jobs_long_part1`` to ``_part3`` and
+``top_sample_jobs_empty``. Every other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
 with, and are reported apart only while they fail with it.
+
+``test_abx_sample_jobs`` (``dv/tests_sample_jobs.mk``) checks SAMPLE jobs
+against the model and against ``SampleReference`` of ``dv/tb/abx_tb``, which
+forms the picks on randomgen's ThreeFry and applies the error rules of
+sampled jobs apart from the model. Each test checks records, every row and
+the bytes between rows, strobes, descriptor-port reads (ring slots and
+row-pointer lines exactly once, every pick line at least once and nothing
+else) and no read left outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_sample_rows``
+     - Fanouts 1, 10 and 64 in both modes over degrees 0, 1, K - 1, K,
+       K + 1 and a hub of 100,000 edges, with runs of degree-0 nodes at the
+       start, middle and end of each job and rows on and off the line grid,
+       on two rings. The pick counts must equal the reference's, EDGES must
+       equal PICKS, PICK_MISS the pick-line reads, and the feature, cache and
+       index-stream counters must stay 0.
+   * - ``test_sample_descriptor_check``
+     - 18 op-5 descriptors: valid ones (one with relu, bypass 0, a NaN
+       int8_scale and an unaligned weight_base), ext 0, sample 0, R != K,
+       out_fmt FP32, BF16 and 3, fanout 0 and 65, wfrac, feat_rows 0,
+       in_fmt 3, a reserved extension bit and a ring of two entries. Each
+       INVALID record must carry the mask given by the check table and the
+       job must write nothing.
+   * - ``test_sample_then_aggregate``
+     - A SAMPLE job, then a sampled sum, mean, max or min with the same
+       seed, fanout and replace. The aggregation's rows must equal the
+       model's bits and NumPy and SciPy over the neighbors that the written
+       SAMPLE rows list.
+   * - ``test_sample_errors``
+     - Two out-of-range picked indices against the pick order, SLVERR on two
+       pick lines against the pick order, and SLVERR on a row burst, each in
+       its own SAMPLE job, beside clean jobs on the other rings. Records must
+       name the first failing pick in pick order, rows after the failing
+       node or burst must be untouched, no burst may start after the error
+       response, and the pick counts must include the failing nodes.
+   * - ``test_sample_abort``
+     - Ring 0 is aborted once four bursts of an 800-node SAMPLE job have
+       been taken. The record must count the rows in bursts answered OKAY,
+       the rows must be a prefix, and a job posted after the abort must run
+       once the ring is enabled again.
+   * - ``test_sample_mix``
+     - Eight SAMPLE jobs (one fenced, one with invalidate) among unsampled
+       and sampled sum, weighted sum, mean, max and min jobs on FP32, BF16
+       and INT8 features and two INVALID op-5 jobs, on four rings, with
+       latency up to 150 cycles and pauses on 30% of cycles on every channel.
+       EDGES, ROWS, PF_N, CACHE_LOOKUP, the beats and the pick counts are
+       checked.
+   * - ``test_sample_empty_jobs``
+     - A SAMPLE job and a sampled sum with node_count 0 beside a SAMPLE job
+       of degree-0 nodes alone.
+
+The first two tests run on both simulators as ``top_sample_jobs``, the next
+four in ``top_sample_jobs_long_part1`` to ``_part3`` and the last in
+``top_sample_jobs_empty``.
 
 ``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
 of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
