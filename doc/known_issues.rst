@@ -20,18 +20,8 @@ covers the case.
 Features not built
 ==================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason and effect
-   * - SAMPLE jobs (op 5)
-     - The specification defines op 5, which writes each node's picks as
-       column indices. The command processor checks op 5 as specified and
-       dispatches a passing one as a sampled job with op 5, but the units
-       behind it do not write its rows yet. The list queue of design review
-       DS-2 and its test come with it.
+Every feature of the specification is built, neighbor sampling and SAMPLE
+jobs included.
 
 Rate limits
 ===========

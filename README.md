@@ -51,8 +51,7 @@ release.
 
 ## Features
 
-Every feature of the specification is built and tested except SAMPLE jobs
-(op 5).
+Every feature of the specification is built and tested.
 
 - Four descriptor rings with priority and rotation, doorbells, a completion
   ring, fence and invalidate flags, abort, the error record and the interrupt.
@@ -67,6 +66,11 @@ Every feature of the specification is built and tested except SAMPLE jobs
   lines through its own line store and hands them on in pick order. Six
   counters give picks, Floyd replacements, pick-line lookups, hits, misses
   and merges.
+- SAMPLE jobs (op 5), which write each node's picks as a row of K column
+  indices padded with 0xFFFFFFFF, degree-0 nodes included, and read no
+  feature. Gather issue sends the picks to writeback as list records in CSR
+  order, beside the reorder buffer, and writeback writes them under the
+  usual combining and burst rules.
 - Column-index and weight streams with tagged sequential prefetch, a measured
   run-ahead distance and the prefetch accounting counters. Each job's edge
   range is sent as soon as its first and final row pointers arrive, so the
@@ -137,8 +141,14 @@ The low-degree rows are from the simulator's run of
 `make test-top_max_pooling_low_degrees`, and the sampling rows from the
 simulator's runs of their targets. S1's rows are within the float64 bound
 of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
-NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, is not
-built.
+NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, runs in
+`make test-top_sample_jobs`, `make test-top_sample_jobs_long` and
+`make test-top_sample_jobs_empty`: every row, record and counter equals the
+model and the independent sampler on the randomgen generator, in both
+modes, at fanouts 1, 10 and 64 and degrees 0, 1, K-1, K, K+1 and 100,000,
+and the rows of an aggregation job with the same seed equal a NumPy
+aggregation over the listed neighbors. The chi-square test of S4 runs on
+the sampler's own testbench (`make test-unit_sampler`).
 
 Use cases 4 and 5 set no rate. Use case 4 runs in `make test-top_usecase_4`
 on INT8 rows of 1,024, 100 and 24 elements over R-MAT graphs with self loops,
@@ -274,14 +284,13 @@ The following were not run on this release, each for the reason given in
   row-skip fix, which moves one AND term of one flop;
 - the default build's netlist run and the layouts of the two cache units
   after each cache bank queue took a fifth entry;
-- SAMPLE jobs (op 5), which are not built, and their tests;
 - the layouts of the sampler and of the units that sampling changed, and
   any netlist run with sampling;
 - the read manager's proof at the five clients of the descriptor port (it
   covers two);
-- the sampler's proofs that picks without replacement are distinct and in
-  range and that every pick leaves once and in order, which are not yet
-  written (simulation checks both);
+- the proof that every pick leaves the sampler once and in order beyond
+  14 cycles from reset and with aborts (it is bounded there, and the
+  simulation checker covers the rest);
 - the top-level tests other than the reset check and the two main-path
   tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
   a second;
@@ -323,7 +332,7 @@ step's result, wall time and processor time, and fails if any step fails:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and bounded proofs of the reorder buffer and the cache bank, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
+| `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and of the sampler's picks without replacement (unbounded), and bounded proofs of the reorder buffer, the cache bank and the sampler's pick order, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent by eqy, waived (at most two) or recorded as unproved and listed in the known issues; in `make ci` it takes the proofs from the table and makes the unmutated runs of its tests for the test step |
 | `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
