@@ -3,20 +3,13 @@ Known Issues
 ============
 
 Each line names a feature not built, a rate limit, a check not run, a target
-not met or a weakness found by review or probing, with its figure and reason.
-Only the run ``top_sample_jobs_empty`` below fails CI.
+not met or a weakness found by review or probing, with its figure and reason. None of
+them fails CI, and ``dv/known_failures.txt`` lists no test.
 
 Failing runs
 ============
 
-``top_sample_jobs_empty`` fails on the simulator. A SAMPLE job or a sampled
-sum with node_count 0 fires the CSR walker's assertion
-``sampled_node_split``, although the record is right and nothing is written.
-The test itself passes, so ``dv/known_failures.txt`` names it for the record
-only, and the HDL error fails the run. The case was kept out of
-``test_sample_rows`` so that the other SAMPLE job runs stay clean.
-
-No other run is known to fail from a fault of the design (the soak runs from a
+No run is known to fail from a fault of the design (the soak runs from a
 random start below fail in the testbench). The two soak runs that lost the tail of a zero row
 while a job of another ring was aborted (``make soak SOAK_BUILDS=nocache
 SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013

@@ -679,7 +679,8 @@ module abx_csr_walker
   `ABX_ASSERT_NEVER(pop_saved_line, cons_pop && c_fin_q)
   `ABX_ASSERT_NEVER(job_ends_off_final_line,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
-  `ABX_ASSERT_NEVER(sampled_node_split, item_load && c_sampled_q && split)
+  `ABX_ASSERT_NEVER(sampled_node_split,
+                    item_load && item_d.kind == ITEM_NODE && c_sampled_q && split)
   `ABX_ASSERT_NEVER(
       sample_item_takes_slot,
       slot_take && item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
