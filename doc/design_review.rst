@@ -415,12 +415,11 @@ cache-less build. The sampler's own tests run under unit_sampler
        wrote no row and rows_written fell short.
      - medium
      - The list queue carries one record per node (node, d', last) and one
-       per degree-0 run, and writeback pads words d' to K - 1. The fix is
-       specified, but SAMPLE jobs are not built in this version (op 5 fails
-       BAD_OP).
+       per degree-0 run, and writeback pads words d' to K - 1.
      - top_sample_jobs ``test_sample_rows`` (degree-0 runs at the start,
        middle and end of SAMPLE jobs of fanouts 1, 10 and 64, every row and
-       rows_written checked)
+       rows_written checked); top_sample_jobs_empty; unit_gather_issue
+       ``sample_job_nodes_and_runs``; unit_writeback ``sample_rows``
    * - DS-3
      - A partly posted pair at the head of the highest-priority ring blocked
        every lower ring. SLVERR on the first line of a pair left the
@@ -432,7 +431,9 @@ cache-less build. The sampler's own tests run under unit_sampler
        a ring of two entries fails BAD_EXT_RING. The extension carries a
        mark that no version 1.0 descriptor has, and a marked slot at
        RING_HEAD is consumed without a record. The mask widens to 16 bits.
-       Op 5 stays reserved and fails BAD_OP until SAMPLE jobs are built.
+       Op 5 with sampling enabled is exempt from BAD_OP and from the INT32
+       rule of BAD_OUT_FMT, and BAD_SAMPLE_OP checks its row length and
+       output format.
      - top_sampling_part2 ``test_ds3_ring_pairs`` (a half-posted pair on
        ring 0 beside traffic on rings 1 to 3, a pair across the wrap of an
        eight-entry ring, SLVERR on the first, the second and both lines of a
