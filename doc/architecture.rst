@@ -240,11 +240,6 @@ Channels
      - ``out_piece_t``, up to 64 bytes of a row, whole rows of one line,
        or job end
      - valid/ready
-   * - ``list``
-     - gather issue, writeback
-     - ``list_rec_t``, picks of a SAMPLE job, degree-0 run, or one record
-       per job end
-     - valid/ready
    * - ``cpl_done``
      - writeback, command processor
      - ``cpl_done_t``, record response
