@@ -67,6 +67,28 @@ already reach that bound.
        cycle would need four line store word reads per cycle, which doubles
        the line data RAM and the lookups. No stated target needs the rate.
 
+Targets not met
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Figure and reason
+   * - cache-less build with ideal clocks
+     - ``make synth-nocache`` on the RTL with SAMPLE jobs misses 400 MHz
+       with ideal clocks by 13.9 ps, from the low half of the product to
+       bit 47 of the row address in one of gather issue's address stages,
+       and by 4.3 ps into the sampler's first multiply stage (TNS -18.3 ps,
+       two endpoints). It meets the layout estimate by 63.0 ps, and the
+       default build meets both timings (+80.0 ps and +16.1 ps). The
+       address stage did not change in this landing, and the same build met
+       with ideal clocks at +21.3 ps before SAMPLE jobs, so the miss is
+       within the spread between runs, but the release needs both timings
+       met in both builds and the RTL fix has not been made. One run was
+       made on this RTL.
+
 Checks not run
 ==============
 
@@ -101,8 +123,8 @@ Checks not run
        and the next by 39.8 ps into the multiplicand (beside -55.0 ps on
        gather issue's port queue, which the sampling work did not change and
        which met in the other runs). The line releases, key words, products,
-       head reads and pick steps are now registered, and the runs of this
-       main meet the clock in both builds (see the README).
+       head reads and pick steps are now registered, and the runs of the
+       landing before SAMPLE jobs met the clock in both builds.
    * - layouts and netlist runs with sampling
      - No layout (``make pnr``) was made of the sampler or of the units that
        sampling changed (command processor, CSR walker, gather issue, the

@@ -175,23 +175,24 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. Both rows come
-from one run each of `make synth-default` (6 min 28 s, 8.8 GB) and
-`make synth-nocache` (5 min 6 s, 6.7 GB) on the RTL of this main, with the
-neighbor sampler and five-entry cache bank queues. Both builds meet 400 MHz
-in both timings, with no failing endpoint. The default build's worst path
-with ideal clocks runs from the sampler's pick queue head into its beat
-former (+21.3 ps), and the cache-less build's through the sampler's first
-multiply stage (+21.3 ps). Earlier runs with the sampler, before its line
-releases, key words, products and steps were pipelined, missed by up to
-125.4 ps with ideal clocks (see doc/known_issues.rst). Runs of the same RTL
-differ by some tens of ps: gather issue's port queue, +12.0 ps in release
-1.0's cache-less run, fell to -55.0 ps in one run of this session on an RTL
-that did not change it.
+from one run each of `make synth-default` (12 min 34 s) and
+`make synth-nocache` (17 min 47 s) on the RTL of this main with SAMPLE
+jobs, both made beside other heavy work, so their wall times are not
+comparable with earlier runs and their memory was not measured. The default
+build meets 400 MHz in both timings, with no failing endpoint. Its worst
+path with ideal clocks runs between two rings of the command processor
+(+16.1 ps). The cache-less build meets 400 MHz on the estimate (+63.0 ps)
+but misses with ideal clocks by 13.9 ps on one endpoint of gather issue's
+address stage, whose RTL this landing did not change, and by 4.3 ps on one
+endpoint of the sampler's first multiply stage (see doc/known_issues.rst).
+Runs of nearly the same RTL differ by some tens of ps: the same build met
+with ideal clocks at +21.3 ps before SAMPLE jobs, and gather issue's port
+queue fell to -55.0 ps in one run of the previous landing.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +60.0 ps | 2,500 ps (400 MHz) | +21.3 ps | 0 | 2,445,637 | 495,919 | 355,160 um2 | 455,949 um2 |
-| nocache | +88.0 ps | 2,500 ps (400 MHz) | +21.3 ps | 0 | 1,795,595 | 330,966 | 258,626 um2 | 315,384 um2 |
+| default | +80.0 ps | 2,500 ps (400 MHz) | +16.1 ps | 0 | 2,474,312 | 502,886 | 359,246 um2 | 460,034 um2 |
+| nocache | +63.0 ps | 2,500 ps (400 MHz) | -13.9 ps | -18.3 ps | 1,821,033 | 337,933 | 262,307 um2 | 319,066 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
 summary of the same `make synth-default` run. The read managers' row is the
@@ -201,19 +202,19 @@ gained (346 against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,868 um2 | 163,823 | 16 fakeram7_256x256 |
-| reduction | 89,441 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,205 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,927 um2 | 26,716 | none |
-| neighbor reorder | 21,453 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| neighbor sampler | 15,519 um2 | 21,627 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| command processor | 8,491 um2 | 15,385 | none |
-| CSR walker | 6,875 um2 | 11,416 | none |
-| writeback | 6,555 um2 | 10,363 | 9 fakeregfile_64x64 |
-| gather issue | 6,006 um2 | 9,232 | none |
-| AXI read managers (3) | 5,552 um2 | 10,229 | none |
-| index streamer | 4,222 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 47 um2 | 2 | none |
+| feature cache | 96,885 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,440 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,160 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,852 um2 | 26,716 | none |
+| neighbor reorder | 21,464 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 15,797 um2 | 21,819 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| writeback | 9,822 um2 | 15,995 | 9 fakeregfile_64x64 |
+| command processor | 8,479 um2 | 15,391 | none |
+| CSR walker | 6,962 um2 | 11,545 | none |
+| gather issue | 6,531 um2 | 10,240 | none |
+| AXI read managers (3) | 5,587 um2 | 10,229 | none |
+| index streamer | 4,221 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 45 um2 | 2 | none |
 
 ## Place and route
 
