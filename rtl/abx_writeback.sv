@@ -91,10 +91,26 @@ module abx_writeback
   err_e rows_end_err;
   node_t rows_end_node;
   edge_idx_t rows_end_edge;
+  // a parked job end keeps only the fields that a job end carries
+  typedef struct packed {
+    job_tag_t tag;
+    node_t node;
+    status_e status;
+    err_e err;
+    node_t err_node;
+    edge_idx_t err_edge;
+  } parked_t;
+
+  logic parked_q;
+  parked_t parked_piece_q;
+  out_piece_t parked_piece;
+  logic front_valid;
+  out_piece_t front;
   logic out_end;
   logic out_sample;
   logic out_allowed;
   logic out_take;
+  logic park;
   out_piece_t norm_piece;
   logic piece_valid;
   logic piece_ready;
@@ -242,13 +258,28 @@ module abx_writeback
 
   // a job end waits for its list record: LIST_JOB at the head for most jobs,
   // and for a SAMPLE job its LIST_END, after which every one of its rows has
-  // entered the combiner
-  assign out_end = out_valid_i && out_i.kind == OUT_JOB_END;
-  assign out_sample = job_ctx_i[out_i.tag].sampled && job_ctx_i[out_i.tag].op == OP_SAMPLE;
+  // entered the combiner. a job end that must wait is parked in a register,
+  // so that the ready to normalization comes from flops and the combiner and
+  // never from the piece offered
+  assign front_valid = parked_q || out_valid_i;
+  always_comb begin
+    parked_piece = '0;
+    parked_piece.kind = OUT_JOB_END;
+    parked_piece.tag = parked_piece_q.tag;
+    parked_piece.node = parked_piece_q.node;
+    parked_piece.status = parked_piece_q.status;
+    parked_piece.err = parked_piece_q.err;
+    parked_piece.err_node = parked_piece_q.err_node;
+    parked_piece.err_edge = parked_piece_q.err_edge;
+  end
+
+  assign front = parked_q ? parked_piece : out_i;
+  assign out_end = front_valid && front.kind == OUT_JOB_END;
+  assign out_sample = job_ctx_i[front.tag].sampled && job_ctx_i[front.tag].op == OP_SAMPLE;
   assign out_allowed = !out_end || (out_sample ? rows_end_valid : head_valid && head_job);
 
   always_comb begin
-    norm_piece = out_i;
+    norm_piece = front;
     if (out_end && out_sample && rows_end_err != ERR_NONE) begin
       norm_piece.status   = STATUS_ERROR;
       norm_piece.err      = rows_end_err;
@@ -258,12 +289,36 @@ module abx_writeback
   end
 
   // rows of a SAMPLE job go first, since its job end waits for them
-  assign piece_valid = rows_valid || (out_valid_i && out_allowed);
+  assign piece_valid = rows_valid || (front_valid && out_allowed);
   assign piece = rows_valid ? rows_piece : norm_piece;
   assign rows_ready = piece_ready;
-  assign out_ready_o = piece_ready && !rows_valid && out_allowed;
-  assign out_take = out_valid_i && out_ready_o;
+  assign out_ready_o = piece_ready && !rows_valid && !parked_q;
+  assign out_take = front_valid && out_allowed && !rows_valid && piece_ready;
+  assign park = !parked_q && out_valid_i && out_ready_o && !out_allowed;
   assign head_ready = head_job ? out_take && out_end && !out_sample : rows_list_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+    end else if (park) begin
+      parked_q <= 1'b1;
+    end else if (out_take) begin
+      parked_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      parked_piece_q <= '{
+          tag: out_i.tag,
+          node: out_i.node,
+          status: out_i.status,
+          err: out_i.err,
+          err_node: out_i.err_node,
+          err_edge: out_i.err_edge
+      };
+    end
+  end
 
   abx_writeback_combine u_combine (
       .clk_i       (clk_i),
@@ -589,14 +644,15 @@ module abx_writeback
   // list against the job ends
   `ABX_ASSERT_HANDSHAKE(ListInHeld, list_valid_i, list_ready_o, list_i)
   `ABX_ASSERT_IMPLIES(JobEndMeetsListJob, out_take && out_end && !out_sample,
-                      head_valid && head_job && head.tag == out_i.tag)
+                      head_valid && head_job && head.tag == front.tag)
   `ABX_ASSERT_IMPLIES(SampleEndAfterListEnd, out_take && out_end && out_sample,
-                      rows_end_valid && rows_end_tag == out_i.tag)
+                      rows_end_valid && rows_end_tag == front.tag)
   `ABX_ASSERT_IMPLIES(ListJobNotSample, list_valid_i && list_i.kind == LIST_JOB,
                       !(job_ctx_i[list_i.tag].sampled && job_ctx_i[list_i.tag].op == OP_SAMPLE))
   `ABX_ASSERT_IMPLIES(ListRecordsOfSample, list_valid_i && list_i.kind != LIST_JOB,
                       job_ctx_i[list_i.tag].sampled && job_ctx_i[list_i.tag].op == OP_SAMPLE)
-  `ABX_ASSERT_NEVER(RowSourcesMeet, rows_valid && out_valid_i && !out_end)
+  `ABX_ASSERT_NEVER(RowSourcesMeet, rows_valid && front_valid && !out_end)
+  `ABX_ASSERT_IMPLIES(ParkOnlyJobEnds, park, out_end)
 
 `ifndef SYNTHESIS
   logic [NumJobs-1:0][AgeW-1:0] abort_age_q;
