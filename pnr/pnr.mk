@@ -1,4 +1,4 @@
-PNR_UNITS := cmd csr_walker index_streamer gather_issue rd_mgr_desc rd_mgr_feat \
+PNR_UNITS := cmd csr_walker index_streamer sampler gather_issue rd_mgr_desc rd_mgr_feat \
   feature_cache_bank feature_cache_core neighbor_reorder unpack reduce_tree reduce_core \
   norm_pack writeback
 PNR_DIR := build/pnr
@@ -33,6 +33,10 @@ PNR_CLOCK_LATENCY_csr_walker ?= 360
 PNR_CLOCK_LATENCY_gather_issue ?= 340
 PNR_CLOCK_LATENCY_index_streamer ?= 300
 PNR_CLOCK_LATENCY_writeback ?= 150
+
+# no layout of the sampler has measured its tree yet, so it starts from the
+# default figure
+PNR_CLOCK_LATENCY_sampler ?= 400
 
 # copies of each unit in the default top, one unless given
 PNR_COPIES_feature_cache_bank := 8
