@@ -20,18 +20,8 @@ covers the case.
 Features not built
 ==================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason and effect
-   * - SAMPLE jobs (op 5)
-     - The specification defines op 5, which writes each node's picks as
-       column indices. The command processor checks op 5 as specified and
-       dispatches a passing one as a sampled job with op 5, but the units
-       behind it do not write its rows yet. The list queue of design review
-       DS-2 and its test come with it.
+Every feature of the specification is built, neighbor sampling and SAMPLE
+jobs included.
 
 Rate limits
 ===========
@@ -125,14 +115,13 @@ Checks not run
        ``rd_mgr_descriptor``) covers two. The padding and the grant are
        checked in simulation (``make test-unit_rd_mgr_desc``, built with five
        clients, and the assertion ``GrantBeyondClients``).
-   * - sampler proofs
-     - The proofs named for the sampler in this release, that a node's picks
-       without replacement are distinct and in range and that every pick
-       leaves the sampler once and in order, are not written. Simulation
-       checks both in ``make test-unit_sampler``, whose bench compares every
-       beat in order with the reference, and the assertions
-       ``FloydDistinct`` (the two picks of a block) and ``PickBelowDegree``
-       check part of the first in every simulation.
+   * - sampler pick path proof depth
+     - The proof that every pick leaves the sampler once and in order
+       (``make formal``, run ``sampler_picks``) is bounded at 14
+       cycles, which covers the first few picks after reset but no wrap of
+       the pick queue. It runs with no abort. The checker
+       ``abx_sampler_sva`` checks the same in every simulation of the
+       sampler, aborts included.
    * - netlist runs beyond the main path
      - ``make netlist`` runs the reset check from unknown values and two tests
        of the main path on the synthesized top. The rest of the top-level

@@ -436,8 +436,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
 ``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
 ``test_abx_review_cases``, ``test_abx_counters_at_completion``,
-``test_abx_reset_x``, ``test_abx_sampling`` and ``test_abx_sampling_rates``)
-with toplevel ``abx_tb_top``, the file lists
+``test_abx_reset_x``, ``test_abx_sampling``, ``test_abx_sampling_rates`` and
+``test_abx_sample_jobs``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -456,10 +456,71 @@ simulator's random start) and the runs ``top_review_partial_row`` and
 ``top_review_next_stream`` go on the simulator only, as do the sampling
 rate runs ``top_sampling_s1`` to ``_s3``, the runs of ``test_s6_determinism``
 at the build parameter ends (``top_sampling_s6_*``),
-``top_sampling_weighted_nocache`` and ``unit_sampler_random_start``. Every
-other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
+``top_sampling_weighted_nocache``, ``unit_sampler_random_start``, and the
+SAMPLE job runs ``top_sample_jobs_long_part1`` to ``_part3`` and
+``top_sample_jobs_empty``. Every other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
 with, and are reported apart only while they fail with it.
+
+``test_abx_sample_jobs`` (``dv/tests_sample_jobs.mk``) checks SAMPLE jobs
+against the model and against ``SampleReference`` of ``dv/tb/abx_tb``, which
+forms the picks on randomgen's ThreeFry and applies the error rules of
+sampled jobs apart from the model. Each test checks records, every row and
+the bytes between rows, strobes, descriptor-port reads (ring slots and
+row-pointer lines exactly once, every pick line at least once and nothing
+else) and no read left outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_sample_rows``
+     - Fanouts 1, 10 and 64 in both modes over degrees 0, 1, K - 1, K,
+       K + 1 and a hub of 100,000 edges, with runs of degree-0 nodes at the
+       start, middle and end of each job and rows on and off the line grid,
+       on two rings. The pick counts must equal the reference's, EDGES must
+       equal PICKS, PICK_MISS the pick-line reads, and the feature, cache and
+       index-stream counters must stay 0.
+   * - ``test_sample_descriptor_check``
+     - 18 op-5 descriptors: valid ones (one with relu, bypass 0, a NaN
+       int8_scale and an unaligned weight_base), ext 0, sample 0, R != K,
+       out_fmt FP32, BF16 and 3, fanout 0 and 65, wfrac, feat_rows 0,
+       in_fmt 3, a reserved extension bit and a ring of two entries. Each
+       INVALID record must carry the mask given by the check table and the
+       job must write nothing.
+   * - ``test_sample_then_aggregate``
+     - A SAMPLE job, then a sampled sum, mean, max or min with the same
+       seed, fanout and replace. The aggregation's rows must equal the
+       model's bits and NumPy and SciPy over the neighbors that the written
+       SAMPLE rows list.
+   * - ``test_sample_errors``
+     - Two out-of-range picked indices against the pick order, SLVERR on two
+       pick lines against the pick order, and SLVERR on a row burst, each in
+       its own SAMPLE job, beside clean jobs on the other rings. Records must
+       name the first failing pick in pick order, rows after the failing
+       node or burst must be untouched, no burst may start after the error
+       response, and the pick counts must include the failing nodes.
+   * - ``test_sample_abort``
+     - Ring 0 is aborted once four bursts of an 800-node SAMPLE job have
+       been taken. The record must count the rows in bursts answered OKAY,
+       the rows must be a prefix, and a job posted after the abort must run
+       once the ring is enabled again.
+   * - ``test_sample_mix``
+     - Eight SAMPLE jobs (one fenced, one with invalidate) among unsampled
+       and sampled sum, weighted sum, mean, max and min jobs on FP32, BF16
+       and INT8 features and two INVALID op-5 jobs, on four rings, with
+       latency up to 150 cycles and pauses on 30% of cycles on every channel.
+       EDGES, ROWS, PF_N, CACHE_LOOKUP, the beats and the pick counts are
+       checked.
+   * - ``test_sample_empty_jobs``
+     - A SAMPLE job and a sampled sum with node_count 0 beside a SAMPLE job
+       of degree-0 nodes alone.
+
+The first two tests run on both simulators as ``top_sample_jobs``, the next
+four in ``top_sample_jobs_long_part1`` to ``_part3`` and the last in
+``top_sample_jobs_empty``.
 
 ``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
 of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
@@ -645,11 +706,14 @@ choice at allocation), and shadow state follows that one alone, so a
 property shown for it holds for every one. The assertions are immediate
 assertions in the harness. Every property of the table below also runs as a
 concurrent assertion in simulation, in the unit's RTL or in a checker that
-``dv/formal/abx_neighbor_reorder_sva.sv`` and
-``dv/formal/abx_feature_cache_bank_sva.sv`` bind into the unit. The checkers
-are listed in ``dv/tb/abx_tb.f`` and in the unit file lists of the reorder
-buffer and the feature cache, so they run in every unit and top-level test of
-those units. They keep their own shadow of the unit's inputs, for every entry
+``dv/formal/abx_neighbor_reorder_sva.sv``,
+``dv/formal/abx_feature_cache_bank_sva.sv``,
+``dv/formal/abx_sampler_gen_sva.sv`` and ``dv/formal/abx_sampler_sva.sv``
+bind into the unit. The checkers are listed in ``dv/tb/abx_tb.f`` and in the
+unit file lists of the reorder buffer, the feature cache and the sampler, so
+they run in every unit and top-level test of those units. The sampler's
+checkers also follow aborted jobs, whose remaining picks may be dropped, and
+check at every job end that no pick of the job is left. They keep their own shadow of the unit's inputs, for every entry
 and line rather than one picked one.
 
 Runs
@@ -701,6 +765,31 @@ Runs
      - abc bmc3
      - 11 cycles
      - 240 s
+   * - ``sampler_gen``
+     - ``abx_sampler_gen``
+     - fanout up to 8, degree below 16, Threefry words free
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 9)
+     - 68 s
+   * - ``sampler_picks``
+     - ``abx_sampler``
+     - 4 lines, 4-entry pick queue, 2-entry miss queues, generator cut
+     - abc bmc3
+     - 14 cycles
+     - 206 s
+
+The generator's run is unbounded. Its harness replaces the Threefry
+pipeline by one register and leaves the two words of every block free, so
+the proof holds for every sequence of words. Floyd's argument does not depend
+on the words, and range and distinctness follow from the multiply's bound
+``floor(u * m / 2^32) < m``, which the proof covers for every u. The
+harness keeps its own copy of the node sequencer and of the picks that have
+reached the Floyd stage, and states that the generator's sequencer and pick
+set agree with them. The pick path run is bounded, because the induction would need
+invariants on the pick queue's contents. A pick needs about ten cycles from
+the lookup to a beat lane, since its line is read first, so the run covers
+the first few picks after reset and no wrap of the pick queue. Its wall time
+was taken with the generator's run beside it.
 
 The read manager's runs are unbounded. The harness states invariants that
 hold in every reachable state: every ID lies in exactly one place (never
@@ -834,6 +923,15 @@ Properties
        target the line of its own fill
      - ``feature_cache_bank_data``
      - ``HitFilledLine``, ``TargetOwnFill``
+   * - every pick of a node lies in [0, d), and without replacement no two
+       picks of a node are equal
+     - ``sampler_gen``
+     - ``PickInRange``, ``PickDistinct``
+   * - every pick that enters the lookup leaves once, in entry order, as a
+       beat lane with its own edge, position, job and slot, and no pick
+       leaves that did not enter
+     - ``sampler_picks``
+     - ``PickOrder``, ``PickLost``
 
 The read manager's invariants are aids to the induction on the unit's
 internal state and run only in the proof.
@@ -874,6 +972,16 @@ The harnesses keep these rules of the neighbouring units:
        and its line is the picked line. The cover task also holds every
        ready input asserted and the port-1 drain off, which only shortens
        the search for its traces.
+   * - generator
+     - Items hold until taken. A node has d below 16 and d' as the walker
+       forms it from d, K and replace, and every job has a fanout K of 1 to
+       8, held for the run. Aborts are free.
+   * - pick path
+     - Blocks hold until taken, carry picks only on nodes, at most two from
+       an even position, and stay within the fanout of 64. Edge bases and
+       offsets are below 64 and the index and weight bases below 4096, so
+       picks share lines often. Each line returns its two beats once, after
+       its request. No job is aborted.
 
 Planted faults
 --------------
