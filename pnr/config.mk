@@ -42,6 +42,18 @@ export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
 export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl
 endif
 
+# neighbor sampler
+# Its 22 register-file macros are placed close together. With the common
+# settings the router left 1,394 violations after five rounds, 1,378 of them
+# on M4 within 1 um of the fakeregfile_128x64 macros and most against their
+# supply bars, as in the reorder. It takes the reorder's macro pin access and
+# halo.
+ifeq ($(PNR_UNIT),sampler)
+export MACRO_PLACE_HALO = 4 4
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_access.tcl
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl
+endif
+
 # unpack
 # Its 12,051 ports need a die perimeter of about 1,157 um at every second
 # track, which 45% utilization does not give.
