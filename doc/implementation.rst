@@ -155,11 +155,6 @@ and the equivalence check all take the module and parameters from these
 variables. The two read managers are one module with two parameter sets,
 which are those that ``abx_top`` passes in the default build.
 
-No layout of the neighbor sampler has been made yet, so it is not among the
-units below, and the sampler has not been synthesized alone. The
-descriptor read manager is listed, and was laid out, with the four clients
-that it had before the pick client was added.
-
 .. list-table::
    :header-rows: 1
    :widths: 24 30 12 34
@@ -180,6 +175,10 @@ that it had before the pick client was added.
      - ``abx_index_streamer``
      - 1
      - index streamer
+   * - ``sampler``
+     - ``abx_sampler``
+     - 1
+     - neighbor sampler
    * - ``gather_issue``
      - ``abx_gather_issue``
      - 1
@@ -187,7 +186,7 @@ that it had before the pick client was added.
    * - ``rd_mgr_desc``
      - ``abx_axi_rd_mgr``
      - 1
-     - descriptor read manager (256-bit data, 64 IDs, 4 clients, 2 beats)
+     - descriptor read manager (256-bit data, 64 IDs, 5 clients, 2 beats)
    * - ``rd_mgr_feat``
      - ``abx_axi_rd_mgr``
      - 2
@@ -266,6 +265,13 @@ Unpack and the feature-cache core keep the common settings except the core
 utilization, 30% and 20%, and the cache core places its pins one track apart.
 Their 12,051 and 16,003 ports do not fit the edges of a die at 45%.
 
+The sampler takes the reorder's macro pin access and its 4 um macro halo
+(see `Neighbor reorder settings`_) and otherwise the common settings. Its 20
+fakeregfile_128x64 and 2 fakeregfile_64x64 macros are placed close together,
+and with the common settings the router left 1,394 violations after five
+rounds, 1,378 of them on M4 within 1 um of the fakeregfile_128x64 macros and
+most against their supply bars.
+
 Neighbor reorder settings
 -------------------------
 
@@ -279,8 +285,8 @@ sat at a corner of the die and the tree came out unbalanced, with 428 to
 own in this unit.
 
 With these settings and the ports timed from a flop (see `Layout
-constraints`_), the unit passes every criterion with 7,439 hold buffers
-(3.2% of its cells) and a tree of 317.0 to 387.9 ps at WC
+constraints`_), the unit passes every criterion with 8,696 hold buffers
+(3.6% of its cells) and a tree of 319.0 to 383.9 ps at WC
 (``make pnr-neighbor_reorder``). Under the earlier constraints, which timed
 the ports from the ideal clock, hold repair added 43,827 to 68,185 buffers.
 
@@ -477,15 +483,18 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT`` on the RTL of this main, each unit run on 3
-threads, some beside other runs. Cells are standard cells after routing, tap
+Figures from ``make pnr-UNIT``, each on the RTL of the main commit in the
+last column. The rows of ``rd_mgr_feat``, ``unpack``, ``reduce_tree`` and
+``reduce_core`` are from release 1.0, run on 3 threads, some beside other
+runs. The other rows were run one at a time on 4 threads, beside
+simulations. Cells are standard cells after routing, tap
 cells included and fill cells left out. Area and utilization include the
 macros. Slacks are in picoseconds. Run times are the flow from floorplan to
 final report and the equivalence check, and vary with the machine's load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 8 10 6 8 8 7 7 7 7 5 7 12 7
+   :widths: 16 8 10 6 8 8 7 7 7 7 5 7 12 7 9
 
    * - Unit
      - Cells
@@ -501,76 +510,97 @@ final report and the equivalence check, and vary with the machine's load.
      - Unrouted nets
      - Equivalence
      - Flow (s)
+     - RTL
    * - ``cmd``
-     - 60,454
-     - 2 (0.0%)
+     - 64,625
+     - 0 (0.0%)
      - 0
-     - 8,676
-     - 48.7%
-     - 350.5
-     - 12.7
-     - 725.2
-     - 14.0
+     - 9,234
+     - 48.8%
+     - 405.7
+     - 21.0
+     - 724.2
+     - 15.1
      - 0
      - 0
-     - proved (45 s)
-     - 257
+     - proved (28 s)
+     - 186
+     - ``c45180b``
    * - ``csr_walker``
-     - 49,494
-     - 7 (0.0%)
+     - 56,816
+     - 4 (0.0%)
      - 0
-     - 6,933
-     - 48.4%
-     - 390.6
-     - 37.6
-     - 654.1
-     - 23.3
+     - 7,926
+     - 48.5%
+     - 393.9
+     - 22.9
+     - 650.5
+     - 14.9
      - 0
      - 0
-     - proved (56 s)
-     - 301
+     - proved (61 s)
+     - 265
+     - ``438f63d``
    * - ``index_streamer``
-     - 33,945
-     - 19 (0.1%)
+     - 33,459
+     - 26 (0.1%)
      - 16
-     - 8,439
-     - 47.5%
-     - 280.1
-     - 17.5
-     - 630.5
-     - 14.3
+     - 8,435
+     - 47.4%
+     - 235.9
+     - 24.5
+     - 594.9
+     - 20.0
      - 0
      - 0
      - proved (19 s)
-     - 169
+     - 168
+     - ``a058bad``
+   * - ``sampler``
+     - 124,826
+     - 1,895 (1.5%)
+     - 22
+     - 23,304
+     - 47.8%
+     - 241.8
+     - 23.8
+     - 642.6
+     - 12.5
+     - 0
+     - 0
+     - proved (166 s)
+     - 340
+     - ``c45180b``
    * - ``gather_issue``
-     - 38,305
-     - 273 (0.7%)
+     - 45,846
+     - 400 (0.9%)
      - 0
-     - 5,990
-     - 48.6%
-     - 444.6
-     - 12.9
-     - 690.3
-     - 12.3
+     - 7,107
+     - 48.9%
+     - 115.4
+     - 21.6
+     - 614.4
+     - 15.0
      - 0
      - 0
-     - proved (45 s)
-     - 243
+     - proved (31 s)
+     - 167
+     - ``c45180b``
    * - ``rd_mgr_desc``
-     - 7,563
-     - 0 (0.0%)
+     - 7,964
+     - 1 (0.0%)
      - 0
-     - 978
+     - 1,025
      - 50.2%
-     - 467.4
-     - 27.2
-     - 688.8
-     - 17.0
+     - 449.1
+     - 27.3
+     - 687.4
+     - 18.8
      - 0
      - 0
-     - proved (5 s)
-     - 93
+     - proved (4 s)
+     - 105
+     - ``7e92b82``
    * - ``rd_mgr_feat``
      - 19,444
      - 2 (0.0%)
@@ -585,48 +615,52 @@ final report and the equivalence check, and vary with the machine's load.
      - 0
      - proved (14 s)
      - 140
+     - release 1.0
    * - ``feature_cache_bank``
-     - 76,428
-     - 63 (0.1%)
+     - 75,856
+     - 59 (0.1%)
      - 2
-     - 16,206
+     - 16,252
      - 46.9%
-     - 321.8
-     - 20.2
-     - 615.9
-     - 16.1
+     - 336.7
+     - 34.1
+     - 618.3
+     - 15.4
      - 0
      - 0
-     - proved (50 s)
-     - 353
+     - proved (46 s)
+     - 310
+     - ``c45180b``
    * - ``feature_cache_core``
-     - 172,763
-     - 4,050 (2.3%)
+     - 173,635
+     - 6,153 (3.5%)
      - 0
-     - 21,464
-     - 23.1%
-     - 114.8
-     - 5.9
-     - 515.5
-     - 9.6
+     - 21,561
+     - 23.2%
+     - 133.7
+     - 1.6
+     - 522.3
+     - -1.1
      - 0
      - 0
-     - proved (111 s)
-     - 861
+     - proved (56 s)
+     - 470
+     - ``c45180b``
    * - ``neighbor_reorder``
-     - 236,014
-     - 7,439 (3.2%)
+     - 238,796
+     - 8,696 (3.6%)
      - 192
-     - 57,157
-     - 54.2%
-     - 244.4
-     - 11.0
-     - 566.6
-     - 8.7
+     - 57,377
+     - 54.4%
+     - 257.0
+     - 24.3
+     - 556.1
+     - 20.5
      - 0
      - 0
-     - proved (206 s)
-     - 1,227
+     - proved (120 s)
+     - 678
+     - ``438f63d``
    * - ``unpack``
      - 237,423
      - 1,918 (0.8%)
@@ -641,6 +675,7 @@ final report and the equivalence check, and vary with the machine's load.
      - 0
      - proved (314 s)
      - 1,317
+     - release 1.0
    * - ``reduce_tree``
      - 415,428
      - 2,018 (0.5%)
@@ -655,6 +690,7 @@ final report and the equivalence check, and vary with the machine's load.
      - 0
      - proved (1,023 s)
      - 1,966
+     - release 1.0
    * - ``reduce_core``
      - 348,694
      - 11,848 (3.4%)
@@ -669,41 +705,55 @@ final report and the equivalence check, and vary with the machine's load.
      - 0
      - proved (504 s)
      - 1,969
+     - release 1.0
    * - ``norm_pack``
-     - 539,360
-     - 11,528 (2.1%)
+     - 532,093
+     - 5,395 (1.0%)
      - 27
-     - 76,182
-     - 47.5%
-     - 304.5
-     - 15.5
-     - 608.4
-     - 10.3
+     - 75,602
+     - 47.2%
+     - 357.8
+     - 12.8
+     - 636.0
+     - 10.5
      - 0
      - 0
-     - proved (1,342 s)
-     - 1,647
+     - proved (364 s)
+     - 1,194
+     - ``e30c375``
    * - ``writeback``
-     - 50,542
-     - 462 (0.9%)
+     - 77,136
+     - 1,603 (2.1%)
      - 9
-     - 9,054
+     - 12,946
      - 48.0%
-     - 271.1
-     - 19.9
-     - 598.8
-     - 14.9
+     - 160.9
+     - 12.7
+     - 569.6
+     - 10.8
      - 0
      - 0
-     - proved (52 s)
-     - 282
+     - proved (66 s)
+     - 246
+     - ``438f63d``
 
 
-Every unit in the table passes every criterion of `Pass criteria`_. The
-hold buffers are 0 to 3.4% of the cells, against 8 to 23% when the ports
-were timed from the ideal clock. The worst hold slacks of the reduction
-core, the cache core, the reorder and unpack, 3.4 to 11.8 ps, are thin (see
-Abbeyleix-GNN Known Issues).
+Every unit in the table passes every criterion of `Pass criteria`_ except
+``feature_cache_core``, which misses hold at ``BC`` by 1.1 ps on 76
+endpoints. Its worst path runs from the input ``bank_hit_i[3180]`` through
+one gate into a flop of a source queue (see Abbeyleix-GNN Known Issues).
+The hold buffers are 0 to 3.6% of the cells, against 8 to 23% when the
+ports were timed from the ideal clock. The worst hold slacks of the
+reduction core, normalization, unpack and the sampler, 3.4 to 12.5 ps, are
+thin.
+
+The sampler's row is its second run. The first, with the common settings,
+left 1,394 router violations at its macro pins (see `Layout`_). The first
+writeback run, on ``c45180b``, missed setup by 468.2 ps at ``WC`` and
+334.3 ps at ``BC`` on a path from ``job_ctx_i`` through the job-end check
+to ``out_ready_o``, which the port budgets do not allow. ``438f63d`` parks
+such a job end in flops, so the ready no longer depends on the piece
+offered, and the row is from that RTL.
 
 The reduction core's first run was ended by the kernel for lack of memory in
 detailed routing while other runs shared the machine. The row is its second

@@ -88,6 +88,18 @@ Targets not met
        within the spread between runs, but the release needs both timings
        met in both builds and the RTL fix has not been made. One run was
        made on this RTL.
+   * - cache core hold at the fast corner
+     - ``make pnr-feature_cache_core`` on ``c45180b`` misses hold at BC by
+       1.1 ps on 76 endpoints (total -38.7 ps) and holds at WC by 1.6 ps.
+       The worst path runs from the input ``bank_hit_i[3180]`` through its
+       input buffer and one AO32 gate to a flop of source queue 6
+       (``g_source[6].u_source``). The port is timed from the clock at
+       ``busy_q[0]`` (178.4 ps at BC), and the clock reaches the capturing
+       flop 33.9 ps later, against a minimum input delay of 20 ps. Hold
+       repair after global routing added 6,134 buffers and left no
+       violation, and detailed routing took these endpoints below zero. The
+       run with four-entry bank queues held at 9.6 ps. No fix has been made,
+       and the unit was run once on this RTL.
 
 Checks not run
 ==============
@@ -99,19 +111,18 @@ Checks not run
    * - Item
      - Reason and effect
    * - runs before normalization's row-skip fix
-     - Normalization's layout (``make pnr-norm_pack``) and both netlist
-       runs (``make netlist``, default and cache-less) were made on the RTL
-       before
-       normalization's output stage cleared its row skip at every row start.
-       The fix moves one AND term of one flop from its enable to its data
-       input and adds no flop. They were not run again for lack of time.
+     - Both netlist runs (``make netlist``, default and cache-less) were
+       made on the RTL before normalization's output stage cleared its row
+       skip at every row start. The fix moves one AND term of one flop from
+       its enable to its data input and adds no flop. They were not run
+       again for lack of time. Normalization's layout
+       (``make pnr-norm_pack``) was made again on the fixed RTL.
    * - runs before the fifth bank queue entry
      - Each cache bank queue holds five requests, one more than in the
-       layouts of ``feature_cache_bank`` and ``feature_cache_core``
-       (``make pnr-feature_cache_bank``, ``make pnr-feature_cache_core``)
-       and the default netlist run (``make netlist``), which were not made
-       again. The entry adds 496 flops of queue storage and a wrap compare
-       on each queue pointer.
+       default netlist run (``make netlist``), which was not made again.
+       The entry adds 496 flops of queue storage and a wrap compare on each
+       queue pointer. The layouts of both cache units were made again with
+       five entries.
    * - synthesis runs before the sampler's pipelining
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)
@@ -126,11 +137,17 @@ Checks not run
        head reads and pick steps are now registered, and the runs of the
        landing before SAMPLE jobs met the clock in both builds.
    * - layouts and netlist runs with sampling
-     - No layout (``make pnr``) was made of the sampler or of the units that
-       sampling changed (command processor, CSR walker, gather issue, the
-       read managers and writeback), and no netlist run (``make netlist``)
-       was made on RTL with sampling. The layout rows and netlist figures in
-       the README are from release 1.0.
+     - No netlist run (``make netlist``) was made on RTL with sampling, and
+       the netlist figures in the README are from release 1.0. The units
+       that sampling or later fixes changed were laid out again on it (see
+       the README), but the feature read managers, unpack and the reduction
+       were not, and their rows are from release 1.0. Their own files have
+       not changed since except the read manager's padding of its client
+       inputs to a power of two, which is the same logic at the feature
+       ports' two clients, and the job context that unpack and the
+       reduction take has gained the sampling fields, which they do not
+       read. ``make pnr-cells`` was not run on these layouts, because the
+       top's synthesis of this main was not in their build folder.
    * - read manager proof at five clients
      - The descriptor read manager has five clients, with its client inputs
        padded to eight, but its proof (``make formal``, run
@@ -439,21 +456,29 @@ Weaknesses
        its die at 2-track spacing. Unpack (12,051 ports) is laid out at 30%
        utilization and the cache core (16,003 ports) at 20% with a pin on
        every track, because their ports do not fit the edges of a die at
-       45%.
+       45%. The sampler takes the reorder's macro pin access and 4 um halo,
+       because the pins of its fakeregfile_128x64 macros left 1,394 router
+       violations under the common settings.
    * - pre-tree clock latency of the units
      - ``PNR_CLOCK_LATENCY`` in ``pnr/pnr.mk`` was set from earlier layout
-       runs and now differs from the built trees by up to about 190 ps (the
-       walker's 360 ps against a tree of 172 to 207 ps at WC). It shapes
-       placement only, and every unit laid out passes, but placement times
-       such a unit's input paths less exactly than it could.
+       runs and now differs from the built trees by up to about 300 ps (the
+       descriptor read manager's 400 ps against a tree of 87 to 111 ps at
+       WC). The sampler starts from the default 400 ps, and its tree
+       reached 172 to 458 ps at WC. The figure shapes placement only, but
+       placement times such a unit's input paths less exactly than it
+       could.
    * - hold margins at the ports
-     - The worst hold slacks of the larger units are 3.4 to 11.8 ps (the
-       reduction core and the cache core at WC, the reorder and unpack at
-       BC), and those of the cache core, the reorder and unpack are
-       input-port paths.
-       Skew inside a unit reaches 40 to 70 ps, and the ports are timed from
-       one flop of it, so these margins depend on the flop that the timer
-       takes as reference.
+     - The worst hold slacks of several units are thin: 3.4 ps in the
+       reduction core at WC and 11.8 ps in unpack at BC (release 1.0's rows,
+       the latter on an input-port path), and 10.5 ps in normalization and
+       12.5 ps in the sampler at BC, both at the write pins of a
+       register-file macro. The cache core misses hold at BC (see Targets
+       not met).
+       The clock tree of most units spreads by 23 to 65 ps. In the index
+       streamer, the sampler and writeback it spreads by 200 to 286 ps, from
+       the clock pins of register-file macros near the root to the latest
+       flop. The ports are timed from one flop, so these margins depend on
+       the flop that the timer takes as reference.
    * - unit synthesis summary
      - ``syn/report.py`` reads the top's synthesis only. On a unit's
        synthesis (``make pnr-syn-UNIT``) it stops at the port paths' input

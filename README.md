@@ -228,36 +228,48 @@ are in [doc/implementation.rst](doc/implementation.rst). Every port is timed
 from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
-Each row below comes from one `make pnr-UNIT` run on the RTL of this main,
-under these constraints, and passes every criterion. Slacks are in ps. The
-normalization row was run before normalization's row-skip fix, which moves
-one AND term of one flop, and the rows of `feature_cache_bank` and
-`feature_cache_core` before each cache bank queue took a fifth entry (see
-doc/known_issues.rst).
+Each row below comes from one `make pnr-UNIT` run under these constraints,
+on the RTL of the main commit in its last column. The rows of
+`rd_mgr_feat`, `unpack`, `reduce_tree` and `reduce_core` are from release
+1.0, because those units were not laid out again (see
+doc/known_issues.rst). The other rows were run one at a time on 4 threads,
+on a machine shared with simulations. Slacks are in ps. Every row passes
+every criterion except `feature_cache_core`, which misses hold at BC by
+1.1 ps on 76 endpoints (see doc/known_issues.rst).
 
-| Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| `cmd` | 60,454 | 2 (0.0%) | 8,676 um2 | 350.5 / 12.7 | 725.2 / 14.0 | 0 | 0 | proved |
-| `csr_walker` | 49,494 | 7 (0.0%) | 6,933 um2 | 390.6 / 37.6 | 654.1 / 23.3 | 0 | 0 | proved |
-| `index_streamer` | 33,945 | 19 (0.1%) | 8,439 um2 | 280.1 / 17.5 | 630.5 / 14.3 | 0 | 0 | proved |
-| `gather_issue` | 38,305 | 273 (0.7%) | 5,990 um2 | 444.6 / 12.9 | 690.3 / 12.3 | 0 | 0 | proved |
-| `rd_mgr_desc` | 7,563 | 0 (0.0%) | 978 um2 | 467.4 / 27.2 | 688.8 / 17.0 | 0 | 0 | proved |
-| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved |
-| `feature_cache_bank` | 76,428 | 63 (0.1%) | 16,206 um2 | 321.8 / 20.2 | 615.9 / 16.1 | 0 | 0 | proved |
-| `feature_cache_core` | 172,763 | 4,050 (2.3%) | 21,464 um2 | 114.8 / 5.9 | 515.5 / 9.6 | 0 | 0 | proved |
-| `neighbor_reorder` | 236,014 | 7,439 (3.2%) | 57,157 um2 | 244.4 / 11.0 | 566.6 / 8.7 | 0 | 0 | proved |
-| `unpack` | 237,423 | 1,918 (0.8%) | 28,717 um2 | 490.4 / 12.4 | 745.3 / 11.8 | 0 | 0 | proved |
-| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved |
-| `reduce_core` | 348,694 | 11,848 (3.4%) | 60,457 um2 | 184.5 / 3.4 | 535.7 / 6.7 | 0 | 0 | proved |
-| `norm_pack` | 539,360 | 11,528 (2.1%) | 76,182 um2 | 304.5 / 15.5 | 608.4 / 10.3 | 0 | 0 | proved |
-| `writeback` | 50,542 | 462 (0.9%) | 9,054 um2 | 271.1 / 19.9 | 598.8 / 14.9 | 0 | 0 | proved |
+| Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `cmd` | 64,625 | 0 (0.0%) | 9,234 um2 | 405.7 / 21.0 | 724.2 / 15.1 | 0 | 0 | proved | `c45180b` |
+| `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `438f63d` |
+| `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `a058bad` |
+| `sampler` | 124,826 | 1,895 (1.5%) | 23,304 um2 | 241.8 / 23.8 | 642.6 / 12.5 | 0 | 0 | proved | `c45180b` |
+| `gather_issue` | 45,846 | 400 (0.9%) | 7,107 um2 | 115.4 / 21.6 | 614.4 / 15.0 | 0 | 0 | proved | `c45180b` |
+| `rd_mgr_desc` | 7,964 | 1 (0.0%) | 1,025 um2 | 449.1 / 27.3 | 687.4 / 18.8 | 0 | 0 | proved | `7e92b82` |
+| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | release 1.0 |
+| `feature_cache_bank` | 75,856 | 59 (0.1%) | 16,252 um2 | 336.7 / 34.1 | 618.3 / 15.4 | 0 | 0 | proved | `c45180b` |
+| `feature_cache_core` | 173,635 | 6,153 (3.5%) | 21,561 um2 | 133.7 / 1.6 | 522.3 / -1.1 | 0 | 0 | proved | `c45180b` |
+| `neighbor_reorder` | 238,796 | 8,696 (3.6%) | 57,377 um2 | 257.0 / 24.3 | 556.1 / 20.5 | 0 | 0 | proved | `438f63d` |
+| `unpack` | 237,423 | 1,918 (0.8%) | 28,717 um2 | 490.4 / 12.4 | 745.3 / 11.8 | 0 | 0 | proved | release 1.0 |
+| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved | release 1.0 |
+| `reduce_core` | 348,694 | 11,848 (3.4%) | 60,457 um2 | 184.5 / 3.4 | 535.7 / 6.7 | 0 | 0 | proved | release 1.0 |
+| `norm_pack` | 532,093 | 5,395 (1.0%) | 75,602 um2 | 357.8 / 12.8 | 636.0 / 10.5 | 0 | 0 | proved | `e30c375` |
+| `writeback` | 77,136 | 1,603 (2.1%) | 12,946 um2 | 160.9 / 12.7 | 569.6 / 10.8 | 0 | 0 | proved | `438f63d` |
 
 The first run of the reduction core was ended by the kernel for lack of
 memory in detailed routing, beside other runs, so its row is the second run.
-The units' synthesized cells over every copy come to 2,391,501, 2.7% above
-the top's 2,329,440 in the earlier synthesis runs, within the 10% that
-`make pnr-cells` allows for the
-top's optimization across unit borders.
+The sampler's row is also its second run. The first, with the common
+settings, left 1,394 router violations at the pins of its register-file
+macros, so the sampler now takes the reorder's macro pin access and halo.
+The first writeback run, on `c45180b`, missed setup by 468.2 ps at WC on a
+path from the job context to `out_ready_o` through the unit, which
+`438f63d` removed by parking a job end in flops.
+
+`make pnr-cells` was not run on these rows. The top's synthesis of this
+main was not in the build folder where the layouts ran, and the four units
+of release 1.0 were not synthesized alone again. Before sampling, the
+units' synthesized cells over every copy came to 2,391,501, 2.7% above the
+top's 2,329,440, within the 10% that `make pnr-cells` allows for the top's
+optimization across unit borders.
 
 ## Netlist checks
 
@@ -281,12 +293,13 @@ RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- normalization's layout and the two netlist runs after normalization's
-  row-skip fix, which moves one AND term of one flop;
-- the default build's netlist run and the layouts of the two cache units
-  after each cache bank queue took a fifth entry;
-- the layouts of the sampler and of the units that sampling changed, and
-  any netlist run with sampling;
+- the two netlist runs after normalization's row-skip fix, which moves one
+  AND term of one flop;
+- the default build's netlist run after each cache bank queue took a fifth
+  entry;
+- any netlist run with sampling;
+- the layouts of the feature read managers, unpack and the reduction on
+  this main (their rows are from release 1.0), and `make pnr-cells`;
 - the read manager's proof at the five clients of the descriptor port (it
   covers two);
 - the proof that every pick leaves the sampler once and in order beyond
