@@ -163,10 +163,10 @@ checks the error record, the rows of the failed job, a job of another ring
 and that no read is left outstanding. Reset under traffic on all four rings
 runs in `make test-top_rings`.
 
-Coverage of `rtl/` from the Verilator runs of `make test` on release 1.0,
-before sampling: 98.7% of lines
-and 96.9% of branches, and all 64 cover points and covergroup bins hit
-(`make coverage`).
+Coverage of `rtl/` from the Verilator runs of `make test` on this main, with
+SAMPLE jobs: 98.8% of lines and 97.5% of branches, and all 82 cover points
+and covergroup bins hit (`make coverage`). The sampler's own files reach
+380 of 383 lines and 146 of 146 branches.
 
 ## Synthesis
 
@@ -381,9 +381,12 @@ other work is over the half-hour aim (see
 | 8 cores, loaded with other work | 46 min 36 s | 20,583 s | 14,046 s |
 
 A clean `.ci/run` of this main's RTL and tests with an empty HOME, on 8 cores
-with no other work, passed every step and 1,737 tests and checks in
-23 min 59 s with 10,873 s of processor time (7,571 s in 145 runs on the
-simulator). The mutation step ended about 4 minutes into the run.
+with no other work, passed every step and 1,843 tests and checks in
+51 min 47 s with 23,438 s of processor time (16,274 s in 151 runs on the
+simulator). That is over the half-hour aim. The previous main's run took
+23 min 59 s and 10,873 s (7,571 s in 145 simulator runs), and the new
+SAMPLE job runs do not account for the difference (see
+doc/known_issues.rst).
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
