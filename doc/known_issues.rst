@@ -100,6 +100,14 @@ Targets not met
        violation, and detailed routing took these endpoints below zero. The
        run with four-entry bank queues held at 9.6 ps. No fix has been made,
        and the unit was run once on this RTL.
+   * - CI wall time
+     - A clean ``.ci/run`` of this main on 8 cores took 51 min 47 s and
+       23,438 s of processor time, against a half-hour aim and 10,873 s on
+       the previous main. The simulator runs took 16,274 s against 7,571 s,
+       about twice as long per run, while the runs added for SAMPLE jobs
+       take about 400 s. The cause was not found. The sampler's two
+       checkers, now bound into every top-level simulation, and a slower
+       machine are the first things to measure.
 
 Checks not run
 ==============
