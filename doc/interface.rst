@@ -1002,9 +1002,9 @@ Register map
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - interface version 1.0 in this build (major in bits 31:16, minor in
-       bits 15:0)
+     - 0x00010100
+     - interface version 1.1 in this build (major in bits 31:16, minor in
+       bits 15:8, bits 7:0 zero)
    * - 0x008
      - CTRL
      - fields
@@ -1130,9 +1130,9 @@ Rings are numbered r = 0 to 3 and counters i = 0 to 29. Bits not listed read
 0. RW fields of registers not otherwise described read back what was last
 written.
 
-VERSION reads 0x00010000 in this build, although the block accepts the
-descriptor extension and samples as interface version 1.1 specifies.
-Software cannot tell from VERSION whether sampling is present.
+VERSION reads 0x00010100 in this build, interface version 1.1, so software
+can tell from it that the block accepts the descriptor extension, samples
+and runs SAMPLE jobs. Interface version 1.0 read 0x00010000 and had neither.
 
 CTRL
 ~~~~

@@ -608,7 +608,7 @@ VERSION and SPLIT, counter indices including the six pick counters, the
 extension's layout, mark word and reserved masks, the fanout limit, the 16
 check bits and the mask field).
 ``test_registers_after_reset`` in ``test_abx_main`` reads VERSION as
-0x00010000 (interface version 1.0) on the design.
+0x00010100 (interface version 1.1) on the design.
 
 Netlist runs
 ------------

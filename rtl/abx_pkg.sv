@@ -536,7 +536,7 @@ package abx_pkg;
   localparam logic [LiteAddrW-1:0] RegCounterBase = 12'h200;
 
   localparam logic [31:0] IdValue = 32'h4142_5847;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
   typedef enum int unsigned {
     CNT_ACTIVE       = 0,

@@ -165,8 +165,8 @@ def test_reset_values_and_version():
     match = re.search(r"version (\d+)\.(\d+)", version["function"])
     assert match, f"VERSION function {version['function']!r} names no version"
     major, minor = int(match.group(1)), int(match.group(2))
-    assert (major, minor) == (1, 0), f"specification gives interface version {major}.{minor}"
-    assert int(version["reset"], 16) == major << 16 | minor
+    assert (major, minor) == (1, 1), f"specification gives interface version {major}.{minor}"
+    assert int(version["reset"], 16) == major << 16 | minor << 8
     check({
         "ABX_ID_VALUE": int(entries["ID"]["reset"], 16),
         "ABX_VERSION_VALUE": int(version["reset"], 16),

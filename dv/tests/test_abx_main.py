@@ -10,7 +10,7 @@ from abx_tb.jobs import degrees, make_job
 async def test_registers_after_reset(dut):
     env = await bring_up(dut)
     assert await env.read(REG_ID) == 0x41425847
-    assert await env.read(REG_VERSION) == 0x00010000
+    assert await env.read(REG_VERSION) == 0x00010100
     ports = int(dut.FEAT_PORTS.value) if hasattr(dut, "FEAT_PORTS") else 2
     assert await env.read(REG_CTRL) & 1 == (1 if ports == 2 else 0)
     assert await env.read(REG_SPLIT) == 2048

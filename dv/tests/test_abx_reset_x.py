@@ -112,7 +112,7 @@ async def test_reset_from_unknown(dut):
     # the block answers its register port from the reset state
     lite = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                          reset_active_level=False)
-    for address, value in ((REG_ID, 0x41425847), (REG_VERSION, 0x00010000)):
+    for address, value in ((REG_ID, 0x41425847), (REG_VERSION, 0x00010100)):
         response = await lite.read(address, 4)
         got = struct.unpack("<I", response.data)[0]
         assert int(response.resp) == 0 and got == value, \

@@ -56,7 +56,7 @@
 
 /* register values and fields */
 #define ABX_ID_VALUE 0x41425847u
-#define ABX_VERSION_VALUE 0x00010000u
+#define ABX_VERSION_VALUE 0x00010100u
 
 #define ABX_CTRL_PORT1_ENABLE_SHIFT 0u
 #define ABX_CTRL_PORT1_ENABLE_MASK 0x00000001u

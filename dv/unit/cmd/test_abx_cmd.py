@@ -10,7 +10,7 @@ from cmd_bench import (BAD, MARK_WORD, REG, RING_BASE_HI, RING_BASE_LO, RING_CTR
 
 # reset values of the specification's register table, two feature ports built
 RESET = {
-    REG["ID"]: 0x41425847, REG["VERSION"]: 0x00010000, REG["CTRL"]: 0x1, REG["SPLIT"]: 2048,
+    REG["ID"]: 0x41425847, REG["VERSION"]: 0x00010100, REG["CTRL"]: 0x1, REG["SPLIT"]: 2048,
     REG["ABORT"]: 0, REG["IRQ_STATUS"]: 0, REG["IRQ_ENABLE"]: 0, REG["ERR_INFO"]: 0,
     REG["ERR_RING_INDEX"]: 0, REG["ERR_NODE"]: 0, REG["ERR_EDGE"]: 0, REG["CPL_BASE_LO"]: 0,
     REG["CPL_BASE_HI"]: 0, REG["CPL_SIZE"]: 0, REG["CPL_PROD"]: 0, REG["CPL_CONS"]: 0,

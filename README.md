@@ -8,11 +8,9 @@ feature cache, reduces them in a 64-lane tree and writes one output row per
 node and one completion record per job. It runs on one clock, aimed at
 400 MHz on ASAP7.
 
-This is release 1.0 with neighbor sampling added on main. The VERSION
-register still reads 0x00010000, the value that `ABX_VERSION_VALUE` in
-`sw/include/abx_regs.h` gives. The specification describes the sampling
-descriptors as interface version 1.1, and the register value changes at the
-release.
+This is release 1.1, which adds on-chip neighbor sampling and SAMPLE jobs
+(interface version 1.1). The VERSION register reads 0x00010100, the value
+that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h` gives.
 
 ```
                  AXI4-Lite                          irq_o
@@ -277,7 +275,7 @@ optimization across unit borders.
 runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
 the top to be known and idle out of reset. Two main-path tests follow, the
-register reset values (VERSION reads 0x00010000) and an FP32 sum over 33
+register reset values (VERSION reads 0x00010100) and an FP32 sum over 33
 nodes (`test_node_first_offset`) checked against the model. On the default
 build's netlist of this main before normalization's row-skip fix and
 before the fifth entry of the cache bank queues (2.33 million cells) all
