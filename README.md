@@ -8,9 +8,11 @@ feature cache, reduces them in a 64-lane tree and writes one output row per
 node and one completion record per job. It runs on one clock, aimed at
 400 MHz on ASAP7.
 
-This is release 1.1, which adds on-chip neighbor sampling and SAMPLE jobs
+This is release 1.0 with on-chip neighbor sampling and SAMPLE jobs added
 (interface version 1.1). The VERSION register reads 0x00010100, the value
-that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h` gives.
+that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h` gives. The release 1.1
+closure is not complete: the figures below that are not from this RTL say
+so, and doc/known_issues.rst lists what is still open.
 
 ```
                  AXI4-Lite                          irq_o
