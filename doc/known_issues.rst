@@ -105,9 +105,13 @@ Targets not met
        23,438 s of processor time, against a half-hour aim and 10,873 s on
        the previous main. The simulator runs took 16,274 s against 7,571 s,
        about twice as long per run, while the runs added for SAMPLE jobs
-       take about 400 s. The cause was not found. The sampler's two
-       checkers, now bound into every top-level simulation, and a slower
-       machine are the first things to measure.
+       take about 400 s. The sampler's two checkers are not the cause:
+       ``make build/test/top_ops_part1/poppy`` took 87.7 s of processor time
+       with them and 89.0 s without. The same run took 130.7 s on the
+       previous main's RTL and 133.5 s on this one an hour later, so the
+       machine's speed varied by about half between runs. No fix has been
+       made. Moving the long simulator-only runs on the default parameters
+       to Verilator, which needs no extra build, is the first step.
 
 Checks not run
 ==============
