@@ -316,6 +316,7 @@ module abx_axi_rd_mgr
   `ABX_ASSERT_IMPLIES(RreadyWhileBusy, !idle_o, m_axi_rready_o)
   `ABX_ASSERT_KNOWN(RvalidKnown, m_axi_rvalid_i)
   `ABX_ASSERT_IMPLIES(RidKnown, m_axi_rvalid_i, !$isunknown(m_axi_rid_i))
+  `ABX_ASSERT(AnswerEveryBeat, rsp_valid_o == $past(m_axi_rvalid_i && m_axi_rready_o))
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
     `ABX_ASSERT_HANDSHAKE(RequestStable, req_valid_i[c], req_ready_o[c], {
