@@ -1,6 +1,7 @@
 [tasks]
 feature
 descriptor
+five_clients
 
 # the harness states invariants that hold from every reachable state, so
 # induction closes after one step
@@ -14,6 +15,7 @@ smtbmc bitwuzla
 [script]
 feature: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=1 -G NumIds=8 -G IdW=3
 descriptor: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=8 -G IdW=3
+five_clients: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_fifo.sv abx_ram_1r1w.sv abx_axi_rd_mgr.sv abx_axi_rd_mgr_formal.sv --top abx_axi_rd_mgr_formal -G BeatsPerReq=2 -G NumIds=8 -G IdW=3 -G NumClients=5
 prep -top abx_axi_rd_mgr_formal
 
 [files]

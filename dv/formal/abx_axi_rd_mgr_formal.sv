@@ -1,34 +1,36 @@
 module abx_axi_rd_mgr_formal
   import abx_pkg::*;
 #(
-    parameter int unsigned AddrBits    = 1,
-    parameter int unsigned DestW       = 1,
-    parameter int unsigned IdW         = 3,
-    parameter int unsigned NumIds      = 8,
-    parameter int unsigned BeatsPerReq = 1
+    parameter  int unsigned AddrBits    = 1,
+    parameter  int unsigned DestW       = 1,
+    parameter  int unsigned IdW         = 3,
+    parameter  int unsigned NumIds      = 8,
+    parameter  int unsigned BeatsPerReq = 1,
+    parameter  int unsigned NumClients  = 2,
+    localparam int unsigned ClientW     = (NumClients > 1) ? $clog2(NumClients) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [    1:0]               req_valid_i,
-    input logic [    1:0][AddrBits-1:0] req_addr_i,
-    input logic [    1:0][   DestW-1:0] req_dest_i,
-    input logic                         arready_i,
-    input logic                         rvalid_i,
-    input logic [IdW-1:0]               rid_i,
-    input logic [    1:0]               rresp_i,
+    input logic [NumClients-1:0]               req_valid_i,
+    input logic [NumClients-1:0][AddrBits-1:0] req_addr_i,
+    input logic [NumClients-1:0][   DestW-1:0] req_dest_i,
+    input logic                                arready_i,
+    input logic                                rvalid_i,
+    input logic [       IdW-1:0]               rid_i,
+    input logic [           1:0]               rresp_i,
 
     // free choice, held for the whole run
     input logic [AddrBits-1:0] track_addr,
-    input logic                track_client,
+    input logic [ ClientW-1:0] track_client,
     input logic [   DestW-1:0] track_dest
 );
 
   localparam int unsigned BeatW = (BeatsPerReq > 1) ? $clog2(BeatsPerReq) : 1;
 
-  logic [1:0] req_ready;
+  logic [NumClients-1:0] req_ready;
   logic rsp_valid;
-  logic rsp_client;
+  logic [ClientW-1:0] rsp_client;
   logic [DestW-1:0] rsp_dest;
   logic [BeatW-1:0] rsp_beat;
   logic [IdW-1:0] arid;
@@ -37,17 +39,18 @@ module abx_axi_rd_mgr_formal
   logic rready;
   logic rlast;
   logic idle;
-  addr_t [1:0] req_addr;
+  addr_t [NumClients-1:0] req_addr;
 
   // addresses name requests only, so a few low bits are enough
-  assign req_addr[0] = addr_t'(req_addr_i[0]);
-  assign req_addr[1] = addr_t'(req_addr_i[1]);
+  for (genvar c = 0; c < NumClients; c++) begin : g_req_addr
+    assign req_addr[c] = addr_t'(req_addr_i[c]);
+  end
 
   abx_axi_rd_mgr #(
       .DataW      (8),
       .IdW        (IdW),
       .NumIds     (NumIds),
-      .NumClients (2),
+      .NumClients (NumClients),
       .DestW      (DestW),
       .BeatsPerReq(BeatsPerReq)
   ) u_dut (
@@ -97,7 +100,7 @@ module abx_axi_rd_mgr_formal
 
   // the tracked request is the one request that ever carries track_addr
   logic [AddrBits-1:0] track_addr_q;
-  logic track_client_q;
+  logic [ClientW-1:0] track_client_q;
   logic [DestW-1:0] track_dest_q;
 
   always_ff @(posedge clk_i) begin
@@ -111,15 +114,16 @@ module abx_axi_rd_mgr_formal
       assume (track_addr == track_addr_q && track_client == track_client_q
               && track_dest == track_dest_q);
     end
+    assume (32'(track_client) < NumClients);
   end
 
   // requests hold until taken
-  logic [1:0] req_wait_q;
-  logic [1:0][AddrBits-1:0] req_addr_q;
-  logic [1:0][DestW-1:0] req_dest_q;
+  logic [NumClients-1:0] req_wait_q;
+  logic [NumClients-1:0][AddrBits-1:0] req_addr_q;
+  logic [NumClients-1:0][DestW-1:0] req_dest_q;
 
   always_ff @(posedge clk_i) begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NumClients; c++) begin
       req_wait_q[c] <= rst_ni && req_valid_i[c] && !req_ready[c];
       req_addr_q[c] <= req_addr_i[c];
       req_dest_q[c] <= req_dest_i[c];
@@ -127,7 +131,7 @@ module abx_axi_rd_mgr_formal
   end
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NumClients; c++) begin
       if (req_wait_q[c]) begin
         assume (req_valid_i[c] && req_addr_i[c] == req_addr_q[c] && req_dest_i[c] == req_dest_q[c]);
       end
@@ -168,7 +172,7 @@ module abx_axi_rd_mgr_formal
   end
 
   // tracked request: taken, issued, returned, answered
-  logic [1:0] is_track;
+  logic [NumClients-1:0] is_track;
   logic track_take;
   logic track_taken_q;
   logic track_issued_q;
@@ -178,7 +182,7 @@ module abx_axi_rd_mgr_formal
   logic track_rsp;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NumClients; c++) begin
       is_track[c] = req_valid_i[c] && req_addr_i[c] == track_addr;
       if (req_valid_i[c] && req_addr_i[c] == track_addr) begin
         assume (!track_taken_q && c == int'(track_client) && req_dest_i[c] == track_dest);
@@ -220,7 +224,7 @@ module abx_axi_rd_mgr_formal
   // place (never used, free list, address queue, outstanding, or in the
   // return stage after its last beat), and the table holds the tracked
   // request's destination while it is in flight
-  localparam int unsigned TableW = 1 + DestW;
+  localparam int unsigned TableW = ClientW + DestW;
   localparam int unsigned ArW = IdW + AddrW;
 
   logic [IdW-1:0] free_id[NumIds];
@@ -325,8 +329,10 @@ module abx_axi_rd_mgr_formal
       end
 
       // ready is offered to the granted client alone, and only with room
-      // and a free id for the request it may take
-      assert (u_dut.ready_q == '0 || u_dut.ready_q == 2'(1 << u_dut.grant_q));
+      // and a free id for the request it may take. the grant never names a
+      // padded input.
+      assert (32'(u_dut.grant_q) < NumClients);
+      assert (u_dut.ready_q == '0 || u_dut.ready_q == NumClients'(1 << u_dut.grant_q));
       if (u_dut.ready_q != '0) begin
         assert (ar_count <= 2'd1);
         assert (32'(in_use) < NumIds);
@@ -403,6 +409,12 @@ module abx_axi_rd_mgr_formal
   end
 
   // proof obligations
+  logic r_fire_q;
+
+  always_ff @(posedge clk_i) begin
+    r_fire_q <= rst_ni && r_fire;
+  end
+
   always_comb begin
     if (rst_ni) begin
       // a taken request finds a free id and a place in the address queue,
@@ -429,6 +441,9 @@ module abx_axi_rd_mgr_formal
       if (track_back_q && !track_answered_q) begin
         assert (track_rsp);
       end
+
+      // every beat is answered in the next cycle, and nothing else is
+      assert (rsp_valid == r_fire_q);
 
       // no id in use once idle
       if (idle) begin
