@@ -160,17 +160,14 @@ Checks not run
        reduction take has gained the sampling fields, which they do not
        read. ``make pnr-cells`` was not run on these layouts, because the
        top's synthesis of this main was not in their build folder.
-   * - read manager proof at five clients
-     - The descriptor read manager has five clients, with its client inputs
-       padded to eight, but its proof (``make formal``, run
-       ``rd_mgr_descriptor``) covers two. The padding and the grant are
-       checked in simulation (``make test-unit_rd_mgr_desc``, built with five
-       clients, and the assertion ``GrantBeyondClients``).
    * - sampler pick path proof depth
      - The proof that every pick leaves the sampler once and in order
        (``make formal``, run ``sampler_picks``) is bounded at 14
        cycles, which covers the first few picks after reset but no wrap of
-       the pick queue. It runs with no abort. The checker
+       the pick queue. It runs with no abort. With the depth raised, the
+       search of the 14th cycle alone took about 70 seconds and that of the
+       15th had not finished after 11 minutes, with abc bmc3 and with
+       smtbmc yices, so the depth stays at 14. The checker
        ``abx_sampler_sva`` checks the same in every simulation of the
        sampler, aborts included.
    * - netlist runs beyond the main path
@@ -378,10 +375,13 @@ Weaknesses
        simulation of them.
    * - formal harness coverage
      - The read manager is proved unbounded at 8 IDs with 1-bit addresses
-       and destinations. At 16 IDs the induction step did not finish within
-       five minutes. Its induction invariants run only in the proof. The
-       reorder harness checks one bit of each line and of the slot facts,
-       and the bank harness two bits of line data for the picked request.
+       and destinations, with two clients and with the descriptor port's
+       five. At 16 IDs the induction step did not finish within five
+       minutes. Its induction invariants run only in the proof, and no run
+       proves that a waiting request is taken, which the unit tests measure
+       (see read manager grant). The reorder harness checks one bit of each
+       line and of the slot facts, and the bank harness two bits of line
+       data for the picked request.
    * - reorder checker on a planted fault
      - A planted fault that takes a line's data from the next reorder bank
        was caught by the unit test's own data check, while the reorder's

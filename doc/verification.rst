@@ -691,9 +691,13 @@ unfinished run, or one whose status is missing, fails the target. The runs
 go side by side in a sub-make of ``FORMAL_JOBS`` (4) job slots, which
 SymbiYosys also takes for each solver it starts, so no more than four solvers
 run at once. The target prints each run's status and wall time. One run of
-the target on a shared machine of 8 cores, at a load average of about 40,
-took 13 minutes 34 seconds, and 5 minutes 3 seconds of processor time in all.
-The wall times in the table below are from that run.
+``make formal FORMAL_JOBS=3`` on a shared machine of 8 cores, at a load
+average of about 10 to 15, took 3 minutes 49 seconds, and 4 minutes 58
+seconds of processor time in all. The wall times in the table below are from
+that run. An earlier run of the target without ``rd_mgr_five_clients``, at
+four job slots and a load average of about 40, took 13 minutes 34 seconds
+and 5 minutes 3 seconds of processor time. ``make ci`` gives the target one
+job slot per run and was not timed with the nine runs.
 
 ``make formal-cover`` runs the cover tasks, which search for the cycle at
 which each harness first wraps its queues and tables. It is not part of
@@ -734,49 +738,56 @@ Runs
      - 8 IDs, 2 clients, 1 beat, 1-bit addresses and destinations
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - 220 s
+     - 35 s
    * - ``rd_mgr_descriptor``
      - ``abx_axi_rd_mgr``
      - 8 IDs, 2 clients, 2 beats, 1-bit addresses and destinations
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - 365 s
+     - 33 s
+   * - ``rd_mgr_five_clients``
+     - ``abx_axi_rd_mgr``
+     - 8 IDs, 5 clients padded to 8, 2 beats, 1-bit addresses and
+       destinations
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - 23 s
    * - ``neighbor_reorder``
      - ``abx_neighbor_reorder``
      - 16 entries, 8 slots, 2 ports
      - abc bmc3
      - 8 cycles
-     - 804 s
+     - 100 s
    * - ``neighbor_reorder_facts``
      - ``abx_neighbor_reorder``
      - 16 entries, 8 slots, 2 ports, 1 bit of line and of slot facts
      - abc bmc3
      - 7 cycles
-     - 593 s
+     - 79 s
    * - ``feature_cache_bank``
      - ``abx_feature_cache_bank``
      - 8 KB build (2 sets of 8 ways), 32 lines, 8 MSHRs
      - abc bmc3
      - 12 cycles
-     - 357 s
+     - 37 s
    * - ``feature_cache_bank_data``
      - ``abx_feature_cache_bank``
      - as above, 2 bits of line data
      - abc bmc3
      - 11 cycles
-     - 240 s
+     - 39 s
    * - ``sampler_gen``
      - ``abx_sampler_gen``
      - fanout up to 8, degree below 16, Threefry words free
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 9)
-     - 68 s
+     - 58 s
    * - ``sampler_picks``
      - ``abx_sampler``
      - 4 lines, 4-entry pick queue, 2-entry miss queues, generator cut
      - abc bmc3
      - 14 cycles
-     - 206 s
+     - 112 s
 
 The generator's run is unbounded. Its harness replaces the Threefry
 pipeline by one register and leaves the two words of every block free, so
@@ -799,8 +810,10 @@ free list, the queues' pointers agree with their counts, and the ID table
 holds the picked request's destination from its take to its answer and no
 other in-flight ID holds it. These make the proof close after one step of
 induction. At 16 IDs the induction step did not finish within five minutes
-and is not run. The descriptor instance has five clients in the design, and
-its proof is run with two.
+and is not run. The run ``rd_mgr_five_clients`` takes the descriptor
+instance's five clients and two beats, so the grant's wrap from the fifth
+client to the first and the three padded inputs are part of the proof. The
+harness states there that the grant stays below the number of clients.
 
 The depth of a bounded run counts clock cycles from the reset cycle, so a
 property holds on every trace of that length and is unchecked beyond it. The
@@ -868,6 +881,17 @@ Properties
        answers that destination once per beat
      - ``rd_mgr_*``
      - ``TakeFreeId``, ``IssueReserved``, ``AnswerToReserved`` (RTL)
+   * - a taken request finds a free ID and a place in the address queue
+     - ``rd_mgr_*``
+     - ``IdForEveryTake``, ``RoomForEveryTake`` (RTL)
+   * - ready is offered to one client at a time, and the grant never names
+       a padded input
+     - ``rd_mgr_*``
+     - ``TwoClientsReady``, ``GrantBeyondClients`` (RTL)
+   * - every R beat is answered in the next cycle, and nothing else is
+       answered
+     - ``rd_mgr_*``
+     - ``AnswerEveryBeat`` (RTL)
    * - entries retire in allocation order, none twice and none beyond what
        was allocated, and none pops before ``retired_count`` has counted it
      - ``neighbor_reorder``
@@ -1016,6 +1040,24 @@ fault, and failed:
    * - ``feature_cache_bank``
      - a lookup that saw an MSHR merges without checking it is still live
      - a merge joins a live MSHR (cycle 9)
+   * - ``rd_mgr_five_clients``
+     - the grant steps to the next input while no client is valid
+     - the grant stays below the number of clients, in the induction step
+       and in a bmc run at cycle 4 (the two-client runs cannot see this
+       fault, because their grant wraps at two)
+   * - ``rd_mgr_five_clients``
+     - the ID table records the next input's number as a taken request's
+       client
+     - the induction step and a bmc run (at cycle 3) fail on the invariants
+       that tie the picked request's table entry to its address queue entry
+   * - ``rd_mgr_five_clients``
+     - the AR address is taken from the client four inputs away
+     - the induction step fails on the address queue invariant of the
+       picked request, and a bmc run fails it at cycle 3
+   * - ``rd_mgr_five_clients``
+     - the last beat of a read is not answered
+     - every beat is answered in the next cycle, in the induction step and
+       in a bmc run at cycle 6
 
 ``make ci`` runs the steps formal, mutants, lint, elab, test, coverage and
 coverage-target. Each step records its exit code, log, wall time and
