@@ -144,8 +144,10 @@ module abx_axi_rd_mgr
     grant_d = grant_q;
     grant_found = valid_slots[grant_q] && !accept;
     for (int unsigned k = 1; k <= NumClients; k++) begin
+      int unsigned index;
       logic [ClientW-1:0] c;
-      c = ClientW'((int'(grant_q) + k) % NumClients);
+      index = 32'(grant_q) + k;
+      c = ClientW'((index >= NumClients) ? index - NumClients : index);
       if (!grant_found && valid_slots[c]) begin
         grant_d = c;
         grant_found = 1'b1;
