@@ -23,3 +23,5 @@ $(call sampling_build,s6_out256,-GFEAT_OUTSTANDING=256,test_s6_determinism)
 $(call sampling_build,s6_one_port,-GFEAT_PORTS=1,test_s6_determinism)
 # weighted sampled sums on the cache-less build, where every job reads around the cache
 $(call sampling_build,weighted_nocache,-GCACHE_KB=0,test_weighted_sampled)
+# the sampling rate limits go on Verilator alone, whose default build CI makes anyway
+$(eval $(call cocotb_test,top_sampling_limits,abx_tb_top,$(SAMPLING_LISTS),test_abx_sampling_limits,$(SAMPLING_PATH),,verilator))
