@@ -66,6 +66,37 @@ already reach that bound.
        beat, one pick per cycle, against two for the other ops. Two per
        cycle would need four line store word reads per cycle, which doubles
        the line data RAM and the lookups. No stated target needs the rate.
+       At fanout 10 over Poisson degree 16 the sampler passes on 1.00
+       picks per cycle (``make test-top_sampling_limits``).
+   * - sampled nodes with few picks
+     - Sampled sums at fanout 10 over Poisson degree 4, where most nodes
+       have fewer edges than the fanout, pass on 1.13 picks (0.30 rows) per
+       cycle. One Threefry block of two picks per cycle would allow 1.75,
+       and the same nodes unsampled reach 2.83 edges (0.71 rows) per cycle.
+       The documents give no reason (``make test-top_sampling_limits``).
+   * - sampled means with few picks
+     - Sampled means over the nodes of the previous item pass on 0.75
+       picks (0.17 rows) per cycle, two thirds of the rate of the sums. The
+       documents give no reason (``make test-top_sampling_limits``).
+   * - picks above the fanout
+     - The generator forms one block of two picks per cycle. Nodes of
+       degree 11 to 13 at fanout 10 without replacement reach 1.99 picks
+       per cycle with 1.06 Floyd replacements per cycle, so a replacement
+       costs no cycle (``make test-top_sampling_limits``).
+   * - SAMPLE jobs of many picks
+     - A list record carries at most two picks and gather issue takes one
+       SAMPLE beat per cycle, so a row of 64 picks takes at least 32
+       cycles. Fanout 10 over Poisson degree 16 gives 1.91 picks (0.19
+       rows) per cycle, and fanout 64 over degrees 65 to 80 gives 1.87
+       picks (0.030 rows) per cycle (``make test-top_sampling_limits``).
+   * - SAMPLE jobs at fanout 1
+     - Fanout 1 over Poisson degree 16 writes 0.47 rows per cycle, one pick
+       each, where one block per node would allow one row per cycle. The
+       documents give no reason (``make test-top_sampling_limits``).
+   * - degree-0 rows of SAMPLE jobs
+     - A SAMPLE job of degree-0 nodes alone writes 0.99 rows per cycle at
+       fanout 10, because the row former sends one piece per cycle and every
+       row takes at least one piece (``make test-top_sampling_limits``).
 
 Targets not met
 ===============
@@ -197,6 +228,16 @@ Checks not run
        the model's. The specification (Counters) makes them timing counts,
        so the model does not predict them, and the tests compare only N with
        the model and check the others through the identities.
+   * - sampling rate limits
+     - ``top_sampling_limits`` holds the picks passed on per cycle to the
+       ceilings that the architecture states (two, and one for a weighted
+       sum) and the other figures to no target, because the specification
+       sets none. Row ceilings are not checked, because ROWS counts a row at
+       the write response of its burst, so a window can take in a burst of
+       rows at once (0.48 rows against 0.47 picks per cycle at fanout 1).
+       The figures come from one seed and a fixed 150-cycle latency. The
+       run goes on Verilator alone and was run once on the simulator, which
+       gave the same figures.
 
 Weaknesses
 ==========

@@ -436,8 +436,8 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``test_abx_abort_reads``, ``test_abx_backpressure``, ``test_abx_usecases``,
 ``test_abx_random_mix``, ``test_abx_review_out``, ``test_abx_review_port``,
 ``test_abx_review_cases``, ``test_abx_counters_at_completion``,
-``test_abx_reset_x``, ``test_abx_sampling``, ``test_abx_sampling_rates`` and
-``test_abx_sample_jobs``) with toplevel ``abx_tb_top``, the file lists
+``test_abx_reset_x``, ``test_abx_sampling``, ``test_abx_sampling_rates``,
+``test_abx_sampling_limits`` and ``test_abx_sample_jobs``) with toplevel ``abx_tb_top``, the file lists
 ``rtl/abx_top.f`` and ``dv/tb/abx_tb.f`` and the Python path
 ``dv/tests dv/tb dv/model``. They are registered in ``dv/tests.mk`` and
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
@@ -458,7 +458,9 @@ rate runs ``top_sampling_s1`` to ``_s3``, the runs of ``test_s6_determinism``
 at the build parameter ends (``top_sampling_s6_*``),
 ``top_sampling_weighted_nocache``, ``unit_sampler_random_start``, and the
 SAMPLE job runs ``top_sample_jobs_long_part1`` to ``_part3`` and
-``top_sample_jobs_empty``. Every other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
+``top_sample_jobs_empty``. The sampling rate limits
+(``top_sampling_limits``) go on Verilator only. Every other run goes on both
+simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
 with, and are reported apart only while they fail with it.
 
@@ -1704,3 +1706,72 @@ jobs only lines that some job needs.
        reset values and RING_HEAD 0, then three of the jobs again against
        the model
      - written
+   * - rate limits of sampling
+     - ``test_sampled_aggregation_limits`` and ``test_sample_job_limits``
+       (``make test-top_sampling_limits``)
+     - sampled sums and means at fanout 10 below and just above the degree,
+       the same sums unsampled, a weighted sum, and SAMPLE jobs at fanouts 1,
+       10 and 64 and of degree-0 nodes, picks passed on per cycle held to
+       two (one for the weighted sum)
+     - written, figures below
+
+``test_abx_sampling_limits`` measures one case after another on one
+bring-up per test. Each case keeps three jobs posted ahead on ring 0 at a
+fixed 150-cycle latency with no pauses, and reads EDGES, ROWS, PICKS and
+PICK_REPLACE at the start and end of a 2,000-cycle window that opens once
+the case's first job has completed. EDGES counts the picks passed on to
+gather issue. The aggregation cases read one table of 1,024 16-element BF16
+rows through the cache, which an unsampled job reads in full first, and
+their jobs are checked as those of S1 are. The SAMPLE cases are checked as
+in ``test_sample_rows``, with the pick counters, EDGES and ROWS compared at
+the end of the test. Each case also prints the picks per cycle that one
+generator block per cycle would allow over its jobs, counting
+ceil(d'/2) blocks for a node, one for a run of degree-0 nodes and one for a
+job end. The run took 54 s of processor time on Verilator, and the
+simulator's single run gave the same figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case (``make test-top_sampling_limits``)
+     - Picks per cycle
+     - Rows per cycle
+     - One block per cycle
+   * - sampled mean, fanout 10, Poisson degree 4, 200 nodes a job
+     - 0.75
+     - 0.17
+     - 1.77
+   * - sampled sum, fanout 10, Poisson degree 4, 200 nodes a job
+     - 1.13
+     - 0.30
+     - 1.75
+   * - unsampled sum, Poisson degree 4, 300 nodes a job (edges)
+     - 2.83
+     - 0.71
+     -
+   * - sampled sum, fanout 10, degree 11 to 13 (1.06 Floyd replacements per
+       cycle), 140 nodes a job
+     - 1.99
+     - 0.21
+     - 2.00
+   * - sampled weighted sum, fanout 10, Poisson degree 16, 70 nodes a job
+     - 1.00
+     - 0.10
+     - 1.98
+   * - SAMPLE, fanout 1, Poisson degree 16, 360 nodes a job
+     - 0.47
+     - 0.48
+     - 1.00
+   * - SAMPLE, fanout 10, Poisson degree 16, 140 nodes a job
+     - 1.91
+     - 0.19
+     - 1.99
+   * - SAMPLE, fanout 64, degree 65 to 80, 20 nodes a job
+     - 1.87
+     - 0.030
+     - 2.00
+   * - SAMPLE, fanout 10, degree 0, 540 nodes a job
+     - 0
+     - 0.99
+     -
