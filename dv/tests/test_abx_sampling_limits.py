@@ -165,6 +165,7 @@ AGGREGATION_CASES = [
     ("mean_k10_poisson4", OP_MEAN, 10, 200, lambda rng, n: rng.poisson(4, n)),
     ("sum_k10_poisson4", OP_SUM, 10, 200, lambda rng, n: rng.poisson(4, n)),
     ("unsampled_sum_poisson4", OP_SUM, 0, 300, lambda rng, n: rng.poisson(4, n)),
+    ("unsampled_mean_poisson4", OP_MEAN, 0, 240, lambda rng, n: rng.poisson(4, n)),
     ("sum_k10_degree11_13", OP_SUM, 10, 140, lambda rng, n: rng.integers(11, 14, n)),
     ("weighted_sum_k10_poisson16", OP_WSUM, 10, 70, lambda rng, n: rng.poisson(16, n)),
 ]
@@ -172,9 +173,9 @@ AGGREGATION_CASES = [
 
 @cocotb.test()
 async def test_sampled_aggregation_limits(dut):
-    """Sampled means and sums at degrees below and just above the fanout, the same sums
-    unsampled, and a weighted sum, over short rows that hit in the cache, each measured over
-    its own window."""
+    """Sampled means and sums at degrees below and just above the fanout, the same sums and
+    means unsampled, and a weighted sum, over short rows that hit in the cache, each measured
+    over its own window."""
     env = await start(dut, budget=200_000)
     problems = Problems()
     table = ShortTable(env)
