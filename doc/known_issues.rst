@@ -76,8 +76,9 @@ already reach that bound.
        The documents give no reason (``make test-top_sampling_limits``).
    * - sampled means with few picks
      - Sampled means over the nodes of the previous item pass on 0.75
-       picks (0.17 rows) per cycle, two thirds of the rate of the sums. The
-       documents give no reason (``make test-top_sampling_limits``).
+       picks (0.17 rows) per cycle, two thirds of the rate of the sums,
+       while the same means unsampled reach 2.71 edges (0.68 rows) per cycle.
+       The documents give no reason (``make test-top_sampling_limits``).
    * - picks above the fanout
      - The generator forms one block of two picks per cycle. Nodes of
        degree 11 to 13 at fanout 10 without replacement reach 1.99 picks

@@ -1710,9 +1710,9 @@ jobs only lines that some job needs.
      - ``test_sampled_aggregation_limits`` and ``test_sample_job_limits``
        (``make test-top_sampling_limits``)
      - sampled sums and means at fanout 10 below and just above the degree,
-       the same sums unsampled, a weighted sum, and SAMPLE jobs at fanouts 1,
-       10 and 64 and of degree-0 nodes, picks passed on per cycle held to
-       two (one for the weighted sum)
+       the same sums and means unsampled, a weighted sum, and SAMPLE jobs at
+       fanouts 1, 10 and 64 and of degree-0 nodes, picks passed on per cycle
+       held to two (one for the weighted sum)
      - written, figures below
 
 ``test_abx_sampling_limits`` measures one case after another on one
@@ -1727,8 +1727,8 @@ in ``test_sample_rows``, with the pick counters, EDGES and ROWS compared at
 the end of the test. Each case also prints the picks per cycle that one
 generator block per cycle would allow over its jobs, counting
 ceil(d'/2) blocks for a node, one for a run of degree-0 nodes and one for a
-job end. The run took 54 s of processor time on Verilator, and the
-simulator's single run gave the same figures.
+job end. The run took 60 s of processor time on Verilator, and a single run
+on the simulator gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -1750,6 +1750,10 @@ simulator's single run gave the same figures.
      - 2.83
      - 0.71
      -
+   * - unsampled mean, Poisson degree 4, 240 nodes a job (edges)
+     - 2.71
+     - 0.68
+     -
    * - sampled sum, fanout 10, degree 11 to 13 (1.06 Floyd replacements per
        cycle), 140 nodes a job
      - 1.99
@@ -1757,8 +1761,8 @@ simulator's single run gave the same figures.
      - 2.00
    * - sampled weighted sum, fanout 10, Poisson degree 16, 70 nodes a job
      - 1.00
-     - 0.10
-     - 1.98
+     - 0.09
+     - 1.99
    * - SAMPLE, fanout 1, Poisson degree 16, 360 nodes a job
      - 0.47
      - 0.48
