@@ -72,12 +72,13 @@ already reach that bound.
      - Sampled sums at fanout 10 over Poisson degree 4, where most nodes
        have fewer edges than the fanout, pass on 1.13 picks (0.30 rows) per
        cycle. One Threefry block of two picks per cycle would allow 1.75,
-       and the same nodes unsampled reach 2.83 edges (0.71 rows) per cycle.
+       and unsampled sums over nodes drawn the same way reach 2.83 edges
+       (0.71 rows) per cycle.
        The documents give no reason (``make test-top_sampling_limits``).
    * - sampled means with few picks
-     - Sampled means over the nodes of the previous item pass on 0.75
+     - Sampled means over nodes drawn as in the previous item pass on 0.75
        picks (0.17 rows) per cycle, two thirds of the rate of the sums,
-       while the same means unsampled reach 2.71 edges (0.68 rows) per cycle.
+       while unsampled means reach 2.71 edges (0.68 rows) per cycle.
        The documents give no reason (``make test-top_sampling_limits``).
    * - picks above the fanout
      - The generator forms one block of two picks per cycle. Nodes of
