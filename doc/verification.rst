@@ -1687,13 +1687,15 @@ jobs only lines that some job needs.
      - written, 0.4112 picks per cycle at a 153.0-cycle round trip, bound
        0.4183, target 0.3556
    * - S4: SAMPLE jobs
-     - none at the top level apart from the random mixes
-     - the model predicts SAMPLE jobs, and ``test_sample_jobs`` checks its
-       rows against the test's sampler at fanouts 1, 10 and 64 in both
-       modes, distinct positions without replacement, and an aggregation
-       over the listed neighbors. Uniformity is checked on the sampler's
-       testbench
-     - not yet written
+     - ``test_sample_rows``, ``test_sample_then_aggregate``,
+       ``test_sample_empty_jobs`` and the rest of ``test_abx_sample_jobs``
+       (``make test-top_sample_jobs``, ``make test-top_sample_jobs_long``,
+       ``make test-top_sample_jobs_empty``)
+     - rows, records and counters against the model and the test's sampler
+       at fanouts 1, 10 and 64 in both modes, distinct positions without
+       replacement, and an aggregation over the listed neighbors.
+       Uniformity is checked on the sampler's testbench
+     - written
    * - S5: errors of sampled jobs
      - ``test_s5_sampled_errors`` (``make test-top_sampling_part1``)
      - an out-of-range pick, two out of position order, SLVERR on the index
