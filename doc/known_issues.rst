@@ -9,13 +9,12 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-No run is known to fail from a fault of the design (the soak runs from a
-random start below fail in the testbench). The two soak runs that lost the tail of a zero row
-while a job of another ring was aborted (``make soak SOAK_BUILDS=nocache
-SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013
-SOAK_START_SEED=1``) pass since normalization clears its row skip at every
-row start, and ``zero_rows_whole_beside_abort`` of ``make test-unit_norm``
-covers the case.
+No run is known to fail from a fault of the design. The two soak runs that
+lost the tail of a zero row while a job of another ring was aborted (``make
+soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and ``make soak
+SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``) pass since
+normalization clears its row skip at every row start, and
+``zero_rows_whole_beside_abort`` of ``make test-unit_norm`` covers the case.
 
 Features not built
 ==================
@@ -506,21 +505,6 @@ Weaknesses
        a failed feature line shared by several jobs, aborts of two rings
        at once, hubs above the job budget of about 1,500 feature line
        requests, and every parameter end but the cache-less build.
-   * - soak runs from a random start
-     - ``make soak`` fails for seeds whose Verilator random start draws
-       ``rst_n`` high before the testbench drives it low at time zero
-       (1004, 1006 and 1007 on both builds). At the first falling clock
-       edge, before any rising edge, the testbench's reset monitor finds
-       valid and ready outputs high while ``rst_n`` is low, and in seed
-       1006 the hold checker of ``s_axil_b`` fires at time 0 from its
-       own random state. A scratch probe outside the project dropped
-       ``rst_n`` in mid-cycle after the block had run, and every valid
-       and ready output fell within 1 ps, so the case is taken to come
-       from the random start, in which the block's internal reset can
-       begin asserted without an edge. CI's Verilator runs all use start
-       seed 1 and do not fail this way. With ``SOAK_START_SEED=1`` seeds
-       1004, 1006 and 1007 pass on the default build and 1004 on the
-       cache-less build.
    * - use case 1 rate
      - The beats-per-cycle figure counts feature read bursts, which equals
        beats only because every feature read is one beat.

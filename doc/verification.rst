@@ -660,7 +660,8 @@ SOAK_START_SEED=1 gather several invocations.
      - Result
    * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=1001-1010 SOAK_JOBS=2``
      - 7 of 10 seeds pass in 2,899 run-seconds. 1004, 1006 and 1007 fail at
-       time zero from the random start (see Known Issues)
+       time zero from the random start, which the testbench now gives a
+       reset edge (see the table's last rows)
    * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1001-1010 SOAK_JOBS=1``
      - 6 of 10 seeds pass in 2,764 run-seconds. 1004, 1006 and 1007 fail at
        time zero, and 1009 lost the tail of a zero row beside an abort of
@@ -1395,7 +1396,10 @@ Operations and formats
        is a mean over 767-element rows with runs of degree-0 nodes).
        ``top_random_mix``, ``_slots128``, ``_nocache`` and ``_cache32``
        draw SAMPLE jobs (one of them failing its check in
-       ``top_random_mix``)
+       ``top_random_mix``). ``top_random_mix_start1006`` and ``_start1007``
+       run one batch of two jobs on Verilator from the start seeds 1006 and
+       1007, which failed at time 0 while the reset had no edge of its own
+       (see Soak runs)
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
      - written
    * - cache invalidate, fence, fill errors

@@ -15,3 +15,9 @@ $(call random_run,top_random_mix_cache32,5,-GCACHE_KB=32,$(SIM_MAIN))
 # seed 1 drawn as one batch of four jobs, whose third is a mean over 767-element rows
 # with runs of degree-0 nodes
 $(call random_run,top_random_mix_four,1,,$(SIM_MAIN),4,1)
+# one batch of two jobs from Verilator start seeds that failed at time 0 while the reset
+# had no edge of its own: 1007 with outputs high in reset, 1006 in the s_axil_b hold checker
+$(call random_run,top_random_mix_start1006,1006,,verilator,2,1)
+$(call random_run,top_random_mix_start1007,1007,,verilator,2,1)
+build/test/top_random_mix_start1006/verilator: SEED := 1006
+build/test/top_random_mix_start1007/verilator: SEED := 1007

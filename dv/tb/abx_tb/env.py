@@ -6,7 +6,7 @@ from collections import Counter
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from abx_model import (Allocator, Engine, Fetch, Memory, Record, bursts_of, place_job,
@@ -123,8 +123,10 @@ class Env:
 
     async def start(self, reset_cycles=10):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
-        dut.rst_n.value = 0
+        # rst_n falls and the clock rises once in reset before the first check, because from
+        # a random start a flop whose reset begins low is cleared only by an edge
+        dut.clk.value = 0
+        dut.rst_n.value = 1
         self.cycles = CycleCounter(dut.clk)
         self.lite = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
@@ -148,6 +150,10 @@ class Env:
                      "m_axi_out_bready"):
             ReadyMonitor(getattr(dut, name), dut.rst_n, self.errors)
         ResetMonitor(dut, dut.clk, self.errors)
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
         cocotb.start_soon(self._watchdog())
         await ClockCycles(dut.clk, reset_cycles)
         dut.rst_n.value = 1
