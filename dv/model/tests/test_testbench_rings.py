@@ -168,6 +168,13 @@ def test_random_jobs_draw_every_kind_of_extension():
     assert not any(plain.draw()[0].ext for _ in range(20))
 
 
+def test_random_extensions_draw_the_seed_ends():
+    gen = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]), ext_odds=1)
+    seeds = Counter(gen.extension(np.ones(8, np.int64), 64).get("seed") for _ in range(600))
+    assert all(0 <= seed < 1 << 64 for seed in seeds)
+    assert all(seeds[seed] for seed in (0, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF00000000))
+
+
 def fields_of(desc):
     return (desc.op, desc.in_fmt, desc.out_fmt, desc.row_len, desc.node_first, desc.node_count,
             desc.feat_stride, desc.feat_rows, desc.out_stride, desc.relu, desc.fence, desc.ext,

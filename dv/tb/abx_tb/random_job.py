@@ -169,7 +169,9 @@ class RandomJobs:
             return {}
         seed = int(rng.integers(0, 1 << 32)) << 32 | int(rng.integers(0, 1 << 32))
         if rng.random() < 0.08:
-            seed = int(rng.choice([0, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF00000000]))
+            # indexed, because choice over these values goes through float64 and turns the
+            # all-ones seed into 1 << 64
+            seed = (0, (1 << 64) - 1, 0xFFFFFFFF, 0xFFFFFFFF00000000)[int(rng.integers(0, 4))]
         if rng.random() < 0.2:
             # ignored while sampling is off, whatever their values
             return dict(ext=1, sample=0, replace=int(rng.integers(0, 2)),
