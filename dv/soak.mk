@@ -47,8 +47,19 @@ $(SOAK_DIR)/$(1)/$(2)/$(3):
 	@$$(PYTHON) dv/soak_summary.py --run $$@
 endef
 
+# the parameter ends of the top, which the soak takes besides the shipped builds
+SOAK_ENDS := slots16 slots128 out32 out256 one_port cache32
+BUILD_slots16 ?= -GDEST_SLOTS=16
+BUILD_slots128 ?= -GDEST_SLOTS=128
+BUILD_out32 ?= -GFEAT_OUTSTANDING=32
+BUILD_out256 ?= -GFEAT_OUTSTANDING=256
+BUILD_one_port ?= -GFEAT_PORTS=1
+BUILD_cache32 ?= -GCACHE_KB=32
+soak_check = $(if $(filter $(1),$(BUILDS) $(SOAK_ENDS)),,$(error unknown soak build $(1), \
+  the builds are $(BUILDS) $(SOAK_ENDS)))
+
 SOAK_RUNS :=
-$(foreach build,$(SOAK_BUILDS),$(call check_build,$(build))$(eval $(call soak_build,$(build))))
+$(foreach build,$(SOAK_BUILDS),$(call soak_check,$(build))$(eval $(call soak_build,$(build))))
 $(foreach build,$(SOAK_BUILDS),$(foreach sim,$(SOAK_SIM),$(foreach seed,$(soak_seeds),$(eval $(call soak_run,$(build),$(sim),$(seed))))))
 
 # one Verilator build at a time, then the runs side by side. SOAK_BUILD=no

@@ -12,10 +12,32 @@ TOTALS = re.compile(r"random mix seed (\d+): (\d+) jobs, (\d+) nodes, (\d+) edge
                     r"(\d+) problems(?:, (\d+) failing jobs, (\d+) aborts)?")
 BATCH_END = re.compile(r"^batch (\d+): (\d+) cycles, counters")
 PROBLEM = re.compile(r"^problem: (.*)")
+POSTED = re.compile(r"^batch \d+ ring \d+ index \d+: job +\d+ (\S+) ")
+EXTENSION = re.compile(r" ext sample=1 replace=(\d) K=(\d+)")
+
+
+def sampling_tally(log):
+    """Posted jobs with sampling on, less those whose descriptor fetch or check was made to
+    fail: (aggregation jobs, SAMPLE jobs, with replacement, without, K = 1, K = 64, largest K)."""
+    counts = [0, 0, 0, 0, 0, 0, 0]
+    with open(log, errors="replace") as text:
+        for line in text:
+            match = POSTED.match(line)
+            extension = EXTENSION.search(line) if match else None
+            if not extension or " FAULT desc_" in line:
+                continue
+            fanout = int(extension.group(2))
+            counts[1 if match.group(1).split("/")[1] == "sample" else 0] += 1
+            counts[2 if extension.group(1) == "1" else 3] += 1
+            counts[4] += fanout == 1
+            counts[5] += fanout == 64
+            counts[6] = max(counts[6], fanout)
+    return counts
 
 
 def read_soak_run(folder):
-    """(build, simulator, seed, start seed, result, cycles, jobs, faults, seconds, first problem)"""
+    """(build, simulator, seed, start seed, result, cycles, jobs, faults, seconds, first problem,
+    sampling tally)"""
     folder = Path(folder)
     build, simulator, seed = folder.parts[-3:]
     start_file = folder / "simulator_seed"
@@ -23,6 +45,7 @@ def read_soak_run(folder):
     _, failed, _, problems, _ = read_run(folder, read_known())
     cycles = jobs = faults = last_cycles = "-"
     log = folder / "log"
+    tally = sampling_tally(log) if log.exists() else [0] * 7
     if log.exists():
         with open(log, errors="replace") as text:
             for line in text:
@@ -56,7 +79,8 @@ def read_soak_run(folder):
     seconds_file = folder / "seconds"
     seconds = seconds_file.read_text().strip() if seconds_file.exists() else "-"
     result = "FAIL" if failed else "PASS"
-    return build, simulator, seed, start, result, cycles, jobs, faults, seconds, problems[0] if problems else ""
+    return (build, simulator, seed, start, result, cycles, jobs, faults, seconds,
+            problems[0] if problems else "", tally)
 
 
 def main():
@@ -75,16 +99,24 @@ def main():
         return 0
 
     header = ("build", "simulator", "seed", "start seed", "result", "cycles", "jobs", "failed/aborts",
-              "seconds")
+              "seconds", "sampled/SAMPLE")
     lines = ["  ".join(f"{h:>13}" for h in header) + "  first problem"]
     for row in rows:
-        lines.append("  ".join(f"{v:>13}" for v in row[:9]) + f"  {row[9][:300]}")
+        lines.append("  ".join(f"{v:>13}" for v in row[:9] + (f"{row[10][0]}/{row[10][1]}",))
+                     + f"  {row[9][:300]}")
     failing = [row for row in rows if row[4] != "PASS"]
     total = sum(int(row[8]) for row in rows if row[8].isdigit())
     builds = sorted({row[0] for row in rows})
     per_build = ", ".join(f"{b} {sum(1 for r in rows if r[0] == b)}" for b in builds)
     lines.append(f"{len(rows)} runs ({per_build}), {len(failing)} failed, {total} run-seconds, "
                  f"{args.jobs} side by side")
+    finished = [row for row in rows if row[5].isdigit()]
+    tally = [sum(row[10][i] for row in rows) for i in range(6)] + [max((row[10][6] for row in rows), default=0)]
+    lines.append(f"{sum(int(row[6]) for row in finished)} jobs and "
+                 f"{sum(int(row[5]) for row in finished)} cycles in the {len(finished)} runs that "
+                 f"finished. Jobs with sampling on, less failed descriptors: {tally[0]} aggregation and {tally[1]} "
+                 f"SAMPLE, {tally[2]} with replacement and {tally[3]} without, K = 1 in "
+                 f"{tally[4]}, K = 64 in {tally[5]}, largest K {tally[6]}")
     if not rows:
         lines.append("no runs")
     text = "\n".join(lines) + "\n"
