@@ -9,7 +9,19 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-No run is known to fail from a fault of the design. The two soak runs that
+``make test-top_random_mix_abort_mean`` fails from a fault of the design,
+which ``make soak SOAK_BUILDS=default SOAK_SEEDS=3015`` found. The run keeps
+the first two batches of that seed and one job of the third. In batch 1 the
+abort of ring 3 cuts the INT8 mean job 30544 (127-element rows, 144 nodes)
+after 112 rows. The FP32 mean job 30550 of batch 2, on the same ring, then
+writes 3 of its 49 BF16 rows wrong. Lane 0 of node 6 holds 552.0 (0x440a),
+the undivided sum, where the model gives 3.6875 (0x406c), about 1/150 of it,
+and 150 is the job's largest degree. In the full soak run every mean job of
+the four later batches is wrong, on every ring, while every other op passes,
+so the fault outlives the abort's batch. Aborts that cut mean jobs after 0 to
+34 rows in seven other soak runs left the later mean jobs correct.
+
+No other run is known to fail from a fault of the design. The two soak runs that
 lost the tail of a zero row while a job of another ring was aborted (``make
 soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and ``make soak
 SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``) pass since

@@ -21,3 +21,10 @@ $(call random_run,top_random_mix_start1006,1006,,verilator,2,1)
 $(call random_run,top_random_mix_start1007,1007,,verilator,2,1)
 build/test/top_random_mix_start1006/verilator: SEED := 1006
 build/test/top_random_mix_start1007/verilator: SEED := 1007
+# soak seed 3015 cut short: batches 0 and 1 in full, whose abort of ring 3 cuts the INT8
+# mean job 30544 after 112 of its 144 rows, then the FP32 mean job 30550 alone
+$(call random_run,top_random_mix_abort_mean,3015,,verilator,8,3)
+build/test/top_random_mix_abort_mean/verilator: SEED := 3015
+build/test/top_random_mix_abort_mean/verilator: export ABX_RANDOM_FAULTS := 0.5
+build/test/top_random_mix_abort_mean/verilator: export ABX_RANDOM_ONLY := \
+  0.0,0.1,0.2,0.3,0.4,0.5,0.6,0.7,0.8,1.0,1.1,1.2,1.3,1.4,1.5,1.6,1.7,1.8,1.9,2.4
