@@ -18,8 +18,20 @@ writes 3 of its 49 BF16 rows wrong. Lane 0 of node 6 holds 552.0 (0x440a),
 the undivided sum, where the model gives 3.6875 (0x406c), about 1/150 of it,
 and 150 is the job's largest degree. In the full soak run every mean job of
 the four later batches is wrong, on every ring, while every other op passes,
-so the fault outlives the abort's batch. Aborts that cut mean jobs after 0 to
-34 rows in seven other soak runs left the later mean jobs correct.
+so the fault outlives the abort's batch. The run fails the same way on the
+simulator, with the same cycle count.
+
+Two more soak runs fail in the same way. In ``make soak SOAK_BUILDS=default
+SOAK_SEEDS=3026`` the abort of ring 0 cuts the INT8 mean job 3948 after 50
+rows, and three mean jobs of batches 4 and 5 are wrong. In
+``make soak SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` the abort of ring 1 cuts
+the INT8 mean job 26611, normalization's assertion
+``FactorsOutnumberEntries`` fires 800 cycles later on Verilator, and on the
+simulator (``SOAK_SIM='$(SIM_MAIN)' SOAK_BATCHES=3``) it fires too and the
+BF16 mean job 26615 writes two rows at half their value. In every failing
+run the job cut was an INT8 mean job. Aborts that cut FP32 and BF16 mean jobs
+after 4 to 34 rows, and the same job 26611 on the 16-slot build, left the
+later mean jobs correct.
 
 No other run is known to fail from a fault of the design. The two soak runs that
 lost the tail of a zero row while a job of another ring was aborted (``make
@@ -511,12 +523,12 @@ Weaknesses
        to 175 s on the simulator. ``make soak`` runs the mix outside CI
        over many seeds, four times longer and with failing jobs and
        aborts (see Soak runs in Abbeyleix-GNN Verification). It found
-       the two failing runs above and no hang. The mix still leaves out
+       the failing runs above and no hang. The mix still leaves out
        write errors on rows and completion records, reset under traffic,
        CTRL invalidate and port-1 changes, a completion ring held full,
        a failed feature line shared by several jobs, aborts of two rings
-       at once, hubs above the job budget of about 1,500 feature line
-       requests, and every parameter end but the cache-less build.
+       at once, and hubs above the job budget of about 1,500 feature line
+       requests.
    * - use case 1 rate
      - The beats-per-cycle figure counts feature read bursts, which equals
        beats only because every feature read is one beat.
