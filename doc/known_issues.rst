@@ -9,13 +9,36 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-No run is known to fail from a fault of the design (the soak runs from a
-random start below fail in the testbench). The two soak runs that lost the tail of a zero row
-while a job of another ring was aborted (``make soak SOAK_BUILDS=nocache
-SOAK_SEEDS=1009`` and ``make soak SOAK_BUILDS=default SOAK_SEEDS=1013
-SOAK_START_SEED=1``) pass since normalization clears its row skip at every
-row start, and ``zero_rows_whole_beside_abort`` of ``make test-unit_norm``
-covers the case.
+``make test-top_random_mix_abort_mean`` fails from a fault of the design,
+which ``make soak SOAK_BUILDS=default SOAK_SEEDS=3015`` found. The run keeps
+the first two batches of that seed and one job of the third. In batch 1 the
+abort of ring 3 cuts the INT8 mean job 30544 (127-element rows, 144 nodes)
+after 112 rows. The FP32 mean job 30550 of batch 2, on the same ring, then
+writes 3 of its 49 BF16 rows wrong. Lane 0 of node 6 holds 552.0 (0x440a),
+the undivided sum, where the model gives 3.6875 (0x406c), about 1/150 of it,
+and 150 is the job's largest degree. In the full soak run every mean job of
+the four later batches is wrong, on every ring, while every other op passes,
+so the fault outlives the abort's batch. The run fails the same way on the
+simulator, with the same cycle count.
+
+Two more soak runs fail in the same way. In ``make soak SOAK_BUILDS=default
+SOAK_SEEDS=3026`` the abort of ring 0 cuts the INT8 mean job 3948 after 50
+rows, and three mean jobs of batches 4 and 5 are wrong. In
+``make soak SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` the abort of ring 1 cuts
+the INT8 mean job 26611, normalization's assertion
+``FactorsOutnumberEntries`` fires 800 cycles later on Verilator, and on the
+simulator (``SOAK_SIM='$(SIM_MAIN)' SOAK_BATCHES=3``) it fires too and the
+BF16 mean job 26615 writes two rows at half their value. In every failing
+run the job cut was an INT8 mean job. Aborts that cut FP32 and BF16 mean jobs
+after 4 to 34 rows, and the same job 26611 on the 16-slot build, left the
+later mean jobs correct.
+
+No other run is known to fail from a fault of the design. The two soak runs that
+lost the tail of a zero row while a job of another ring was aborted (``make
+soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and ``make soak
+SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``) pass since
+normalization clears its row skip at every row start, and
+``zero_rows_whole_beside_abort`` of ``make test-unit_norm`` covers the case.
 
 Features not built
 ==================
@@ -543,27 +566,12 @@ Weaknesses
        to 175 s on the simulator. ``make soak`` runs the mix outside CI
        over many seeds, four times longer and with failing jobs and
        aborts (see Soak runs in Abbeyleix-GNN Verification). It found
-       the two failing runs above and no hang. The mix still leaves out
+       the failing runs above and no hang. The mix still leaves out
        write errors on rows and completion records, reset under traffic,
        CTRL invalidate and port-1 changes, a completion ring held full,
        a failed feature line shared by several jobs, aborts of two rings
-       at once, hubs above the job budget of about 1,500 feature line
-       requests, and every parameter end but the cache-less build.
-   * - soak runs from a random start
-     - ``make soak`` fails for seeds whose Verilator random start draws
-       ``rst_n`` high before the testbench drives it low at time zero
-       (1004, 1006 and 1007 on both builds). At the first falling clock
-       edge, before any rising edge, the testbench's reset monitor finds
-       valid and ready outputs high while ``rst_n`` is low, and in seed
-       1006 the hold checker of ``s_axil_b`` fires at time 0 from its
-       own random state. A scratch probe outside the project dropped
-       ``rst_n`` in mid-cycle after the block had run, and every valid
-       and ready output fell within 1 ps, so the case is taken to come
-       from the random start, in which the block's internal reset can
-       begin asserted without an edge. CI's Verilator runs all use start
-       seed 1 and do not fail this way. With ``SOAK_START_SEED=1`` seeds
-       1004, 1006 and 1007 pass on the default build and 1004 on the
-       cache-less build.
+       at once, and hubs above the job budget of about 1,500 feature line
+       requests.
    * - use case 1 rate
      - The beats-per-cycle figure counts feature read bursts, which equals
        beats only because every feature read is one beat.
