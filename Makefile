@@ -20,17 +20,17 @@ include dv/tests.mk
 include $(sort $(wildcard dv/tests_*.mk))
 include dv/formal/formal.mk
 
-# runs of over about four minutes on the simulator, longest first, so that none is
-# left to run alone at the end; their Verilator runs take about a fifth as long. The
-# two unit runs of the reduction tree follow the first few, because their Verilator
-# builds take about as long as the top's.
-LONG_RUNS := top_control_slots16_part1 top_short_row_rates_part2 top_perf top_perf_nocache \
-  unit_reduce_norm unit_norm top_usecase_1_cached top_usecase_1_bypass \
-  top_short_row_rates_part1 top_usecase_3 top_usecase_6 top_usecase_2 top_usecase_4 \
-  top_ops_part2 top_review_long_row_hub_slots16 top_control_part1 \
-  top_short_row_rate_part1 top_review_next_stream top_main_one_port_part3 \
-  top_counters_at_completion_nocache top_review_rmat_cold top_ops_part1 \
-  top_short_row_rate_part2
+# the longest runs, longest first, so that none is left to run alone at the end: first
+# those of over about four minutes on the simulator, then those that CI makes on Verilator
+# alone, which the top's own make starts once its build is done. The two unit runs of the
+# reduction tree follow the first few, because their Verilator builds take about as long
+# as the top's.
+LONG_RUNS := top_control_slots16_part1 top_perf top_perf_nocache unit_reduce_norm unit_norm \
+  top_usecase_4 top_ops_part2 top_review_long_row_hub_slots16 top_control_part1 \
+  top_main_one_port_part3 top_counters_at_completion_nocache top_ops_part1 \
+  top_usecase_3 top_usecase_1_cached top_short_row_rates_part1 top_usecase_1_bypass \
+  top_usecase_6 top_sampling_s1 top_short_row_rates_part2 top_sampling_s2 top_usecase_2 \
+  top_short_row_rate_part2 top_short_row_rate_part1 top_review_rmat_cold top_review_next_stream
 $(foreach name,$(LONG_RUNS),$(if $(filter $(name),$(TEST_NAMES)),,$(error LONG_RUNS names $(name), which is no run)))
 
 # $(call unique,words): each word once, where it first stands

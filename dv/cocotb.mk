@@ -3,6 +3,10 @@
 # build/verilator/
 
 SIMS := $(SIM_MAIN) verilator
+# an entry whose simulators are "ci-verilator" runs on Verilator alone, to save
+# processor time in CI. SIM_ALL=1 adds the simulator's run, SIM picks one simulator as
+# for any entry, and make test-sim-extra makes the simulator's run of every such entry.
+SIM_ALL ?=
 SEED ?= 1
 TEST_TIMEOUT ?= 3000
 VERILATOR_BUILD_JOBS ?= 2
@@ -23,6 +27,7 @@ cocotb_share = $(eval cocotb_share := $(shell $(COCOTB_CONFIG) --share))$(cocotb
 
 TEST_NAMES :=
 TEST_RUNS :=
+SIM_EXTRA_NAMES :=
 VERILATOR_BUILDS :=
 
 comma := ,
@@ -83,6 +88,8 @@ cocotb_run_verilator = $(abspath $($(1).build))/Vtop +verilator+rand+reset+2 +ve
   $(if $($(1).expect),+verilator+error+limit+100)
 cocotb_run_$(SIM_MAIN) = $(call sim_cocotb,$($(1).top),$($(1).params),$($(1).lists),$(SEED))
 
+cocotb_sims = $(if $(filter ci-verilator,$(1)),$(if $(filter 1,$(SIM_ALL))$(SIM),$(SIMS),verilator),$(or $(1),$(SIMS)))
+
 define cocotb_one
 TEST_NAMES += $(1)
 $(1).top := $(2)
@@ -91,7 +98,8 @@ $(1).modules := $(4)
 $(1).path := $(5)
 $(1).params := $(6)
 $(1).expect := $(8)
-$(1).sims := $(filter $(or $(SIM),$(SIMS)),$(or $(7),$(SIMS)))
+$(1).sims := $(filter $(or $(SIM),$(SIMS)),$(call cocotb_sims,$(7)))
+$(if $(filter ci-verilator,$(7)),SIM_EXTRA_NAMES += $(1))
 $(1).build := build/verilator/$(2)-$(shell printf '%s' '$(6) $(3)' | md5sum | cut -c1-8)
 $(1).runs := $$(foreach sim,$$($(1).sims),build/test/$(1)/$$(sim))
 TEST_RUNS += $$($(1).runs)
@@ -159,3 +167,7 @@ $($(1).build)/.built:
 	  > $($(1).build)/build.log 2>&1 || { echo "verilator build failed: $($(1).build)/build.log"; rm -f $($(1).build)/Vtop; }; \
 	  times > $($(1).build)/cpu; echo $$$$(( $$$$(date +%s) - start )) > $($(1).build)/seconds
 endef
+
+.PHONY: test-sim-extra
+test-sim-extra:
+	@$(MAKE) --no-print-directory SIM=$(SIM_MAIN) $(addprefix test-,$(SIM_EXTRA_NAMES))

@@ -13,5 +13,5 @@ $(call random_run,top_random_mix_one_port,3,-GFEAT_PORTS=1,$(SIM_MAIN))
 $(call random_run,top_random_mix_nocache,4,-GCACHE_KB=0,$(SIM_MAIN))
 $(call random_run,top_random_mix_cache32,5,-GCACHE_KB=32,$(SIM_MAIN))
 # seed 1 drawn as one batch of four jobs, whose third is a mean over 767-element rows
-# with runs of degree-0 nodes
-$(call random_run,top_random_mix_four,1,,$(SIM_MAIN),4,1)
+# with runs of degree-0 nodes, on Verilator in CI
+$(call random_run,top_random_mix_four,1,,ci-verilator,4,1)

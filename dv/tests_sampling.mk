@@ -1,5 +1,5 @@
 # neighbor sampling at the top level: the functional tests on both simulators in
-# parts that go side by side, the rate tests one run each on the simulator (each
+# parts that go side by side, the rate tests one run each on Verilator in CI (each
 # holds a measuring window), and the determinism test at both ends of every build
 # parameter on the simulator
 SAMPLING_LISTS := rtl/abx_top.f dv/tb/abx_tb.f
@@ -8,7 +8,7 @@ SAMPLING_GROUPS := test_s5_sampled_errors test_ds3_ring_pairs|test_ds4_failing_p
   test_ds5_counters|test_reset_under_sampling test_weighted_sampled|test_ds1_back_to_back
 $(eval $(call cocotb_test,top_sampling,abx_tb_top,$(SAMPLING_LISTS),test_abx_sampling,$(SAMPLING_PATH),,,,,$(SAMPLING_GROUPS)))
 
-sampling_rate = $(eval $(call cocotb_test,$(1),abx_tb_top,$(SAMPLING_LISTS),test_abx_sampling_rates,$(SAMPLING_PATH),,$(SIM_MAIN),,$(2)))
+sampling_rate = $(eval $(call cocotb_test,$(1),abx_tb_top,$(SAMPLING_LISTS),test_abx_sampling_rates,$(SAMPLING_PATH),,ci-verilator,,$(2)))
 $(call sampling_rate,top_sampling_s1,test_s1_graphsage_mean)
 $(call sampling_rate,top_sampling_s2,test_s2_max_pooling_replace)
 $(call sampling_rate,top_sampling_s3,test_s3_hub_picks)
