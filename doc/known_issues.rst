@@ -102,16 +102,27 @@ Targets not met
        and the unit was run once on this RTL.
    * - CI wall time
      - A clean ``.ci/run`` of this main on 8 cores took 51 min 47 s and
-       23,438 s of processor time, against a half-hour aim and 10,873 s on
-       the previous main. The simulator runs took 16,274 s against 7,571 s,
-       about twice as long per run, while the runs added for SAMPLE jobs
-       take about 400 s. The sampler's two checkers are not the cause:
-       ``make build/test/top_ops_part1/poppy`` took 87.7 s of processor time
-       with them and 89.0 s without. The same run took 130.7 s on the
-       previous main's RTL and 133.5 s on this one an hour later, so the
-       machine's speed varied by about half between runs. No fix has been
-       made. Moving the long simulator-only runs on the default parameters
-       to Verilator, which needs no extra build, is the first step.
+       23,438 s of processor time, and a later one 43 min 22 s, against a
+       half-hour aim and 10,873 s on the previous main. The simulator runs
+       took 16,274 s against 7,571 s, about twice as long per run, while the
+       runs added for SAMPLE jobs take about 400 s. The sampler's two
+       checkers are not the cause: ``make build/test/top_ops_part1/poppy``
+       took 87.7 s of processor time with them and 89.0 s without. The same
+       run took 130.7 s on the previous main's RTL and 133.5 s on this one
+       an hour later, so the machine's speed varied by about half between
+       runs. Twenty long simulator-only runs of the default build now run on
+       Verilator alone in CI. Measured one by one they took 2,048 s of
+       processor time on the simulator and 689 s on Verilator, so the change
+       saves about 1,360 s, or up to about 3,500 s at the machine's speed in
+       the measurements above (``top_ops_part1`` took 50 s beside them). That
+       leaves a run like the one above at 20,000 to 22,000 s, over the
+       14,400 s that the aim allows. Moving the runs of another build does
+       not pay, because its Verilator build costs about as much as its runs
+       would save (Abbeyleix-GNN Verification gives the figures). The next
+       candidates are the simulator runs of the 46 top-level entries of the
+       default build that run on both simulators, which are kept so that
+       each of those tests also runs in four states. No clean ``.ci/run``
+       has been made since the change.
 
 Checks not run
 ==============
@@ -122,6 +133,12 @@ Checks not run
 
    * - Item
      - Reason and effect
+   * - simulator runs of the runs moved to Verilator
+     - CI makes twenty long runs of the default build on Verilator alone to
+       save processor time, so their tests are not run in four states there
+       and an X reaching their checks would go unseen. ``make
+       test-sim-extra`` makes their simulator runs, and each passed on both
+       simulators on this main's RTL with the same figures.
    * - runs before normalization's row-skip fix
      - Both netlist runs (``make netlist``, default and cache-less) were
        made on the RTL before normalization's output stage cleared its row
@@ -402,10 +419,11 @@ Weaknesses
    * - parameter-end runs on one simulator
      - Runs of a build other than the default (the parameter ends of
        ``top_main``, ``top_ops`` and ``top_perf``, the random mixes at every
-       parameter end, ``top_random_mix_four``, ``top_control_slots16``,
-       ``top_short_rows_slots16`` and ``top_review_port1_bound_nocache``) run
-       on the simulator only, because each parameter set would need its own
-       Verilator build of the top, about a quarter of an hour of CI each.
+       parameter end, ``top_control_slots16``, ``top_short_rows_slots16`` and
+       ``top_review_port1_bound_nocache``) run on the simulator only, because
+       each parameter set would need its own Verilator build of the top,
+       which costs about as much processor time (405 to 923 s measured) as
+       moving the set's runs would save.
        Code that only those builds elaborate is not in the coverage figures.
    * - package functions not in coverage
      - The Verilator builds make only the testbench top and three named

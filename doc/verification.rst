@@ -443,22 +443,30 @@ The top-level tests are cocotb modules in ``dv/tests`` (``test_abx_main``,
 ``dv/tests_*.mk`` and run by ``make test``. The throughput test prints a line starting with
 ``THROUGHPUT`` with the measured beats per cycle, and does not fail on the
 figure alone. The use-case module ``test_abx_usecases`` is registered in
-``dv/tests_usecases.mk`` as one run per use case on the simulator, and use
+``dv/tests_usecases.mk`` as one run per use case, and use
 case 2 runs again on the 32 KB cache build (``top_usecase_2_cache32``). Each test
 prints a line starting with ``USECASE`` with its figure and fails when the
 figure misses the requirement. Figures without a requirement are printed on
-lines starting with ``MEASURE``. The use-case runs other than
-``top_usecase_4``, the other rate runs
-(``top_node_rate``, ``top_short_row_rate``, ``top_short_row_rates`` and
-``top_review_rmat_cold``),
-every run of a build other than the default, ``top_random_start`` (the
-simulator's random start) and the runs ``top_review_partial_row`` and
-``top_review_next_stream`` go on the simulator only, as do the sampling
-rate runs ``top_sampling_s1`` to ``_s3``, the runs of ``test_s6_determinism``
-at the build parameter ends (``top_sampling_s6_*``),
-``top_sampling_weighted_nocache``, ``unit_sampler_random_start``, and the
-SAMPLE job runs ``top_sample_jobs_long_part1`` to ``_part3`` and
-``top_sample_jobs_empty``. Every other run goes on both simulators. Tests that fail for a reason listed in Known Issues are
+lines starting with ``MEASURE``.
+
+Every run of a build other than the default goes on the simulator only, as
+do ``top_random_start`` (the simulator's random start),
+``unit_sampler_random_start`` and ``top_node_rate``, which follows internal
+slot nets of the top that the Verilator builds do not make public. Twenty
+long runs of the default build go on Verilator only in CI, to save
+processor time: the use-case runs other than ``top_usecase_4`` and
+``top_usecase_2_cache32``, the rate runs ``top_short_row_rate``,
+``top_short_row_rates`` and ``top_review_rmat_cold``, the sampling rate runs
+``top_sampling_s1`` to ``_s3``, ``top_review_partial_row``,
+``top_review_next_stream``, ``top_random_mix_four`` and the SAMPLE job runs
+``top_sample_jobs_long_part1`` to ``_part3`` and ``top_sample_jobs_empty``.
+Their entries name ``ci-verilator`` as their simulators. ``SIM_ALL=1`` adds
+their simulator runs and ``make test-sim-extra`` makes those alone. On this
+main's RTL every one of them passed on both simulators, printed the same
+``USECASE`` and ``MEASURE`` lines on both and ended at the same simulated
+time, because the testbench counts cycles and draws from fixed seeds. None
+of them expects an assertion to fire or checks unknown values. Every other
+run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
 with, and are reported apart only while they fail with it.
 
@@ -520,7 +528,7 @@ else) and no read left outstanding.
 
 The first two tests run on both simulators as ``top_sample_jobs``, the next
 four in ``top_sample_jobs_long_part1`` to ``_part3`` and the last in
-``top_sample_jobs_empty``.
+``top_sample_jobs_empty``, these two on Verilator in CI.
 
 ``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
 of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
@@ -542,7 +550,7 @@ rows of 2 to 64 bytes at strides equal to the row and larger,
 ``test_jobs_meet_inside_output_lines`` starts each job's rows right after the
 previous job's inside one line, and ``test_write_error_on_shared_line``
 answers SLVERR on a line holding rows of several nodes. These runs go on both
-simulators. The rate run ``top_short_row_rates`` goes on the simulator only.
+simulators. The rate run ``top_short_row_rates`` goes on Verilator in CI.
 It measures as
 ``test_max_pooling_low_degrees`` does, over 4,000-cycle windows (6,000 for
 degree-1 rows) on a table that the cache holds, and also over the jobs whose
@@ -1022,9 +1030,12 @@ coverage-target. Each step records its exit code, log, wall time and
 processor time in ``build/ci/STEP``, so a failing step never stops the
 others. The top's Verilator build and its runs go to a make of their own that
 shares the job slots, because a single make starts a run whose build is still
-in progress only after it has started every other job. The runs of over about
-four minutes start first, longest first (``LONG_RUNS`` in the ``Makefile``),
-so that none is left to run alone at the end. The mutation step makes the
+in progress only after it has started every other job. The longest runs
+start first, longest first (``LONG_RUNS`` in the ``Makefile``), so that none
+is left to run alone at the end. These are the simulator runs of over about
+four minutes in the make for everything else, and the runs that CI makes on
+Verilator alone in the top's own make, where they start once its build is
+done. The mutation step makes the
 unmutated runs of its tests on the simulator in ``build/test`` itself, all
 of them before any mutated copy, and the test step takes them as its own, so
 each is made once. The models of
@@ -1097,6 +1108,101 @@ load average of 15 to 19, with ``VERILATOR_BUILD_JOBS=2``.
      - ``make lint-default``, ``make elab-default``
      - 75, 6
      - 79, 7
+
+The twenty runs that CI makes on Verilator alone were measured on this
+main's RTL on both simulators with ``make build/test/NAME/SIM``, two or three
+runs at a time beside other work on the shared 8-core machine, at load
+averages of 7 to 20. Together they took 2,048 s of processor time on the
+simulator and 689 s on Verilator. On these runs Verilator takes a third of
+the simulator's time on average (a fifth to three fifths per run), because
+the Python testbench and models take the same time on both. The move should
+take about 1,360 s off a clean run, whose processor time was 23,438 s before
+it. The machine was faster than in the earlier measurements of Known Issues.
+The simulator run of ``top_ops_part1`` took 50 s of processor time beside
+these runs against 88 to 134 s there, so in a run as slow as the 23,438 s
+one the saving may be up to 2.6 times larger (about 3,500 s). Either way the
+half-hour aim is still not met (see Known Issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - Simulator, processor s
+     - Verilator, processor s
+   * - ``top_sampling_s1``
+     - 196
+     - 50
+   * - ``top_short_row_rates_part2``
+     - 177
+     - 47
+   * - ``top_usecase_6``
+     - 176
+     - 52
+   * - ``top_usecase_3``
+     - 174
+     - 71
+   * - ``top_usecase_1_bypass``
+     - 167
+     - 64
+   * - ``top_usecase_2``
+     - 153
+     - 36
+   * - ``top_short_row_rates_part1``
+     - 149
+     - 67
+   * - ``top_sampling_s2``
+     - 142
+     - 44
+   * - ``top_usecase_1_cached``
+     - 140
+     - 70
+   * - ``top_review_rmat_cold``
+     - 123
+     - 24
+   * - ``top_short_row_rate_part2``
+     - 107
+     - 34
+   * - ``top_review_next_stream``
+     - 95
+     - 20
+   * - ``top_short_row_rate_part1``
+     - 82
+     - 34
+   * - ``top_sampling_s3``
+     - 41
+     - 17
+   * - ``top_sample_jobs_long_part1``
+     - 29
+     - 13
+   * - ``top_random_mix_four``
+     - 26
+     - 12
+   * - ``top_sample_jobs_long_part3``
+     - 23
+     - 11
+   * - ``top_sample_jobs_long_part2``
+     - 18
+     - 11
+   * - ``top_review_partial_row``
+     - 16
+     - 5
+   * - ``top_sample_jobs_empty``
+     - 13
+     - 8
+   * - together
+     - 2,048
+     - 689
+
+A build other than the default needs its own Verilator build of the top,
+which took 524 s of processor time (759 s wall, ``VERILATOR_BUILD_JOBS=2``)
+at 16 slots, and 405 s (165 s wall, three jobs, at a load average of about
+2) for the default build. On the simulator the longest runs of the other
+builds take less than such a build. ``top_control_slots16_part1`` took 237 s,
+``top_perf_nocache`` 143 s, ``top_review_long_row_hub_slots16`` 73 s and
+``top_counters_at_completion_nocache`` 63 s. Moving a parameter set to
+Verilator would therefore cost about as much as it saves, and those runs
+stay on the simulator.
 
 Coverage
 ========
@@ -1390,9 +1496,10 @@ Operations and formats
        run: ``top_random_mix`` (seed 1) and ``top_random_mix_seed2`` on both
        simulators, and on the simulator ``top_random_mix_slots16`` (seed 16),
        ``_slots128`` (128), ``_out32`` (32), ``_out256`` (256),
-       ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and
-       ``top_random_mix_four`` (seed 1 as one batch of 4 jobs, whose third
-       is a mean over 767-element rows with runs of degree-0 nodes).
+       ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and on
+       Verilator ``top_random_mix_four`` (seed 1 as one batch of 4 jobs,
+       whose third is a mean over 767-element rows with runs of degree-0
+       nodes).
        ``top_random_mix``, ``_slots128``, ``_nocache`` and ``_cache32``
        draw SAMPLE jobs (one of them failing its check in
        ``top_random_mix``)

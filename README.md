@@ -124,22 +124,28 @@ make target.
 | 1, feature read beats per cycle, BF16 rows of 128 elements, bypass | 2.000 | at least 1.8 | `make test-top_usecase_1_bypass` |
 | 1, the same with the cache on, cold | 1.998 | at least 1.8 | `make test-top_usecase_1_cached` |
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
-| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.91 | at least 3.5 | `make test-top_usecase_2` |
-| 2, the same on the 32 KB cache build | 3.91 | at least 3.5 | `make test-top_usecase_2_cache32` |
+| 2, max pooling on 16-element BF16 rows, edges per cycle | 3.85 | at least 3.5 | `make test-top_usecase_2` |
+| 2, the same on the 32 KB cache build | 3.85 | at least 3.5 | `make test-top_usecase_2_cache32` |
 | 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.70 | none | `make test-top_max_pooling_low_degrees` |
 | 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.79 | none | `make test-top_max_pooling_low_degrees` |
-| sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.39 and 3.38, 3.68 and 3.77 | none | `make test-top_short_row_rates` |
+| sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.37 and 3.36, 3.68 and 3.79 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
-| degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.81 | none | `make test-top_node_rate` |
+| degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.82 | none | `make test-top_node_rate` |
 | 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
-| 6, index demand stall cycles over back-to-back jobs | 0.78% | under 1% | `make test-top_usecase_6` |
-| S1, GraphSAGE mean at fanout 10 without replacement on R-MAT, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.8955 (0.4776 picks per cycle) | at least 1.8 | `make test-top_sampling_s1` |
-| S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.97 (1.98 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
-| S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4112 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
+| 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
+| S1, GraphSAGE mean at fanout 10 without replacement on R-MAT, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.8953 (0.4772 picks per cycle) | at least 1.8 | `make test-top_sampling_s1` |
+| S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.9953 (1.9994 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
+| S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4116 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
 
 The low-degree rows are from the simulator's run of
-`make test-top_max_pooling_low_degrees`, and the sampling rows from the
-simulator's runs of their targets. S1's rows are within the float64 bound
+`make test-top_max_pooling_low_degrees`. The rows of
+`make test-top_usecase_1_bypass`, `_1_cached`, `_2`, `_3` and `_6`, of S1 to
+S3 and of `make test-top_short_row_rates` were taken on this main's RTL from
+the Verilator runs that these targets make. The simulator's runs of the same
+targets (`SIM_ALL=1`) printed the same figures and ended at the same
+simulated time. The rows of `make test-top_perf`, `make test-top_node_rate`
+and `make test-top_usecase_2_cache32` were taken on this main's RTL from
+the simulator's runs. S1's rows are within the float64 bound
 of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
 NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, runs in
 `make test-top_sample_jobs`, `make test-top_sample_jobs_long` and
@@ -319,6 +325,9 @@ The following were not run on this release, each for the reason given in
   model, because the specification makes them timing counts (they are
   checked through its identities);
 - the parameter ends on Verilator, which run on the simulator only;
+- the simulator runs of the twenty long runs of the default build in CI,
+  which makes them on Verilator alone (`make test-sim-extra` makes them,
+  and each passed once on this main's RTL);
 - proofs of the reorder buffer and the cache bank beyond their bounded
   depths, and the cover search of `make formal-cover`, which was stopped
   unfinished.
@@ -348,7 +357,7 @@ step's result, wall time and processor time, and fails if any step fails:
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs) and of the sampler's picks without replacement (unbounded), and bounded proofs of the reorder buffer, the cache bank and the sampler's pick order, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent by eqy, waived (at most two) or recorded as unproved and listed in the known issues; in `make ci` it takes the proofs from the table and makes the unmutated runs of its tests for the test step |
-| `make test` | every cocotb test of `dv/tests*.mk` on the simulator and on Verilator, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
+| `make test` | every cocotb test of `dv/tests*.mk` on the simulators its entry names, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
 | `make coverage-target` | fails unless lines and branches of `rtl/` reach 90% and every cover point is hit |
 
@@ -358,9 +367,17 @@ manager's ReturnWasOutstanding and AnswerToReserved fire and no other HDL
 error is logged.
 
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
-in `tools/tools.mk`) limits it to one simulator. The longest entries are split
-into runs `NAME_part1` and on, each taking some of the entry's tests, which
-`make test-NAME` runs together and `make test-NAME_part1` alone.
+in `tools/tools.mk`) limits it to one simulator. Most entries of the default
+build run on both simulators, and those of the other builds on the simulator
+alone. Twenty long runs of the default build (use cases 1, 2, 3 and 6, the
+sampling rates S1 to S3, the short-row rates, `top_review_rmat_cold`,
+`top_review_next_stream`, `top_review_partial_row`, `top_random_mix_four` and
+the SAMPLE job runs `top_sample_jobs_long` and `top_sample_jobs_empty`) run
+on Verilator alone, to save processor time in CI. `SIM_ALL=1` adds their
+simulator runs, `SIM=` with the simulator's name runs them there alone, and
+`make test-sim-extra` makes the simulator runs of all of them. The longest
+entries are split into runs `NAME_part1` and on, each taking some of the
+entry's tests, which `make test-NAME` runs together and `make test-NAME_part1` alone.
 `make mutants`, also part of `make ci`, applies the deliberate test bugs of
 `dv/mutants/mutants.csv` to copies and runs their tests. `make model` runs the
 protocol models (outside CI; needs the Debian package rumur).
@@ -387,6 +404,17 @@ simulator). That is over the half-hour aim. The previous main's run took
 23 min 59 s and 10,873 s (7,571 s in 145 simulator runs), and the new
 SAMPLE job runs do not account for the difference (see
 doc/known_issues.rst).
+
+Twenty long runs of the default build have since moved to Verilator in CI,
+as described above. Run two or three at a time beside other work on an
+8-core machine (`make build/test/NAME/SIM`), they took 2,048 s of
+processor time on the simulator and 689 s on Verilator, which needs no
+build beyond the one CI already makes. That takes about 1,360 s off the
+processor time of a run like the one above, or up to about 3,500 s if the
+machine was as slow as in the earlier measurements of
+doc/known_issues.rst, which leaves it between about 20,000 s and 22,000 s,
+still over the 14,400 s that 8 cores give in half an hour. No clean
+`.ci/run` has been made since the change.
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
