@@ -30,7 +30,7 @@ class Job:
     node_first = 0
 
     def __init__(self, rng, tag, aborted=False, bad_rate=0.0, err_rate=0.0, join=0.0,
-                 max_degree=13, node_count=None):
+                 max_degree=13, node_count=None, wide=False):
         self.tag = tag
         self.aborted = aborted
         elem = rng.choice([1, 2, 4])
@@ -39,6 +39,11 @@ class Job:
         self.stride = self.row_bytes + elem * rng.randrange(0, 40)
         self.rows = rng.randrange(1, 5000)
         self.base = 64 * rng.randrange(1 << 20, 1 << 30)
+        if wide:
+            # strides and indices reach their top bytes, and the table ends below 2**48
+            self.stride = elem * rng.randrange(max(length, (1 << 15) // elem), (1 << 16) // elem)
+            self.rows = rng.randrange(1 << 31, 1 << 32)
+            self.base = 64 * rng.randrange(((1 << 48) - self.rows * self.stride) // 64)
         self.beats = []
         edge = rng.randrange(0, 1 << 20)
         slot = rng.randrange(64)
@@ -730,6 +735,15 @@ async def range_errors_and_abort(dut):
     jobs = [Job(rng, 0, bad_rate=0.02), Job(rng, 1, err_rate=0.05), Job(rng, 2, bad_rate=0.01),
             Job(rng, 3, aborted=True)]
     await run(dut, 22, jobs, int(dut.RobEntries.value))
+
+
+@cocotb.test()
+async def wide_row_addresses(dut):
+    """Indices, strides and bases over their whole widths, so that every partial
+    product of the address and every carry into its upper half is exercised."""
+    rng = random.Random(31)
+    jobs = [Job(rng, t, wide=True, bad_rate=0.01) for t in range(4)]
+    await run(dut, 31, jobs, int(dut.RobEntries.value))
 
 
 @cocotb.test()
