@@ -150,7 +150,7 @@ module abx_sampler_gen
   logic m0_valid_q;
   block_t m0_block_q;
   logic [1:0][31:0] m0_word_q;
-  logic [1:0][31:0] m0_mult_q;
+  (* keep *) logic [1:0][1:0][31:0] m0_mult_q;
   logic [31:0] m0_floor_q;
   logic [2:0][7:0] tf_step;
 
@@ -186,19 +186,19 @@ module abx_sampler_gen
       m0_block_q <= st_block_q;
       m0_word_q  <= st_word_q;
       if (st_block_q.mode == MODE_REPLACE) begin
-        m0_mult_q[0] <= st_block_q.degree;
-        m0_mult_q[1] <= st_block_q.degree;
+        m0_mult_q[0] <= {2{st_block_q.degree}};
+        m0_mult_q[1] <= {2{st_block_q.degree}};
       end else begin
-        m0_mult_q[0] <= st_block_q.degree + {{24{st_step_q[1][7]}}, st_step_q[1]};
-        m0_mult_q[1] <= st_block_q.degree + {{24{st_step_q[2][7]}}, st_step_q[2]};
+        m0_mult_q[0] <= {2{st_block_q.degree + {{24{st_step_q[1][7]}}, st_step_q[1]}}};
+        m0_mult_q[1] <= {2{st_block_q.degree + {{24{st_step_q[2][7]}}, st_step_q[2]}}};
       end
       m0_floor_q <= st_block_q.degree + {{24{st_step_q[0][7]}}, st_step_q[0]};
     end
   end
 
   // 32 by 32 multiply, upper half: 16 by 8 products, 16 by 16 partial products,
-  // middle sum, upper sum; a whole 16 by 16 product with the multiplicand's fanout
-  // misses the clock
+  // middle sum, upper sum. a whole 16 by 16 product misses the clock, and so does
+  // a 16 by 8 one unless each word half reads a multiplicand copy of its own
   logic h_valid_q;
   block_t h_block_q;
   logic [1:0][3:0][1:0][23:0] h_half_q;
@@ -235,11 +235,11 @@ module abx_sampler_gen
     if (m0_valid_q) begin
       h_block_q   <= m0_block_q;
       h_jump_q[0] <= m0_floor_q;
-      h_jump_q[1] <= m0_mult_q[0];
+      h_jump_q[1] <= m0_mult_q[0][0];
       for (int l = 0; l < 2; l++) begin
         for (int p = 0; p < 4; p++) begin
           for (int b = 0; b < 2; b++) begin
-            h_half_q[l][p][b] <= 24'(m0_word_q[l][16*(p/2)+:16]) * 24'(m0_mult_q[l][16*(p%2)+8*b+:8]);
+            h_half_q[l][p][b] <= 24'(m0_word_q[l][16*(p/2)+:16]) * 24'(m0_mult_q[l][p/2][16*(p%2)+8*b+:8]);
           end
         end
       end
