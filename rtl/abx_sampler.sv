@@ -118,8 +118,9 @@ module abx_sampler
   logic [$clog2(QueueEntries + 1)-1:0] unused_queue_count;
 
   abx_fifo #(
-      .Width($bits(queue_entry_t)),
-      .Depth(QueueEntries)
+      .Width    ($bits(queue_entry_t)),
+      .Depth    (QueueEntries),
+      .FixedHead(1'b1)
   ) u_pick_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -5,6 +5,7 @@ module abx_fifo
 #(
     parameter  int unsigned Width      = 32,
     parameter  int unsigned Depth      = 4,
+    parameter  bit          FixedHead  = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,
@@ -88,10 +89,8 @@ module abx_fifo
     logic bypass;
 
     logic [Width-1:0] out_data_q[2];
-    logic out_head_q;
     logic [1:0] out_count_q;
     logic [1:0] out_used;
-    logic out_tail;
 
     assign out_used = out_count_q + 2'(in_flight_q) - 2'(pop);
     assign bypass = push && ram_count_q == '0 && out_used < 2'd2;
@@ -132,37 +131,75 @@ module abx_fifo
     end
 
     // output registers
-    assign out_tail = out_head_q ^ out_count_q[0];
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        out_head_q  <= 1'b0;
         out_count_q <= '0;
       end else begin
-        if (pop) begin
-          out_head_q <= !out_head_q;
-        end
         out_count_q <= out_count_q + 2'(in_flight_q) + 2'(bypass) - 2'(pop);
       end
     end
 
-    // the returning word goes to the tail, a bypassed push behind it
-    for (genvar i = 0; i < 2; i++) begin : g_out
-      logic at_tail;
+    assign pop_valid_o = out_count_q != '0;
 
-      assign at_tail = out_tail == 1'(i);
+    // the returning word goes to the tail, a bypassed push behind it
+    if (FixedHead) begin : g_fixed_head
+
+      // the head stays in register 0, so that a consumer whose ready depends
+      // on the head sees it straight from a flop. the pop then steers the
+      // shift of every data bit instead.
+      logic [1:0] out_keep;
+      logic [Width-1:0] first_in;
+
+      assign out_keep = out_count_q - 2'(pop);
+      assign first_in = in_flight_q ? ram_rd_data : push_data_i;
 
       always_ff @(posedge clk_i) begin
-        if (in_flight_q && at_tail) begin
-          out_data_q[i] <= ram_rd_data;
-        end else if (bypass && (at_tail != in_flight_q)) begin
-          out_data_q[i] <= push_data_i;
+        if (pop && out_count_q == 2'd2) begin
+          out_data_q[0] <= out_data_q[1];
+        end else if (out_keep == 2'd0 && (in_flight_q || bypass)) begin
+          out_data_q[0] <= first_in;
+        end
+        if (out_keep == 2'd1 && (in_flight_q || bypass)) begin
+          out_data_q[1] <= first_in;
+        end else if (out_keep == 2'd0 && in_flight_q && bypass) begin
+          out_data_q[1] <= push_data_i;
         end
       end
-    end
 
-    assign pop_valid_o = out_count_q != '0;
-    assign pop_data_o  = out_data_q[out_head_q];
+      assign pop_data_o = out_data_q[0];
+
+    end else begin : g_ring_head
+
+      logic out_head_q;
+      logic out_tail;
+
+      assign out_tail = out_head_q ^ out_count_q[0];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          out_head_q <= 1'b0;
+        end else if (pop) begin
+          out_head_q <= !out_head_q;
+        end
+      end
+
+      for (genvar i = 0; i < 2; i++) begin : g_out
+        logic at_tail;
+
+        assign at_tail = out_tail == 1'(i);
+
+        always_ff @(posedge clk_i) begin
+          if (in_flight_q && at_tail) begin
+            out_data_q[i] <= ram_rd_data;
+          end else if (bypass && (at_tail != in_flight_q)) begin
+            out_data_q[i] <= push_data_i;
+          end
+        end
+      end
+
+      assign pop_data_o = out_data_q[out_head_q];
+
+    end
 
     `ABX_ASSERT(CountsAgree,
                 count_q == ram_count_q + CountWidth'(in_flight_q) + CountWidth'(out_count_q))
