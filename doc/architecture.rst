@@ -562,9 +562,10 @@ Most repeats of a line are merges. A unit run with S2's settings counted 0
 hits and 7,513 merges.
 
 Picks wait in the pick queue, 256 entries of two picks (512 picks) in RAM,
-which covers the round trip at two picks per cycle. The beat former takes
-the queue head once its lines have arrived, in two stages and a four-entry
-output queue. It sends the picks in pick order, up to two per beat and never
+which covers the round trip at two picks per cycle. The queue keeps its
+head in a fixed register, so the beat former's ready, which depends on the
+head's lines, starts at a flop. The beat former takes the queue head once
+its lines have arrived, in two stages and a four-entry output queue. It sends the picks in pick order, up to two per beat and never
 across a node end, with the conventions of the streamer's beats for
 ``first``, ``last``, ``kind``, ``slot``, ``pos`` and ``err``. ``pos`` is the
 index i of the beat's first pick, lane l carries ``col[b + p_{i+l}]`` and its

@@ -76,18 +76,19 @@ Targets not met
 
    * - Item
      - Figure and reason
-   * - cache-less build with ideal clocks
-     - ``make synth-nocache`` on the RTL with SAMPLE jobs misses 400 MHz
-       with ideal clocks by 13.9 ps, from the low half of the product to
-       bit 47 of the row address in one of gather issue's address stages,
-       and by 4.3 ps into the sampler's first multiply stage (TNS -18.3 ps,
-       two endpoints). It meets the layout estimate by 63.0 ps, and the
-       default build meets both timings (+80.0 ps and +16.1 ps). The
-       address stage did not change in this landing, and the same build met
-       with ideal clocks at +21.3 ps before SAMPLE jobs, so the miss is
-       within the spread between runs, but the release needs both timings
-       met in both builds and the RTL fix has not been made. One run was
-       made on this RTL.
+   * - both builds with ideal clocks
+     - ``make synth-default`` on this RTL misses 400 MHz with ideal clocks
+       by 2.3 ps on two endpoints of the sampler's Threefry rounds (TNS
+       -3.1 ps), and ``make synth-nocache`` misses by 16.8 ps from the
+       read slot of one command processor ring to its fetch register and by
+       15.5 ps on one Threefry endpoint (TNS -32.4 ps). Both meet the layout
+       estimate (+63.0 ps and +57.0 ps). None of these paths changed in the
+       RTL, and each met in the run before, in which the cache-less build
+       met with ideal clocks by 18.5 ps. The earlier misses in gather issue's
+       address stage and the sampler's first multiply stage, and the 94.0 ps
+       miss at the pick queue's head that the default build showed in that
+       run, were fixed in the RTL. One run of each build was made on this
+       RTL, and no further fix has been made.
    * - cache core hold at the fast corner
      - ``make pnr-feature_cache_core`` on ``c45180b`` misses hold at BC by
        1.1 ps on 76 endpoints (total -38.7 ps) and holds at WC by 1.6 ps.
@@ -248,8 +249,9 @@ Weaknesses
        that keep its logic move paths by up to about 100 ps. The
        normalization fix of one AND term moved the default build's margin
        with ideal clocks from +57.1 to +25.6 ps (+93.0 to +96.0 ps on the
-       estimate), so these margins, and the cache-less build's +12.0 ps,
-       may not survive an unrelated change (``make synth``).
+       estimate), so these margins may not survive an unrelated change
+       (``make synth``). A fix in the sampler alone moved the cache-less
+       build's command processor path from +18.5 to -16.8 ps.
    * - reset timing exception
      - The constraints do not time asynchronous clear pins, because the reset
        net is unbuffered before placement. Layout must drop this exception
@@ -271,11 +273,12 @@ Weaknesses
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (the split multipliers of normalization and the reduction tree, the
-       lanes' integer sum and compare, gather's row address, writeback's
-       counters), because synthesis otherwise builds ripple chains once its
-       own estimate is met. A prefix adder written out as gates was rebuilt
-       as a ripple chain as well. Small equivalent rewrites of gather issue
-       moved one path by 145 ps.
+       lanes' integer sum and compare, writeback's counters), because
+       synthesis otherwise builds ripple chains once its own estimate is met.
+       Gather's row address is instead split at bit 24 into sums short
+       enough to meet the clock as ripple chains. A prefix adder written out
+       as gates was rebuilt as a ripple chain as well. Small equivalent
+       rewrites of gather issue moved one path by 145 ps.
    * - simulation-only invariants of the timing changes
      - The index streamer compares a looked-up line, the prefetch target and
        the run-ahead limit with the allocation frontier on 8 bits, which

@@ -175,24 +175,28 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. Both rows come
-from one run each of `make synth-default` (12 min 34 s) and
-`make synth-nocache` (17 min 47 s) on the RTL of this main with SAMPLE
-jobs, both made beside other heavy work, so their wall times are not
-comparable with earlier runs and their memory was not measured. The default
-build meets 400 MHz in both timings, with no failing endpoint. Its worst
-path with ideal clocks runs between two rings of the command processor
-(+16.1 ps). The cache-less build meets 400 MHz on the estimate (+63.0 ps)
-but misses with ideal clocks by 13.9 ps on one endpoint of gather issue's
-address stage, whose RTL this landing did not change, and by 4.3 ps on one
-endpoint of the sampler's first multiply stage (see doc/known_issues.rst).
-Runs of nearly the same RTL differ by some tens of ps: the same build met
-with ideal clocks at +21.3 ps before SAMPLE jobs, and gather issue's port
-queue fell to -55.0 ps in one run of the previous landing.
+from one run each of `make synth-default` (6 min 14 s, 8.5 GB peak) and
+`make synth-nocache` (3 min 19 s, 6.2 GB peak) on this RTL,
+both made beside other heavy work. Both builds meet 400 MHz on the
+estimate. With ideal clocks the default build misses by 2.3 ps on two
+endpoints of the sampler's Threefry rounds, and the cache-less build by
+16.8 ps from one ring of the command processor to its fetch register and by
+15.5 ps on one Threefry endpoint. None of these paths changed in the RTL
+since the last runs, in which they met (see doc/known_issues.rst).
+
+The run before this one, on the same RTL except for the sampler's pick
+queue, met 400 MHz in the cache-less build in both timings (+83.0 ps on the
+estimate, +18.5 ps with ideal clocks, 1,815,097 cells). The default build of
+that run missed with ideal clocks by 94.0 ps from the pick queue's head
+select to its RAM count, which the fixed head register removed. Runs of
+nearly the same RTL differ by some tens of ps: the command processor's path
+moved from +18.5 ps to -16.8 ps between the two cache-less runs without a
+change to its RTL.
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +80.0 ps | 2,500 ps (400 MHz) | +16.1 ps | 0 | 2,474,312 | 502,886 | 359,246 um2 | 460,034 um2 |
-| nocache | +63.0 ps | 2,500 ps (400 MHz) | -13.9 ps | -18.3 ps | 1,821,033 | 337,933 | 262,307 um2 | 319,066 um2 |
+| default | +63.0 ps | 2,500 ps (400 MHz) | -2.3 ps | -3.1 ps | 2,476,507 | 502,816 | 359,714 um2 | 460,503 um2 |
+| nocache | +57.0 ps | 2,500 ps (400 MHz) | -16.8 ps | -32.4 ps | 1,816,868 | 337,863 | 261,799 um2 | 318,557 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
 summary of the same `make synth-default` run. The read managers' row is the
@@ -202,18 +206,18 @@ gained (346 against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,885 um2 | 163,823 | 16 fakeram7_256x256 |
-| reduction | 89,440 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,160 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,852 um2 | 26,716 | none |
-| neighbor reorder | 21,464 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| neighbor sampler | 15,797 um2 | 21,819 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| writeback | 9,822 um2 | 15,995 | 9 fakeregfile_64x64 |
-| command processor | 8,479 um2 | 15,391 | none |
-| CSR walker | 6,962 um2 | 11,545 | none |
-| gather issue | 6,531 um2 | 10,240 | none |
-| AXI read managers (3) | 5,587 um2 | 10,229 | none |
-| index streamer | 4,221 um2 | 6,047 | 16 fakeregfile_64x64 |
+| feature cache | 96,910 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,641 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,224 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 25,909 um2 | 26,716 | none |
+| neighbor reorder | 21,468 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 15,893 um2 | 21,882 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| writeback | 9,892 um2 | 16,106 | 9 fakeregfile_64x64 |
+| command processor | 8,517 um2 | 15,391 | none |
+| CSR walker | 6,983 um2 | 11,545 | none |
+| gather issue | 6,434 um2 | 9,996 | none |
+| AXI read managers (3) | 5,584 um2 | 10,229 | none |
+| index streamer | 4,214 um2 | 6,047 | 16 fakeregfile_64x64 |
 | top-level glue | 45 um2 | 2 | none |
 
 ## Place and route
