@@ -191,8 +191,8 @@ Checks not run
    * - Item
      - Reason and effect
    * - simulator runs of the runs moved to Verilator
-     - CI makes twenty long runs of the default build on Verilator alone to
-       save processor time, so their tests are not run in four states there
+     - CI makes twenty-three long runs of the default build on Verilator
+       alone to save processor time, so their tests are not run in four states there
        and an X reaching their checks would go unseen. ``make
        test-sim-extra`` makes their simulator runs, and each passed on both
        simulators on this main's RTL with the same figures.

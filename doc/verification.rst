@@ -452,10 +452,11 @@ lines starting with ``MEASURE``.
 Every run of a build other than the default goes on the simulator only, as
 do ``top_random_start`` (the simulator's random start),
 ``unit_sampler_random_start`` and ``top_node_rate``, which follows internal
-slot nets of the top that the Verilator builds do not make public. Twenty
-long runs of the default build go on Verilator only in CI, to save
-processor time: the use-case runs other than ``top_usecase_4`` and
-``top_usecase_2_cache32``, the rate runs ``top_short_row_rate``,
+slot nets of the top that the Verilator builds do not make public.
+Twenty-three long runs of the default build go on Verilator only in CI, to
+save processor time: the use-case runs other than ``top_usecase_2_cache32``,
+the rate runs ``top_perf``, ``top_max_pooling_low_degrees``,
+``top_short_row_rate``,
 ``top_short_row_rates`` and ``top_review_rmat_cold``, the sampling rate runs
 ``top_sampling_s1`` to ``_s3``, ``top_review_partial_row``,
 ``top_review_next_stream``, ``top_random_mix_four`` and the SAMPLE job runs
@@ -464,9 +465,10 @@ The sampling rate limits (``top_sampling_limits``) and the soak cases
 ``top_random_mix_start1006``, ``_start1007`` and ``_abort_mean`` go on
 Verilator only. Their entries name ``ci-verilator`` as their simulators. ``SIM_ALL=1`` adds
 their simulator runs and ``make test-sim-extra`` makes those alone. On this
-main's RTL every one of them passed on both simulators, printed the same
+main's RTL the first twenty of them passed on both simulators, printed the same
 ``USECASE`` and ``MEASURE`` lines on both and ended at the same simulated
-time, because the testbench counts cycles and draws from fixed seeds. None
+time (``top_perf``, ``top_usecase_4`` and ``top_max_pooling_low_degrees``
+ran on both simulators in CI until then), because the testbench counts cycles and draws from fixed seeds. None
 of them expects an assertion to fire or checks unknown values. Every other
 run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail

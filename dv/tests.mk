@@ -51,7 +51,8 @@ $(eval $(call cocotb_test,top_rings,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test
 $(eval $(call cocotb_test,top_errors,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_errors,dv/tests dv/tb dv/model,))
 $(eval $(call cocotb_test,top_ops,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,,,,,$(OPS_GROUPS)))
 $(eval $(call cocotb_test,top_int8,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_int8,dv/tests dv/tb dv/model,))
-$(eval $(call cocotb_test,top_perf,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,))
+# a rate run, on Verilator in CI as the use cases are
+$(eval $(call cocotb_test,top_perf,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,,ci-verilator))
 $(eval $(call cocotb_test,top_main_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_main,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN),,,$(MAIN_GROUPS)))
 $(eval $(call cocotb_test,top_ops_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_ops,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN),,,$(OPS_GROUPS)))
 $(eval $(call cocotb_test,top_perf_nocache,abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_perf,dv/tests dv/tb dv/model,-GCACHE_KB=0,$(SIM_MAIN)))

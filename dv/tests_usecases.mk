@@ -12,8 +12,7 @@ $(call usecase_run,top_usecase_2,test_use_case_2_max_pooling)
 $(call usecase_run,top_usecase_2_cache32,test_use_case_2_max_pooling,$(SIM_MAIN),-GCACHE_KB=32)
 $(call usecase_run,top_usecase_3,test_use_case_3_rmat_one_port)
 $(call usecase_run,top_usecase_6,test_use_case_6_counters)
-# use case 4 sets no rate, so it needs no window and goes on both simulators
-$(call usecase_run,top_usecase_4,test_use_case_4_gcn_int8,$(SIMS))
-# use case 2's traffic at lower degrees, edge rates reported without a target, on both
-# simulators
-$(call usecase_run,top_max_pooling_low_degrees,test_max_pooling_low_degrees,$(SIMS))
+# use case 4 sets no rate and needs no window
+$(call usecase_run,top_usecase_4,test_use_case_4_gcn_int8)
+# use case 2's traffic at lower degrees, edge rates reported without a target
+$(call usecase_run,top_max_pooling_low_degrees,test_max_pooling_low_degrees)

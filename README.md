@@ -327,9 +327,10 @@ The following were not run on this release, each for the reason given in
   model, because the specification makes them timing counts (they are
   checked through its identities);
 - the parameter ends on Verilator, which run on the simulator only;
-- the simulator runs of the twenty long runs of the default build in CI,
-  which makes them on Verilator alone (`make test-sim-extra` makes them,
-  and each passed once on this main's RTL);
+- the simulator runs of the twenty-three long runs of the default build in
+  CI, which makes them on Verilator alone (`make test-sim-extra` makes them;
+  twenty of them passed on both simulators with the same figures on this
+  main's RTL before sampling's timing fixes);
 - proofs of the reorder buffer and the cache bank beyond their bounded
   depths, and the cover search of `make formal-cover`, which was stopped
   unfinished.
@@ -371,8 +372,9 @@ error is logged.
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
 in `tools/tools.mk`) limits it to one simulator. Most entries of the default
 build run on both simulators, and those of the other builds on the simulator
-alone. Twenty long runs of the default build (use cases 1, 2, 3 and 6, the
-sampling rates S1 to S3, the short-row rates, `top_review_rmat_cold`,
+alone. Twenty-three long runs of the default build (use cases 1 to 4 and 6,
+`top_perf`, `top_max_pooling_low_degrees`, the sampling rates S1 to S3, the
+short-row rates, `top_review_rmat_cold`,
 `top_review_next_stream`, `top_review_partial_row`, `top_random_mix_four` and
 the SAMPLE job runs `top_sample_jobs_long` and `top_sample_jobs_empty`) run
 on Verilator alone, to save processor time in CI. `SIM_ALL=1` adds their
