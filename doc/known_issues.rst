@@ -21,17 +21,18 @@ the four later batches is wrong, on every ring, while every other op passes,
 so the fault outlives the abort's batch. The run fails the same way on the
 simulator, with the same cycle count.
 
-Two more soak runs fail in the same way. In ``make soak SOAK_BUILDS=default
+Three more soak runs fail in the same way. In ``make soak SOAK_BUILDS=default
 SOAK_SEEDS=3026`` the abort of ring 0 cuts the INT8 mean job 3948 after 50
-rows, and three mean jobs of batches 4 and 5 are wrong. In
-``make soak SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` the abort of ring 1 cuts
+rows, and three mean jobs of batches 4 and 5 are wrong, on the simulator as
+on Verilator. In ``make soak SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` the abort of ring 1 cuts
 the INT8 mean job 26611, normalization's assertion
-``FactorsOutnumberEntries`` fires 800 cycles later on Verilator, and on the
+``FactorsOutnumberEntries`` fires 800 cycles later on Verilator, as it does
+for the same seed on the 128-slot build (``SOAK_BUILDS=slots128``), and on the
 simulator (``SOAK_SIM='$(SIM_MAIN)' SOAK_BATCHES=3``) it fires too and the
 BF16 mean job 26615 writes two rows at half their value. In every failing
 run the job cut was an INT8 mean job. Aborts that cut FP32 and BF16 mean jobs
-after 4 to 34 rows, and the same job 26611 on the 16-slot build, left the
-later mean jobs correct.
+after 4 to 34 rows, and the same job 26611 on the builds slots16, one_port,
+out32 and out256, left the later mean jobs correct.
 
 No other run is known to fail from a fault of the design. The two soak runs that
 lost the tail of a zero row while a job of another ring was aborted (``make

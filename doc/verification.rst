@@ -632,16 +632,25 @@ Soak runs
 ``make soak`` runs ``test_random_mix`` outside CI for every seed of
 ``SOAK_SEEDS`` (numbers and ranges such as ``1001-1010``) on each build of
 ``SOAK_BUILDS`` (``default nocache`` unless given), on Verilator unless
-``SOAK_SIM`` names the simulator. A run has ``SOAK_BATCHES`` batches of
+``SOAK_SIM`` names the simulator. Besides the shipped builds, ``SOAK_BUILDS``
+takes the parameter ends ``slots16``, ``slots128``, ``out32``, ``out256``,
+``one_port`` and ``cache32``. A run has ``SOAK_BATCHES`` batches of
 ``SOAK_BATCH_JOBS`` jobs (6 and 8, four times the jobs of a CI run), and
 ``SOAK_FAULTS`` (0.5) of the batches are fault batches. The Verilator builds
 are made first, one at a time, and then ``SOAK_JOBS`` runs go side by side
 (``SOAK_BUILD=no`` takes the builds as they are). The simulator's seed, which
 draws Verilator's random start, is the run's seed unless ``SOAK_START_SEED``
 fixes it. ``build/soak/summary.txt`` gives the seed, start seed, result,
-cycles, jobs, failing jobs and aborts, and seconds of every run, with the
-first problem of a failed one, and the target fails if any run failed. A
-seed is replayed alone with the same settings and ``SOAK_SEEDS`` set to it.
+cycles, jobs, failing jobs and aborts, seconds, and sampled and SAMPLE jobs
+of every run, with the first problem of a failed one, and the target fails
+if any run failed. Its last line adds up the jobs and cycles of the runs
+that finished and the jobs posted with sampling on, by mode and by the
+fanout ends 1 and 64, leaving out jobs whose descriptor fetch or check was
+made to fail. A seed is replayed alone with the same settings and
+``SOAK_SEEDS`` set to it, and ``ABX_RANDOM_ONLY`` in the environment keeps
+chosen jobs of it (see Random job mixes). Leaving jobs out moves every later
+cycle, and with it the point that an abort cuts, so a replay of a failure
+after an abort keeps the batches up to the abort whole.
 
 The table gives the soak runs made on Verilator, and on the simulator with
 ``SOAK_SIM`` set to it (``$(SIM_MAIN)``), at the default size, on a machine
@@ -660,8 +669,8 @@ SOAK_START_SEED=1 gather several invocations.
      - Result
    * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=1001-1010 SOAK_JOBS=2``
      - 7 of 10 seeds pass in 2,899 run-seconds. 1004, 1006 and 1007 fail at
-       time zero from the random start, which the testbench now gives a
-       reset edge (see the table's last rows)
+       time zero from the random start, before the testbench gave the reset
+       an edge of its own
    * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1001-1010 SOAK_JOBS=1``
      - 6 of 10 seeds pass in 2,764 run-seconds. 1004, 1006 and 1007 fail at
        time zero, and 1009 lost the tail of a zero row beside an abort of
@@ -682,6 +691,78 @@ SOAK_START_SEED=1 gather several invocations.
        SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``, after
        normalization's output stage clears its row skip at every row start
      - both pass, in 29,857 and 29,545 cycles
+
+The runs below use seeds from 3001, of which CI runs only 3015 (in
+``top_random_mix_abort_mean``), with the start seed following each seed. Each
+invocation also had ``SOAK_BUILD=no`` after ``make soak-builds`` and a
+``SOAK_DIR`` of its own. The testbench gave the reset an edge of its own
+before these runs, so no random start fails at reset. The generator drew the all-ones sampling seed as 1 << 64 (held as 0
+by the descriptor) in the runs of seeds 3001 to 3008 and correctly after
+them. A seed draws the same jobs on every build. Every passing run took
+30,249 to 70,350 cycles for its 48 to 54 jobs, every run drew sampled jobs
+of both modes, and a seed gave the same cycle count on both simulators. Five
+seeds (3013, 3018, 3025, 3028 and 3029, in seven runs) drew no SAMPLE job.
+The invocation for seeds 3009 to 3024 was stopped after seed 3018 of the
+default build so that 3015 could be replayed, and the cache-less build was
+run again alone. In all, 70 Verilator runs took 5,215 run-seconds. The 68
+that finished ran 3,434 jobs in 3,050,923 cycles, and the 70 posted 1,130
+sampled aggregation jobs (with sampling on, counted as in the summary's
+last line) and 150 SAMPLE jobs, 648 of them with replacement and 632
+without, with K = 1 in 225 and K = 64 in 144. Four runs failed, all from the
+fault of mean rows after an abort that cut an INT8 mean job (see Known
+Issues), two of them through normalization's assertion
+``FactorsOutnumberEntries`` before the run's end. No run hung.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=3001-3008 SOAK_JOBS=2``
+     - all 8 pass, 412 jobs in 315,373 cycles, 148 sampled and 24 SAMPLE
+       jobs (81 with replacement, 91 without, K = 1 in 29, K = 64 in 20)
+   * - ``make soak SOAK_BUILDS="default nocache" SOAK_SEEDS=3009-3024
+       SOAK_JOBS=2``, stopped after seed 3018 of the default build
+     - 9 of 10 pass, 512 jobs in 389,647 cycles, 164 sampled and 25 SAMPLE
+       jobs (81 and 108, K = 1 in 33, K = 64 in 24). 3015 writes mean rows
+       wrong after an abort
+   * - ``make soak SOAK_BUILDS=nocache SOAK_SEEDS=3009-3024 SOAK_JOBS=1``
+     - all 16 pass, 814 jobs in 650,036 cycles, 270 sampled and 38 SAMPLE
+       jobs (142 and 166, K = 1 in 58, K = 64 in 37)
+   * - ``make soak SOAK_BUILDS="slots16 one_port out32 cache32"
+       SOAK_SEEDS=3201-3204 SOAK_JOBS=1``
+     - 15 of 16 pass, 745 jobs in 822,946 cycles, 226 sampled and 26
+       SAMPLE jobs (144 and 108, K = 1 in 39, K = 64 in 27). On ``cache32``
+       seed 3201 normalization's assertion ``FactorsOutnumberEntries``
+       fires about 800 cycles after the abort of batch 2
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS=3019-3030 SOAK_JOBS=1``
+     - 11 of 12 pass, 604 jobs in 543,503 cycles, 214 sampled and 25 SAMPLE
+       jobs (132 and 107, K = 1 in 47, K = 64 in 23). 3026 writes mean rows
+       wrong after an abort
+   * - ``make soak SOAK_BUILDS="slots128 out256" SOAK_SEEDS=3201-3204
+       SOAK_JOBS=1``
+     - 7 of 8 pass, 347 jobs in 329,418 cycles, 108 sampled and 12 SAMPLE
+       jobs (68 and 52, K = 1 in 19, K = 64 in 13). On ``slots128`` seed
+       3201 ``FactorsOutnumberEntries`` fires after the same abort as on
+       ``cache32``
+   * - ``make soak SOAK_BUILDS=default SOAK_SIM='$(SIM_MAIN)' SOAK_SEEDS="3001
+       3015"`` and ``make soak SOAK_BUILDS=nocache SOAK_SIM='$(SIM_MAIN)'
+       SOAK_SEEDS=3009``
+     - 3001 and 3009 pass, in 117 and 145 s, and 3015 fails as on Verilator,
+       all with Verilator's cycle counts
+   * - ``make soak SOAK_BUILDS=default SOAK_SIM='$(SIM_MAIN)'
+       SOAK_SEEDS=3026``
+     - fails as on Verilator, in 53,137 cycles and 136 s
+   * - ``make soak SOAK_BUILDS=default SOAK_SIM='$(SIM_MAIN)' SOAK_SEEDS=3015
+       SOAK_BATCHES=3`` with ``ABX_RANDOM_ONLY`` set to batches 0 and 1
+       whole and job 2.4
+     - fails as on Verilator in 14,975 cycles, the run of
+       ``top_random_mix_abort_mean``
+   * - ``make soak SOAK_BUILDS=cache32 SOAK_SIM='$(SIM_MAIN)'
+       SOAK_SEEDS=3201 SOAK_BATCHES=3``
+     - fails in 23,797 cycles. ``FactorsOutnumberEntries`` fires and the
+       BF16 mean job 26615 writes two rows at half their value
 
 Formal proofs
 =============
