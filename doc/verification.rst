@@ -1480,7 +1480,8 @@ Operations and formats
        ``top_random_mix``). ``top_random_mix_start1006`` and ``_start1007``
        run one batch of two jobs on Verilator from the start seeds 1006 and
        1007, which failed at time 0 while the reset had no edge of its own
-       (see Soak runs)
+       (see Soak runs). ``top_random_mix_abort_mean`` replays part of soak
+       seed 3015 on Verilator and fails (see Known Issues)
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
      - written
    * - cache invalidate, fence, fill errors
