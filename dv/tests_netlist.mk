@@ -13,12 +13,13 @@ NETLIST_CELLS := $(sort $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v)) $(NETLIST_CELL_
 NETLIST_TIMEOUT ?= 14400
 
 # one run, so that the netlist is built once: the reset check first, while
-# every flop is still unknown, then the main path on FP32 sum
-netlist.modules := test_abx_reset_x test_abx_main
+# every flop is still unknown, then the main path on FP32 sum and a short
+# sampled job
+netlist.modules := test_abx_reset_x test_abx_main test_abx_sampling
 netlist.top := abx_tb_top
 netlist.path := dv/tests dv/tb dv/model
-# the tests of the main path that fit the run time of a netlist
-NETLIST_FILTER ?= test_reset_from_unknown|test_registers_after_reset|test_node_first_offset
+# the tests that fit the run time of a netlist
+NETLIST_FILTER ?= test_reset_from_unknown|test_registers_after_reset|test_node_first_offset|test_sampled_short_job
 
 NETLIST_RUN := $(NETLIST_DIR)/run
 

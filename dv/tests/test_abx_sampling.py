@@ -1147,3 +1147,31 @@ async def test_reset_under_sampling(dut):
     await drain(env, problems)
     problems += model_problems(jobs)
     problems.done("reset under sampling")
+
+
+# a sampled job short enough for a netlist
+
+@cocotb.test()
+async def test_sampled_short_job(dut):
+    """Six nodes around fanout 4 on 8-element FP32 rows: two nodes pick 4 of more, one
+    takes all of exactly 4, two take fewer and one has none."""
+    env = await bring_up(dut)
+    problems = Problems()
+    fanout = 4
+    values = [7, 2, 0, 4, 11, 3]
+    desc = make_job(env, degrees(values), 8, rows=24)
+    job = post_sampled(env, 0, desc, Ext(sample=1, fanout=fanout, seed=0x2F6B1D09C4E8A357))
+    picked = [len(p) for _, _, _, p, _ in job.independent.node_picks]
+    stimulus(picked == [min(d, fanout) for d in values], f"picks per node {picked}")
+    start = env.cycles.now
+    await env.doorbell(0)
+    await finish(env, 1, problems)
+    await drain(env, problems)
+    problems += desc_read_problems(env, [job])
+    exact_desc_reads(env, problems)
+    problems.run(env.check_bursts)
+    problems += feature_read_problems(env, [job], Counter())
+    problems += model_problems([job])
+    log(dut, f"sampled short job: {sum(picked)} picks of {sum(values)} edges, "
+             f"{env.cycles.now - start} cycles from the doorbell, {env.cycles.now} in all")
+    problems.done("sampled short job")
