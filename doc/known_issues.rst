@@ -122,19 +122,6 @@ Checks not run
 
    * - Item
      - Reason and effect
-   * - runs before normalization's row-skip fix
-     - Both netlist runs (``make netlist``, default and cache-less) were
-       made on the RTL before normalization's output stage cleared its row
-       skip at every row start. The fix moves one AND term of one flop from
-       its enable to its data input and adds no flop. They were not run
-       again for lack of time. Normalization's layout
-       (``make pnr-norm_pack``) was made again on the fixed RTL.
-   * - runs before the fifth bank queue entry
-     - Each cache bank queue holds five requests, one more than in the
-       default netlist run (``make netlist``), which was not made again.
-       The entry adds 496 flops of queue storage and a wrap compare on each
-       queue pointer. The layouts of both cache units were made again with
-       five entries.
    * - synthesis runs before the sampler's pipelining
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)
@@ -148,18 +135,17 @@ Checks not run
        which met in the other runs). The line releases, key words, products,
        head reads and pick steps are now registered, and the runs of the
        landing before SAMPLE jobs met the clock in both builds.
-   * - layouts and netlist runs with sampling
-     - No netlist run (``make netlist``) was made on RTL with sampling, and
-       the netlist figures in the README are from release 1.0. The units
-       that sampling or later fixes changed were laid out again on it (see
-       the README), but the feature read managers, unpack and the reduction
-       were not, and their rows are from release 1.0. Their own files have
-       not changed since except the read manager's padding of its client
-       inputs to a power of two, which is the same logic at the feature
-       ports' two clients, and the job context that unpack and the
-       reduction take has gained the sampling fields, which they do not
-       read. ``make pnr-cells`` was not run on these layouts, because the
-       top's synthesis of this main was not in their build folder.
+   * - layouts with sampling
+     - The units that sampling or later fixes changed were laid out again on
+       RTL with sampling (see the README), but the feature read managers,
+       unpack and the reduction were not, and their rows are from
+       release 1.0. Their own files have not changed since except the read
+       manager's padding of its client inputs to a power of two, which is
+       the same logic at the feature ports' two clients, and the job context
+       that unpack and the reduction take has gained the sampling fields,
+       which they do not read. ``make pnr-cells`` was not run on these
+       layouts, because the top's synthesis of this main was not in their
+       build folder.
    * - read manager proof at five clients
      - The descriptor read manager has five clients, with its client inputs
        padded to eight, but its proof (``make formal``, run
@@ -173,11 +159,13 @@ Checks not run
        the pick queue. It runs with no abort. The checker
        ``abx_sampler_sva`` checks the same in every simulation of the
        sampler, aborts included.
-   * - netlist runs beyond the main path
-     - ``make netlist`` runs the reset check from unknown values and two tests
-       of the main path on the synthesized top. The rest of the top-level
-       tests were not run on a netlist, because the netlist simulates at
-       about 1.5 to 2 cycles a second.
+   * - netlist runs beyond four tests
+     - ``make netlist`` runs the reset check from unknown values, the
+       register reset values, an FP32 sum and a sampled FP32 sum at fanout 4
+       on the synthesized top of each build. The rest of the top-level tests
+       were not run on a netlist, because the netlist simulates at about 1.6
+       to 2.3 cycles a second. Both jobs read their features around the
+       cache, so the cache's netlist runs only through reset and idle.
    * - use case 4 against the FP32 weights
      - An INT8 weighted sum multiplies by each weight rounded to 16-bit fixed
        point, so ``top_usecase_4`` holds the scaled output to 1 ulp of the
@@ -528,8 +516,9 @@ Weaknesses
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.
    * - netlist run memory
-     - ``make netlist`` needs about 15 GB for the default build (10 GB for the
-       cache-less build). On a shared machine the kernel ended several runs.
+     - The simulator peaked at 16.3 GiB in the default build's
+       ``make netlist`` and at 14.9 GiB in the cache-less build's. On a
+       shared machine the kernel ended several runs of earlier netlists.
    * - register header check
      - ``make test-regs_header`` compares the header with the specification's
        register tables, word 0 of the descriptor, the descriptor extension,

@@ -617,11 +617,13 @@ Netlist runs
 platform's standard-cell models (``*RVT*.v`` and ``empty.v`` of
 ``verilog/stdcell``, without timing) and the macro models of
 ``rtl/abx_macros_sim.f``. It takes the netlist of ``NETLIST_BUILD``
-(``default`` unless given, ``nocache`` needing about a third less memory) from ``build/syn/BUILD/abx_top.v`` and synthesizes
+(``default`` unless given, or ``nocache``) from ``build/syn/BUILD/abx_top.v`` and synthesizes
 the build first where the netlist is missing or older than the design. The
 run is one simulation, every flop starting unknown, of
 ``test_reset_from_unknown`` first and then the tests of ``test_abx_main``
-named by ``NETLIST_FILTER``. The testbench is compiled with ``ABX_NETLIST``
+and ``test_abx_sampling`` named by ``NETLIST_FILTER``
+(``test_registers_after_reset``, ``test_node_first_offset`` and
+``test_sampled_short_job``). The testbench is compiled with ``ABX_NETLIST``
 defined, which instantiates the top without parameters, and without the
 cover modules of ``dv/tb/abx_tb.f``, which bind into the top's internals. The
 design's own assertions are not in a netlist. It runs outside CI.
@@ -1666,6 +1668,14 @@ jobs only lines that some job needs.
        bypassed and cached, beside unsampled and sampled traffic on three
        other rings. The digests of their rows must equal the model's, which
        does not depend on the build, and agree with the cache on and off
+     - written
+   * - a sampled job for the netlist
+     - ``test_sampled_short_job`` (``make test-top_sampling_part5`` and
+       ``make netlist`` on both builds)
+     - six nodes of degrees 7, 2, 0, 4, 11 and 3 at fanout 4 on 8-element
+       FP32 rows, bypassed, against the model and the independent sampler,
+       with descriptor, feature and burst reads checked. It takes 508 cycles
+       on the RTL, 466 of them from the doorbell
      - written
    * - weighted sampled sums
      - ``test_weighted_sampled`` (``make test-top_sampling_part4``, and

@@ -276,28 +276,31 @@ optimization across unit borders.
 `make netlist` synthesizes the default build if its netlist is out of date and
 runs it in the simulator with the platform's cell models, every flop starting
 unknown. The reset check requires every valid, ready and interrupt output of
-the top to be known and idle out of reset. Two main-path tests follow, the
-register reset values (VERSION reads 0x00010100) and an FP32 sum over 33
-nodes (`test_node_first_offset`) checked against the model. On the default
-build's netlist of this main before normalization's row-skip fix and
-before the fifth entry of the cache bank queues (2.33 million cells) all
-three passed in
-1,121 s. A run of the default netlist needs about 15 GB of memory, as
-measured on an earlier main.
+the top to be known and idle out of reset. The register reset values follow
+(VERSION reads 0x00010100), and then two jobs checked against the model, an
+FP32 sum over 33 nodes (`test_node_first_offset`, 537 cycles on the RTL) and
+a sampled FP32 sum over six nodes at fanout 4 (`test_sampled_short_job`,
+508 cycles on the RTL). Both jobs read their features around the cache.
 
-The same three runs passed on the cache-less build's netlist of the same
-RTL (1.67 million cells) in 1,216 s (`make netlist NETLIST_BUILD=nocache`).
+Both builds were run one at a time on the netlists of `make synth`, taken
+from the release RTL with the sampler's fixed pick queue head (`f0fb3e3`).
+`make netlist` ran the default build and `make netlist NETLIST_BUILD=nocache`
+the cache-less one. Wall time covers the whole run, compile included, and
+memory is the simulator's peak resident size.
+
+| Build | Cells | Reset check | Register values | `test_node_first_offset` | `test_sampled_short_job` | Wall time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| default | 2,476,507 | pass | pass | pass | pass | 795 s | 16.3 GiB |
+| nocache | 1,816,868 | pass | pass | pass | pass | 540 s | 14.9 GiB |
+
+The default netlist simulated 1.6 cycles a second and the cache-less one
+2.3, on a machine shared with other simulations.
 
 ## Checks not run
 
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- the two netlist runs after normalization's row-skip fix, which moves one
-  AND term of one flop;
-- the default build's netlist run after each cache bank queue took a fifth
-  entry;
-- any netlist run with sampling;
 - the layouts of the feature read managers, unpack and the reduction on
   this main (their rows are from release 1.0), and `make pnr-cells`;
 - the read manager's proof at the five clients of the descriptor port (it
@@ -305,9 +308,9 @@ The following were not run on this release, each for the reason given in
 - the proof that every pick leaves the sampler once and in order beyond
   14 cycles from reset and with aborts (it is bounded there, and the
   simulation checker covers the rest);
-- the top-level tests other than the reset check and the two main-path
-  tests on a netlist, because a netlist simulates at about 1.5 to 2 cycles
-  a second;
+- the top-level tests other than the four of `make netlist` on a netlist,
+  because a netlist simulates at about 1.6 to 2.3 cycles a second, and any
+  netlist run that passes features through the cache;
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
   100,000-edge hub on 8-element rows are run instead);
