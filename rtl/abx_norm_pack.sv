@@ -193,11 +193,11 @@ module abx_norm_pack
   assign cur_entries = cur_row && cur_wide ? 2'd2 : 2'd1;
 
   // rows of a failed or aborted job are dropped here, their words released.
-  // an abort is taken only between chunks, because a chunk cut after its even
-  // partial would leave that partial held in the pairing stages.
+  // an abort is taken only as a node starts, because a mean node cut after its
+  // first read would leave its factor queued ahead of the next node.
   assign cur_row = cur_q.info.kind == ITEM_NODE && cur_q.err == ERR_NONE
       && cur_q.partials_used != '0 && !failed_q[cur_q.info.tag]
-      && !(abort_q[cur_q.info.tag] && cur_partial_q == '0);
+      && !(abort_q[cur_q.info.tag] && cur_partial_q == '0 && cur_chunk_q == '0);
   assign cur_zeros = cur_q.info.kind == ITEM_ZERO && !failed_q[cur_q.info.tag]
       && !abort_q[cur_q.info.tag];
   assign cur_end = cur_q.info.kind == ITEM_JOB_END;
@@ -615,6 +615,8 @@ module abx_norm_pack
   // while it waits for credit between chunks it holds one factor with no
   // entry in flight
   `ABX_ASSERT_NEVER(FactorsOutnumberEntries, 32'(factor_count) > 32'(in_flight_q) + 1)
+  `ABX_ASSERT_IMPLIES(StartedRowFinishes, cur_done && (cur_chunk_q != '0 || cur_partial_q != '0),
+                      read && cur_last_read)
   `ABX_ASSERT_NEVER(CreditOverrun, 32'(queue_count) + 32'(in_flight_q) > EntryQueueDepth)
   `ABX_ASSERT_IMPLIES(
       LaneBaseFits, cur_valid_q && cur_row,

@@ -118,9 +118,7 @@ module abx_norm_pack_out
       end else begin
         offset_q <= offset_q + piece_bytes;
       end
-      // every row start sets or clears the skip, a zero row's too. the reader
-      // can stop an aborted node after its first chunk, and then no last
-      // chunk comes to clear a skip set there.
+      // every row start sets or clears the skip, a zero row's too
       if (row_start) begin
         skip_q <= drop && entry_kind_i == EntryChunk && !entry_row_last_i;
       end else if (entry_kind_i == EntryChunk && entry_row_last_i && entry_ready_o) begin
