@@ -397,6 +397,24 @@ async def zero_rows_whole_beside_abort(dut):
         await run_jobs(dut, jobs, seed=402 + abort_cycle, interleave=True, abort=(1, abort_cycle), clock=False)
 
 
+
+@cocotb.test()
+async def mean_after_int8_mean_abort(dut):
+    """A mean job of long rows is exact after an abort cuts an INT8 mean job of two-chunk rows, at abort
+    times spread over that job."""
+    cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
+    for abort_cycle in range(24, 160, 9):
+        stimulus = Stimulus(501 + abort_cycle)
+        rng = stimulus.rng
+        jobs = [stimulus.job(3, model.OP_MEAN, 127, in_fmt=model.IN_INT8, int8_scale=0x3C4CCCCD),
+                stimulus.job(2, model.OP_MEAN, 127, out_fmt=model.OUT_BF16)]
+        partials = model.row_shape(127)[3]
+        for _ in range(12):
+            stimulus.add_set(jobs[0], partials, degrees=(9, 200))
+        for _ in range(12):
+            stimulus.add_set(jobs[1], rng.randint(1, partials), degrees=(9, 200))
+        await run_jobs(dut, jobs, seed=502 + abort_cycle, abort=(3, abort_cycle), clock=False)
+
 async def piece_rate(dut, job, seed):
     """Pieces and rows per cycle from the first piece to the last, with no bubbles or stalls."""
     pieces = await run_jobs(dut, [job], seed=seed, bubble_rate=0.0, stall_rate=0.0)
