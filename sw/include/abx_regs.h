@@ -56,6 +56,7 @@
 
 /* register values and fields */
 #define ABX_ID_VALUE 0x41425847u
+/* release 1.1, interface version 1.1 */
 #define ABX_VERSION_VALUE 0x00010100u
 
 #define ABX_CTRL_PORT1_ENABLE_SHIFT 0u
