@@ -68,4 +68,9 @@ endif
 ifeq ($(PNR_UNIT),feature_cache_core)
 export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired to 10 ps rather than 0, because detailed routing took 76
+# endpoints that global routing had left clean to -1.1 ps at BC, and the flow
+# does not repair hold after detailed routing.
+export HOLD_SLACK_MARGIN = 10
 endif
