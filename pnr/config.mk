@@ -61,6 +61,14 @@ ifeq ($(PNR_UNIT),unpack)
 export CORE_UTILIZATION = 30
 endif
 
+# reduction core
+# The sampling fields of the job context brought its ports to 14,980, and at
+# 45% utilization the die edges give 14,808 pin positions at every second
+# track.
+ifeq ($(PNR_UNIT),reduce_core)
+export CORE_UTILIZATION = 40
+endif
+
 # feature cache core
 # The core carries every line between the banks and the reorder buffer, so its
 # 16,003 ports fit on its edges only with a pin on every track and a die
