@@ -67,6 +67,11 @@ endif
 # track.
 ifeq ($(PNR_UNIT),reduce_core)
 export CORE_UTILIZATION = 40
+
+# Hold is repaired to 30 ps. With no margin, repair after global routing
+# ended at +8.3 ps, and detailed routing took 148 endpoints to as low as
+# -14.0 ps at WC, on input paths from the reduction tree's ports.
+export HOLD_SLACK_MARGIN = 30
 endif
 
 # feature cache core
