@@ -68,10 +68,11 @@ endif
 ifeq ($(PNR_UNIT),reduce_core)
 export CORE_UTILIZATION = 40
 
-# Hold is repaired to 30 ps. With no margin, repair after global routing
-# ended at +8.3 ps, and detailed routing took 148 endpoints to as low as
-# -14.0 ps at WC, on input paths from the reduction tree's ports.
-export HOLD_SLACK_MARGIN = 30
+# Hold is repaired to 50 ps, because detailed routing takes up to about
+# 40 ps of hold slack from input paths of the reduction tree's ports. Repair
+# to 0 after global routing left 148 endpoints down to -14.0 ps at WC after
+# detailed routing, and repair to 30 ps left 14 down to -7.8 ps.
+export HOLD_SLACK_MARGIN = 50
 endif
 
 # feature cache core
