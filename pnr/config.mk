@@ -55,7 +55,7 @@ export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl
 endif
 
 # unpack
-# Its 12,051 ports need a die perimeter of about 1,157 um at every second
+# Its 12,359 ports need a die perimeter of about 1,190 um at every second
 # track, which 45% utilization does not give.
 ifeq ($(PNR_UNIT),unpack)
 export CORE_UTILIZATION = 30
@@ -77,7 +77,7 @@ endif
 
 # feature cache core
 # The core carries every line between the banks and the reorder buffer, so its
-# 16,003 ports fit on its edges only with a pin on every track and a die
+# 16,327 ports fit on its edges only with a pin on every track and a die
 # larger than its cells need.
 ifeq ($(PNR_UNIT),feature_cache_core)
 export CORE_UTILIZATION = 20
