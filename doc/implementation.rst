@@ -261,9 +261,19 @@ extracted parasitics, at two corners.
 The fakeram7 and fakeregfile macros have one Liberty model only, which is
 used at both corners.
 
-Unpack and the feature-cache core keep the common settings except the core
-utilization, 30% and 20%, and the cache core places its pins one track apart.
-Their 12,051 and 16,003 ports do not fit the edges of a die at 45%.
+Unpack, the feature-cache core and the reduction core keep the common
+settings except the core utilization, 30%, 20% and 40%, and the cache core
+places its pins one track apart. Their 12,359, 16,327 and 14,980 ports do
+not fit the edges of a die at 45%.
+
+The cache core also repairs hold to a margin of 10 ps rather than 0
+(``HOLD_SLACK_MARGIN``). Hold is repaired after clock tree synthesis and
+after global routing, but not after detailed routing, which moves the hold
+slack of the core's input paths by a few picoseconds. Without the margin,
+repair after global routing left no violation, and detailed routing then
+took 76 endpoints to -1.1 ps at ``BC``. With it, repair after global routing
+ends at +10.0 ps and the routed unit holds by 5.0 ps at ``BC``, with 11,335
+hold buffers against 6,153.
 
 The sampler takes the reorder's macro pin access and its 4 um macro halo
 (see `Neighbor reorder settings`_) and otherwise the common settings. Its 20
@@ -271,6 +281,48 @@ fakeregfile_128x64 and 2 fakeregfile_64x64 macros are placed close together,
 and with the common settings the router left 1,394 violations after five
 rounds, 1,378 of them on M4 within 1 um of the fakeregfile_128x64 macros and
 most against their supply bars.
+
+Reduction core settings
+-----------------------
+
+The reduction core is laid out at 40% utilization, with hold repaired to a
+margin of 50 ps. The job context's sampling fields brought its ports to
+14,980, and at 45% the die edges give 14,808 pin positions at every second
+track. Detailed routing takes up to about 40 ps of hold slack from its input
+paths from the reduction tree (``tree_lanes_i`` and ``tree_level1_i`` to the
+exit registers of the accumulate stage), the worst of which pass through an
+input buffer alone between port and flop. The three runs at 40% on this RTL
+(``make pnr-reduce_core``) gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 16 16 32
+
+   * - Hold margin
+     - Hold buffers
+     - WC hold
+     - BC hold
+     - Endpoints below zero
+   * - 0
+     - 9,980 (2.9%)
+     - -14.0
+     - -4.0
+     - 148
+   * - 30 ps
+     - 25,815 (7.1%)
+     - -7.8
+     - -0.2
+     - 14
+   * - 50 ps
+     - 70,046 (17.1%)
+     - 7.6
+     - 12.8
+     - none
+
+In each run, hold repair after global routing ended at its margin (+8.3 ps
+in the run without one), so the shortfall comes from detailed routing alone.
+The margin holds the unit at the cost of 60,066 more hold buffers than the
+run without one.
 
 Neighbor reorder settings
 -------------------------
@@ -483,13 +535,15 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT``, each on the RTL of the main commit in the
-last column. The rows of ``rd_mgr_feat``, ``unpack``, ``reduce_tree`` and
-``reduce_core`` are from release 1.0, run on 3 threads, some beside other
-runs. The other rows were run one at a time on 4 threads, beside
-simulations. Cells are standard cells after routing, tap
-cells included and fill cells left out. Area and utilization include the
-macros. Slacks are in picoseconds. Run times are the flow from floorplan to
+Figures from ``make pnr-UNIT``, each run on the commit in the last column,
+which holds the same RTL for its unit as the release. The rows of ``cmd``,
+``sampler``, ``gather_issue``, ``rd_mgr_feat``, ``feature_cache_core``,
+``unpack``, ``reduce_tree`` and ``reduce_core`` were run two at a time on 4
+threads each, beside simulations and syntheses. The other rows were run one
+at a time on 4 threads, beside simulations. Cells are standard cells after
+routing, tap cells included and fill cells left out. Area and utilization
+include the macros. Slacks are in picoseconds. Run times are the flow from
+floorplan to
 final report and the equivalence check, and vary with the machine's load.
 
 .. list-table::
@@ -512,20 +566,20 @@ final report and the equivalence check, and vary with the machine's load.
      - Flow (s)
      - RTL
    * - ``cmd``
-     - 64,625
-     - 0 (0.0%)
+     - 63,816
+     - 2 (0.0%)
      - 0
-     - 9,234
-     - 48.8%
-     - 405.7
-     - 21.0
-     - 724.2
-     - 15.1
+     - 9,199
+     - 48.7%
+     - 457.7
+     - 13.0
+     - 733.5
+     - 14.6
      - 0
      - 0
-     - proved (28 s)
-     - 186
-     - ``c45180b``
+     - proved (14 s)
+     - 90
+     - ``2bc81bc``
    * - ``csr_walker``
      - 56,816
      - 4 (0.0%)
@@ -557,35 +611,35 @@ final report and the equivalence check, and vary with the machine's load.
      - 168
      - ``a058bad``
    * - ``sampler``
-     - 124,826
-     - 1,895 (1.5%)
+     - 124,908
+     - 1,930 (1.5%)
      - 22
-     - 23,304
-     - 47.8%
-     - 241.8
-     - 23.8
-     - 642.6
-     - 12.5
+     - 23,400
+     - 47.9%
+     - 171.4
+     - 9.7
+     - 629.8
+     - 10.2
      - 0
      - 0
-     - proved (166 s)
-     - 340
-     - ``c45180b``
+     - proved (211 s)
+     - 402
+     - ``9e7b569``
    * - ``gather_issue``
-     - 45,846
-     - 400 (0.9%)
+     - 45,056
+     - 88 (0.2%)
      - 0
-     - 7,107
-     - 48.9%
-     - 115.4
-     - 21.6
-     - 614.4
-     - 15.0
+     - 6,943
+     - 48.7%
+     - 105.0
+     - 15.4
+     - 642.0
+     - 14.4
      - 0
      - 0
-     - proved (31 s)
-     - 167
-     - ``c45180b``
+     - proved (30 s)
+     - 158
+     - ``9e7b569``
    * - ``rd_mgr_desc``
      - 7,964
      - 1 (0.0%)
@@ -613,9 +667,9 @@ final report and the equivalence check, and vary with the machine's load.
      - 16.4
      - 0
      - 0
-     - proved (14 s)
-     - 140
-     - release 1.0
+     - proved (8 s)
+     - 106
+     - ``2bc81bc``
    * - ``feature_cache_bank``
      - 75,856
      - 59 (0.1%)
@@ -632,20 +686,20 @@ final report and the equivalence check, and vary with the machine's load.
      - 310
      - ``c45180b``
    * - ``feature_cache_core``
-     - 173,635
-     - 6,153 (3.5%)
+     - 178,817
+     - 11,335 (6.3%)
      - 0
-     - 21,561
-     - 23.2%
-     - 133.7
-     - 1.6
-     - 522.3
-     - -1.1
+     - 22,036
+     - 23.7%
+     - 142.3
+     - 8.1
+     - 526.2
+     - 5.0
      - 0
      - 0
-     - proved (56 s)
-     - 470
-     - ``c45180b``
+     - proved (21 s)
+     - 190
+     - ``2bc81bc``
    * - ``neighbor_reorder``
      - 238,796
      - 8,696 (3.6%)
@@ -662,20 +716,20 @@ final report and the equivalence check, and vary with the machine's load.
      - 678
      - ``438f63d``
    * - ``unpack``
-     - 237,423
-     - 1,918 (0.8%)
+     - 241,217
+     - 7,449 (3.1%)
      - 0
-     - 28,717
-     - 33.2%
-     - 490.4
-     - 12.4
-     - 745.3
-     - 11.8
+     - 29,171
+     - 33.8%
+     - 405.2
+     - 22.5
+     - 712.9
+     - 12.5
      - 0
      - 0
-     - proved (314 s)
-     - 1,317
-     - release 1.0
+     - proved (207 s)
+     - 529
+     - ``2bc81bc``
    * - ``reduce_tree``
      - 415,428
      - 2,018 (0.5%)
@@ -688,24 +742,24 @@ final report and the equivalence check, and vary with the machine's load.
      - 16.3
      - 0
      - 0
-     - proved (1,023 s)
-     - 1,966
-     - release 1.0
+     - proved (143 s)
+     - 427
+     - ``ba5ac4b``
    * - ``reduce_core``
-     - 348,694
-     - 11,848 (3.4%)
+     - 409,262
+     - 70,046 (17.1%)
      - 64
-     - 60,457
-     - 48.7%
-     - 184.5
-     - 3.4
-     - 535.7
-     - 6.7
+     - 64,986
+     - 46.4%
+     - 215.3
+     - 7.6
+     - 553.3
+     - 12.8
      - 0
      - 0
-     - proved (504 s)
-     - 1,969
-     - release 1.0
+     - proved (114 s)
+     - 363
+     - ``47a27a9``
    * - ``norm_pack``
      - 532,093
      - 5,395 (1.0%)
@@ -738,14 +792,13 @@ final report and the equivalence check, and vary with the machine's load.
      - ``438f63d``
 
 
-Every unit in the table passes every criterion of `Pass criteria`_ except
-``feature_cache_core``, which misses hold at ``BC`` by 1.1 ps on 76
-endpoints. Its worst path runs from the input ``bank_hit_i[3180]`` through
-one gate into a flop of a source queue (see Abbeyleix-GNN Known Issues).
-The hold buffers are 0 to 3.6% of the cells, against 8 to 23% when the
-ports were timed from the ideal clock. The worst hold slacks of the
-reduction core, normalization, unpack and the sampler, 3.4 to 12.5 ps, are
-thin.
+Every unit in the table passes every criterion of `Pass criteria`_. The
+hold buffers are 0 to 6.3% of the cells in every unit but the reduction
+core, against 8 to 23% when the ports were timed from the ideal clock. The
+reduction core's 70,046 (17.1%) come from its 50 ps hold margin (see
+`Reduction core settings`_). The worst hold slacks of the cache core, the
+reduction core, the sampler, normalization and writeback, 5.0 to 10.8 ps,
+are thin.
 
 The sampler's row is its second run. The first, with the common settings,
 left 1,394 router violations at its macro pins (see `Layout`_). The first
@@ -755,6 +808,7 @@ to ``out_ready_o``, which the port budgets do not allow. ``438f63d`` parks
 such a job end in flops, so the ready no longer depends on the piece
 offered, and the row is from that RTL.
 
-The reduction core's first run was ended by the kernel for lack of memory in
-detailed routing while other runs shared the machine. The row is its second
-run, with the same settings.
+The feature read manager and the reduction tree gave exactly the figures of
+their release 1.0 rows. Neither unit's logic has changed since, because the
+read manager's padding of its client inputs to a power of two is the same
+logic at two clients.

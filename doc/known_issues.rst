@@ -88,18 +88,6 @@ Targets not met
        within the spread between runs, but the release needs both timings
        met in both builds and the RTL fix has not been made. One run was
        made on this RTL.
-   * - cache core hold at the fast corner
-     - ``make pnr-feature_cache_core`` on ``c45180b`` misses hold at BC by
-       1.1 ps on 76 endpoints (total -38.7 ps) and holds at WC by 1.6 ps.
-       The worst path runs from the input ``bank_hit_i[3180]`` through its
-       input buffer and one AO32 gate to a flop of source queue 6
-       (``g_source[6].u_source``). The port is timed from the clock at
-       ``busy_q[0]`` (178.4 ps at BC), and the clock reaches the capturing
-       flop 33.9 ps later, against a minimum input delay of 20 ps. Hold
-       repair after global routing added 6,134 buffers and left no
-       violation, and detailed routing took these endpoints below zero. The
-       run with four-entry bank queues held at 9.6 ps. No fix has been made,
-       and the unit was run once on this RTL.
    * - CI wall time
      - A clean ``.ci/run`` of this main on 8 cores took 51 min 47 s and
        23,438 s of processor time, against a half-hour aim and 10,873 s on
@@ -148,18 +136,14 @@ Checks not run
        which met in the other runs). The line releases, key words, products,
        head reads and pick steps are now registered, and the runs of the
        landing before SAMPLE jobs met the clock in both builds.
-   * - layouts and netlist runs with sampling
+   * - netlist runs with sampling
      - No netlist run (``make netlist``) was made on RTL with sampling, and
-       the netlist figures in the README are from release 1.0. The units
-       that sampling or later fixes changed were laid out again on it (see
-       the README), but the feature read managers, unpack and the reduction
-       were not, and their rows are from release 1.0. Their own files have
-       not changed since except the read manager's padding of its client
-       inputs to a power of two, which is the same logic at the feature
-       ports' two clients, and the job context that unpack and the
-       reduction take has gained the sampling fields, which they do not
-       read. ``make pnr-cells`` was not run on these layouts, because the
-       top's synthesis of this main was not in their build folder.
+       the netlist figures in the README are from release 1.0.
+   * - unit cells against the top
+     - ``make pnr-cells`` was not run on the layouts of this release,
+       because the top's synthesis of its RTL was not finished when they
+       were made. The last comparison, before sampling, found the units
+       2.7% above the top, within the 10% allowed.
    * - read manager proof at five clients
      - The descriptor read manager has five clients, with its client inputs
        padded to eight, but its proof (``make formal``, run
@@ -465,29 +449,36 @@ Weaknesses
    * - layout flow settings
      - The reorder keeps its clock pin, tree settings, macro fence and macro
        pin access, and its 12,137 ports fill about 90% of the pin slots of
-       its die at 2-track spacing. Unpack (12,051 ports) is laid out at 30%
-       utilization and the cache core (16,003 ports) at 20% with a pin on
-       every track, because their ports do not fit the edges of a die at
-       45%. The sampler takes the reorder's macro pin access and 4 um halo,
-       because the pins of its fakeregfile_128x64 macros left 1,394 router
-       violations under the common settings.
+       its die at 2-track spacing. Unpack (12,359 ports) is laid out at 30%
+       utilization, the cache core (16,327 ports) at 20% with a pin on every
+       track and the reduction core (14,980 ports) at 40%, because their
+       ports do not fit the edges of a die at 45%. The sampler takes the
+       reorder's macro pin access and 4 um halo, because the pins of its
+       fakeregfile_128x64 macros left 1,394 router violations under the
+       common settings. The cache core and the reduction core repair hold to
+       margins of 10 ps and 50 ps, because detailed routing takes hold slack
+       from their input paths after the last hold repair, and the margins
+       cost them 5,182 and 60,066 more hold buffers than repair to 0. The
+       reduction core's 70,046 hold buffers are 17.1% of its cells, because
+       its input paths from the reduction tree lose up to about 40 ps of
+       hold slack in detailed routing, and the flow repairs hold only
+       before it.
    * - pre-tree clock latency of the units
      - ``PNR_CLOCK_LATENCY`` in ``pnr/pnr.mk`` was set from earlier layout
        runs and now differs from the built trees by up to about 300 ps (the
        descriptor read manager's 400 ps against a tree of 87 to 111 ps at
        WC). The sampler starts from the default 400 ps, and its tree
-       reached 172 to 458 ps at WC. The figure shapes placement only, but
+       reached 172 to 476 ps at WC. The figure shapes placement only, but
        placement times such a unit's input paths less exactly than it
        could.
    * - hold margins at the ports
-     - The worst hold slacks of several units are thin: 3.4 ps in the
-       reduction core at WC and 11.8 ps in unpack at BC (release 1.0's rows,
-       the latter on an input-port path), and 10.5 ps in normalization and
-       12.5 ps in the sampler at BC, both at the write pins of a
-       register-file macro. The cache core misses hold at BC (see Targets
-       not met).
+     - The worst hold slacks of several units are thin: 5.0 ps in the cache
+       core at BC, 7.6 ps in the reduction core at WC, and 9.7 ps in the sampler at WC and 12.5 ps
+       in unpack at BC, each on an input-port path. Normalization and
+       writeback hold by 10.5 and 10.8 ps at BC, normalization at the write
+       pins of a register-file macro.
        The clock tree of most units spreads by 23 to 65 ps. In the index
-       streamer, the sampler and writeback it spreads by 200 to 286 ps, from
+       streamer, the sampler and writeback it spreads by 200 to 305 ps, from
        the clock pins of register-file macros near the root to the latest
        flop. The ports are timed from one flop, so these margins depend on
        the flop that the timer takes as reference.

@@ -228,45 +228,63 @@ are in [doc/implementation.rst](doc/implementation.rst). Every port is timed
 from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
-Each row below comes from one `make pnr-UNIT` run under these constraints,
-on the RTL of the main commit in its last column. The rows of
-`rd_mgr_feat`, `unpack`, `reduce_tree` and `reduce_core` are from release
-1.0, because those units were not laid out again (see
-doc/known_issues.rst). The other rows were run one at a time on 4 threads,
-on a machine shared with simulations. Slacks are in ps. Every row passes
-every criterion except `feature_cache_core`, which misses hold at BC by
-1.1 ps on 76 endpoints (see doc/known_issues.rst).
+Each row below comes from one `make pnr-UNIT` run under these constraints.
+The last column gives the commit that the run was made on, and every
+commit named there holds the same RTL for its unit as this release. The
+rows of `cmd`, `sampler`, `gather_issue`, `rd_mgr_feat`,
+`feature_cache_core`, `unpack`, `reduce_tree` and `reduce_core` were made
+for this release, two at a time on 4 threads each, on a machine shared
+with simulations and syntheses. The other rows are from earlier runs, one
+at a time on 4 threads, and their units' files have not changed since
+except the package constant of the VERSION register, which only the
+command processor reads. Slacks are in ps. Every row passes every
+criterion.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `cmd` | 64,625 | 0 (0.0%) | 9,234 um2 | 405.7 / 21.0 | 724.2 / 15.1 | 0 | 0 | proved | `c45180b` |
+| `cmd` | 63,816 | 2 (0.0%) | 9,199 um2 | 457.7 / 13.0 | 733.5 / 14.6 | 0 | 0 | proved | `2bc81bc` |
 | `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `438f63d` |
 | `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `a058bad` |
-| `sampler` | 124,826 | 1,895 (1.5%) | 23,304 um2 | 241.8 / 23.8 | 642.6 / 12.5 | 0 | 0 | proved | `c45180b` |
-| `gather_issue` | 45,846 | 400 (0.9%) | 7,107 um2 | 115.4 / 21.6 | 614.4 / 15.0 | 0 | 0 | proved | `c45180b` |
+| `sampler` | 124,908 | 1,930 (1.5%) | 23,400 um2 | 171.4 / 9.7 | 629.8 / 10.2 | 0 | 0 | proved | `9e7b569` |
+| `gather_issue` | 45,056 | 88 (0.2%) | 6,943 um2 | 105.0 / 15.4 | 642.0 / 14.4 | 0 | 0 | proved | `9e7b569` |
 | `rd_mgr_desc` | 7,964 | 1 (0.0%) | 1,025 um2 | 449.1 / 27.3 | 687.4 / 18.8 | 0 | 0 | proved | `7e92b82` |
-| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | release 1.0 |
+| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | `2bc81bc` |
 | `feature_cache_bank` | 75,856 | 59 (0.1%) | 16,252 um2 | 336.7 / 34.1 | 618.3 / 15.4 | 0 | 0 | proved | `c45180b` |
-| `feature_cache_core` | 173,635 | 6,153 (3.5%) | 21,561 um2 | 133.7 / 1.6 | 522.3 / -1.1 | 0 | 0 | proved | `c45180b` |
+| `feature_cache_core` | 178,817 | 11,335 (6.3%) | 22,036 um2 | 142.3 / 8.1 | 526.2 / 5.0 | 0 | 0 | proved | `2bc81bc` |
 | `neighbor_reorder` | 238,796 | 8,696 (3.6%) | 57,377 um2 | 257.0 / 24.3 | 556.1 / 20.5 | 0 | 0 | proved | `438f63d` |
-| `unpack` | 237,423 | 1,918 (0.8%) | 28,717 um2 | 490.4 / 12.4 | 745.3 / 11.8 | 0 | 0 | proved | release 1.0 |
-| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved | release 1.0 |
-| `reduce_core` | 348,694 | 11,848 (3.4%) | 60,457 um2 | 184.5 / 3.4 | 535.7 / 6.7 | 0 | 0 | proved | release 1.0 |
+| `unpack` | 241,217 | 7,449 (3.1%) | 29,171 um2 | 405.2 / 22.5 | 712.9 / 12.5 | 0 | 0 | proved | `2bc81bc` |
+| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved | `ba5ac4b` |
+| `reduce_core` | 409,262 | 70,046 (17.1%) | 64,986 um2 | 215.3 / 7.6 | 553.3 / 12.8 | 0 | 0 | proved | `47a27a9` |
 | `norm_pack` | 532,093 | 5,395 (1.0%) | 75,602 um2 | 357.8 / 12.8 | 636.0 / 10.5 | 0 | 0 | proved | `e30c375` |
 | `writeback` | 77,136 | 1,603 (2.1%) | 12,946 um2 | 160.9 / 12.7 | 569.6 / 10.8 | 0 | 0 | proved | `438f63d` |
 
-The first run of the reduction core was ended by the kernel for lack of
-memory in detailed routing, beside other runs, so its row is the second run.
-The sampler's row is also its second run. The first, with the common
-settings, left 1,394 router violations at the pins of its register-file
-macros, so the sampler now takes the reorder's macro pin access and halo.
-The first writeback run, on `c45180b`, missed setup by 468.2 ps at WC on a
-path from the job context to `out_ready_o` through the unit, which
-`438f63d` removed by parking a job end in flops.
+The command processor was laid out again for the new VERSION value, and
+gather issue and the sampler for their timing fixes. The feature read
+manager, unpack and the reduction, whose rows were from release 1.0, were
+laid out again on this RTL. The read manager's file had changed since by
+the padding of its client inputs to a power of two, and unpack, the cache
+core and the reduction core take the job context, which gained the
+sampling fields. The read manager and the reduction tree gave exactly the
+figures of release 1.0.
 
-`make pnr-cells` was not run on these rows. The top's synthesis of this
-main was not in the build folder where the layouts ran, and the four units
-of release 1.0 were not synthesized alone again. Before sampling, the
+The cache core now repairs hold to a 10 ps margin. Its earlier row, with no
+margin, missed hold at BC by 1.1 ps on 76 endpoints after detailed routing.
+The reduction core's ports no longer fit a die at 45% utilization, so it is
+laid out at 40%, and it repairs hold to a 50 ps margin. Its first run at 40%,
+with no margin, missed hold by 14.0 ps at WC on 148 endpoints, and a second
+run with a 30 ps margin missed by 7.8 ps on 14, all on input paths from the
+reduction tree. The margin costs the unit 60,066 hold buffers over the first
+run (see doc/known_issues.rst).
+
+The sampler's layout takes the reorder's macro pin access and halo, because
+with the common settings its first run left 1,394 router violations at the
+pins of its register-file macros. The first writeback run, on `c45180b`,
+missed setup by 468.2 ps at WC on a path from the job context to
+`out_ready_o` through the unit, which `438f63d` removed by parking a job end
+in flops.
+
+`make pnr-cells` was not run on these rows, because the top's synthesis of
+this RTL was not finished when they were written. Before sampling, the
 units' synthesized cells over every copy came to 2,391,501, 2.7% above the
 top's 2,329,440, within the 10% that `make pnr-cells` allows for the top's
 optimization across unit borders.
@@ -298,8 +316,7 @@ The following were not run on this release, each for the reason given in
 - the default build's netlist run after each cache bank queue took a fifth
   entry;
 - any netlist run with sampling;
-- the layouts of the feature read managers, unpack and the reduction on
-  this main (their rows are from release 1.0), and `make pnr-cells`;
+- `make pnr-cells` on the units and the top of this release;
 - the read manager's proof at the five clients of the descriptor port (it
   covers two);
 - the proof that every pick leaves the sampler once and in order beyond
