@@ -808,6 +808,12 @@ to ``out_ready_o``, which the port budgets do not allow. ``438f63d`` parks
 such a job end in flops, so the ready no longer depends on the piece
 offered, and the row is from that RTL.
 
+The FIFO primitive later gained an option that keeps the head in a fixed
+register, which only the sampler's pick queue sets. The sampler's row is
+from the RTL before it. Every other FIFO keeps the same logic, and the
+routed netlists of ``cmd``, ``gather_issue`` and ``rd_mgr_feat`` were
+proved equal to the final RTL again (``make pnr-equiv-UNIT``).
+
 The feature read manager and the reduction tree gave exactly the figures of
 their release 1.0 rows. Neither unit's logic has changed since, because the
 read manager's padding of its client inputs to a power of two is the same

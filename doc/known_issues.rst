@@ -139,11 +139,14 @@ Checks not run
    * - netlist runs with sampling
      - No netlist run (``make netlist``) was made on RTL with sampling, and
        the netlist figures in the README are from release 1.0.
-   * - unit cells against the top
-     - ``make pnr-cells`` was not run on the layouts of this release,
-       because the top's synthesis of its RTL was not finished when they
-       were made. The last comparison, before sampling, found the units
-       2.7% above the top, within the 10% allowed.
+   * - layouts before the fixed FIFO head
+     - The sampler's pick queue now keeps its head in a fixed register, an
+       option of the FIFO primitive that no other FIFO sets. The sampler
+       was not laid out again on it, so its layout row and its synthesis
+       in ``make pnr-cells`` are from the RTL before. The routed netlists of
+       the command processor, gather issue and the feature read manager
+       were proved equal to the final RTL again (``make pnr-equiv-UNIT``),
+       but those of the other units that contain a FIFO were not.
    * - read manager proof at five clients
      - The descriptor read manager has five clients, with its client inputs
        padded to eight, but its proof (``make formal``, run

@@ -228,17 +228,22 @@ are in [doc/implementation.rst](doc/implementation.rst). Every port is timed
 from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
-Each row below comes from one `make pnr-UNIT` run under these constraints.
-The last column gives the commit that the run was made on, and every
-commit named there holds the same RTL for its unit as this release. The
-rows of `cmd`, `sampler`, `gather_issue`, `rd_mgr_feat`,
-`feature_cache_core`, `unpack`, `reduce_tree` and `reduce_core` were made
-for this release, two at a time on 4 threads each, on a machine shared
-with simulations and syntheses. The other rows are from earlier runs, one
-at a time on 4 threads, and their units' files have not changed since
-except the package constant of the VERSION register, which only the
-command processor reads. Slacks are in ps. Every row passes every
-criterion.
+Each row below comes from one `make pnr-UNIT` run under these constraints,
+on the commit of this branch in its last column. The rows of `cmd`,
+`sampler`, `gather_issue`, `rd_mgr_feat`, `feature_cache_core`, `unpack`,
+`reduce_tree` and `reduce_core` were made for this release, two at a time
+on 4 threads each, on a machine shared with simulations and syntheses. The
+other rows are from earlier runs, one at a time on 4 threads, and their
+units' files have not changed since except the package constant of the
+VERSION register, which only the command processor reads, and the FIFO
+primitive. Slacks are in ps. Every row passes every criterion.
+
+After these runs the FIFO primitive gained an option that keeps the head in
+a fixed register. Only the sampler's pick queue sets it, and every other
+FIFO keeps the same logic. The routed netlists of `cmd`, `gather_issue` and
+`rd_mgr_feat` were proved equal to the final RTL again
+(`make pnr-equiv-UNIT`). The sampler's row is from the RTL before the
+fixed head, and the sampler was not laid out again.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -283,11 +288,13 @@ missed setup by 468.2 ps at WC on a path from the job context to
 `out_ready_o` through the unit, which `438f63d` removed by parking a job end
 in flops.
 
-`make pnr-cells` was not run on these rows, because the top's synthesis of
-this RTL was not finished when they were written. Before sampling, the
-units' synthesized cells over every copy came to 2,391,501, 2.7% above the
-top's 2,329,440, within the 10% that `make pnr-cells` allows for the top's
-optimization across unit borders.
+`make pnr-cells`, run against the default build's synthesis of the final
+RTL with the units' own syntheses of the rows above, found the units'
+cells over every copy at 2,536,108, 2.4% above the top's 2,476,507 and
+within the 10% allowed for the top's optimization across unit borders. The
+largest differences are in the reduction (+29,840) and normalization
+(+24,191). The sampler's synthesis in that comparison is the one of its row,
+before the fixed pick queue head.
 
 ## Netlist checks
 
@@ -316,7 +323,9 @@ The following were not run on this release, each for the reason given in
 - the default build's netlist run after each cache bank queue took a fifth
   entry;
 - any netlist run with sampling;
-- `make pnr-cells` on the units and the top of this release;
+- the sampler's layout with the fixed head of its pick queue (its row is
+  from the RTL before it), and new equivalence proofs against the final
+  FIFO primitive for the units not laid out again;
 - the read manager's proof at the five clients of the descriptor port (it
   covers two);
 - the proof that every pick leaves the sampler once and in order beyond
