@@ -535,14 +535,14 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT``, each run on the commit in the last column,
-which holds the same RTL for its unit as the release. The rows of ``cmd``,
-``sampler``, ``gather_issue``, ``rd_mgr_feat``, ``feature_cache_core``,
-``unpack``, ``reduce_tree`` and ``reduce_core`` were run two at a time on 4
-threads each, beside simulations and syntheses. The other rows were run one
-at a time on 4 threads, beside simulations. Cells are standard cells after
-routing, tap cells included and fill cells left out. Area and utilization
-include the macros. Slacks are in picoseconds. Run times are the flow from
+Figures from ``make pnr-UNIT``, each run on the commit in the last column.
+The rows of ``cmd``, ``sampler``, ``gather_issue``, ``rd_mgr_feat``,
+``feature_cache_core``, ``unpack``, ``reduce_tree`` and ``reduce_core`` were
+run two at a time on 4 threads each, beside simulations and syntheses. The
+other rows were run one at a time on 4 threads, beside simulations. Cells
+are standard cells after routing, tap cells included and fill cells left
+out. Area and utilization include the macros. Slacks are in picoseconds.
+Run times are the flow from
 floorplan to
 final report and the equivalence check, and vary with the machine's load.
 
