@@ -611,20 +611,20 @@ final report and the equivalence check, and vary with the machine's load.
      - 168
      - ``a058bad``
    * - ``sampler``
-     - 124,908
-     - 1,930 (1.5%)
+     - 123,564
+     - 1,721 (1.4%)
      - 22
-     - 23,400
-     - 47.9%
-     - 171.4
+     - 23,302
+     - 47.7%
+     - 231.0
      - 9.7
-     - 629.8
-     - 10.2
+     - 612.0
+     - 10.3
      - 0
      - 0
-     - proved (211 s)
-     - 402
-     - ``9e7b569``
+     - proved (92 s)
+     - 138
+     - ``0b5f360``
    * - ``gather_issue``
      - 45,056
      - 88 (0.2%)
@@ -808,11 +808,12 @@ to ``out_ready_o``, which the port budgets do not allow. ``438f63d`` parks
 such a job end in flops, so the ready no longer depends on the piece
 offered, and the row is from that RTL.
 
-The FIFO primitive later gained an option that keeps the head in a fixed
+During these runs the FIFO primitive gained an option that keeps the head in a fixed
 register, which only the sampler's pick queue sets. The sampler's row is
-from the RTL before it. Every other FIFO keeps the same logic, and the
-routed netlists of ``cmd``, ``gather_issue`` and ``rd_mgr_feat`` were
-proved equal to the final RTL again (``make pnr-equiv-UNIT``).
+from the RTL with it. Every other FIFO keeps the same logic, and the routed
+netlists of ``cmd``, ``gather_issue``, ``rd_mgr_feat`` and
+``feature_cache_core`` were proved equal to the final RTL again
+(``make pnr-equiv-UNIT``).
 
 The feature read manager and the reduction tree gave exactly the figures of
 their release 1.0 rows. Neither unit's logic has changed since, because the

@@ -140,13 +140,14 @@ Checks not run
      - No netlist run (``make netlist``) was made on RTL with sampling, and
        the netlist figures in the README are from release 1.0.
    * - layouts before the fixed FIFO head
-     - The sampler's pick queue now keeps its head in a fixed register, an
-       option of the FIFO primitive that no other FIFO sets. The sampler
-       was not laid out again on it, so its layout row and its synthesis
-       in ``make pnr-cells`` are from the RTL before. The routed netlists of
-       the command processor, gather issue and the feature read manager
-       were proved equal to the final RTL again (``make pnr-equiv-UNIT``),
-       but those of the other units that contain a FIFO were not.
+     - The FIFO primitive gained an option that keeps the head in a fixed
+       register, which only the sampler's pick queue sets. The sampler was
+       laid out again with it, and the routed netlists of the command
+       processor, gather issue, the feature read manager and the cache core
+       were proved equal to the final RTL again (``make pnr-equiv-UNIT``).
+       Those of the CSR walker, the index streamer, the descriptor read
+       manager, the cache bank, normalization and writeback, whose rows are
+       from earlier runs, were not. Their FIFOs keep the same logic.
    * - read manager proof at five clients
      - The descriptor read manager has five clients, with its client inputs
        padded to eight, but its proof (``make formal``, run
@@ -471,7 +472,7 @@ Weaknesses
        runs and now differs from the built trees by up to about 300 ps (the
        descriptor read manager's 400 ps against a tree of 87 to 111 ps at
        WC). The sampler starts from the default 400 ps, and its tree
-       reached 172 to 476 ps at WC. The figure shapes placement only, but
+       reached 209 to 499 ps at WC. The figure shapes placement only, but
        placement times such a unit's input paths less exactly than it
        could.
    * - hold margins at the ports

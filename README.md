@@ -238,19 +238,19 @@ units' files have not changed since except the package constant of the
 VERSION register, which only the command processor reads, and the FIFO
 primitive. Slacks are in ps. Every row passes every criterion.
 
-After these runs the FIFO primitive gained an option that keeps the head in
-a fixed register. Only the sampler's pick queue sets it, and every other
-FIFO keeps the same logic. The routed netlists of `cmd`, `gather_issue` and
-`rd_mgr_feat` were proved equal to the final RTL again
-(`make pnr-equiv-UNIT`). The sampler's row is from the RTL before the
-fixed head, and the sampler was not laid out again.
+During these runs the FIFO primitive gained an option that keeps the head
+in a fixed register. Only the sampler's pick queue sets it, and every other
+FIFO keeps the same logic. The sampler's row is from the RTL with it, and
+the routed netlists of `cmd`, `gather_issue`, `rd_mgr_feat` and
+`feature_cache_core` were proved equal to the final RTL again
+(`make pnr-equiv-UNIT`).
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | `cmd` | 63,816 | 2 (0.0%) | 9,199 um2 | 457.7 / 13.0 | 733.5 / 14.6 | 0 | 0 | proved | `2bc81bc` |
 | `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `438f63d` |
 | `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `a058bad` |
-| `sampler` | 124,908 | 1,930 (1.5%) | 23,400 um2 | 171.4 / 9.7 | 629.8 / 10.2 | 0 | 0 | proved | `9e7b569` |
+| `sampler` | 123,564 | 1,721 (1.4%) | 23,302 um2 | 231.0 / 9.7 | 612.0 / 10.3 | 0 | 0 | proved | `0b5f360` |
 | `gather_issue` | 45,056 | 88 (0.2%) | 6,943 um2 | 105.0 / 15.4 | 642.0 / 14.4 | 0 | 0 | proved | `9e7b569` |
 | `rd_mgr_desc` | 7,964 | 1 (0.0%) | 1,025 um2 | 449.1 / 27.3 | 687.4 / 18.8 | 0 | 0 | proved | `7e92b82` |
 | `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | `2bc81bc` |
@@ -290,11 +290,10 @@ in flops.
 
 `make pnr-cells`, run against the default build's synthesis of the final
 RTL with the units' own syntheses of the rows above, found the units'
-cells over every copy at 2,536,108, 2.4% above the top's 2,476,507 and
+cells over every copy at 2,535,257, 2.4% above the top's 2,476,507 and
 within the 10% allowed for the top's optimization across unit borders. The
 largest differences are in the reduction (+29,840) and normalization
-(+24,191). The sampler's synthesis in that comparison is the one of its row,
-before the fixed pick queue head.
+(+24,191).
 
 ## Netlist checks
 
@@ -323,9 +322,8 @@ The following were not run on this release, each for the reason given in
 - the default build's netlist run after each cache bank queue took a fifth
   entry;
 - any netlist run with sampling;
-- the sampler's layout with the fixed head of its pick queue (its row is
-  from the RTL before it), and new equivalence proofs against the final
-  FIFO primitive for the units not laid out again;
+- new equivalence proofs against the final FIFO primitive for the routed
+  netlists of the units with earlier rows that contain a FIFO;
 - the read manager's proof at the five clients of the descriptor port (it
   covers two);
 - the proof that every pick leaves the sampler once and in order beyond
