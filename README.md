@@ -289,7 +289,8 @@ missed setup by 468.2 ps at WC on a path from the job context to
 in flops.
 
 `make pnr-cells`, run against the default build's synthesis of the final
-RTL with the units' own syntheses of the rows above, found the units'
+RTL, with every unit synthesized alone on that RTL (`make pnr-syn-UNIT` for
+the units with earlier rows), found the units'
 cells over every copy at 2,535,257, 2.4% above the top's 2,476,507 and
 within the 10% allowed for the top's optimization across unit borders. The
 largest differences are in the reduction (+29,840) and normalization
