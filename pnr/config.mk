@@ -55,17 +55,36 @@ export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_release.tcl
 endif
 
 # unpack
-# Its 12,051 ports need a die perimeter of about 1,157 um at every second
+# Its 12,359 ports need a die perimeter of about 1,190 um at every second
 # track, which 45% utilization does not give.
 ifeq ($(PNR_UNIT),unpack)
 export CORE_UTILIZATION = 30
 endif
 
+# reduction core
+# The sampling fields of the job context brought its ports to 14,980, and at
+# 45% utilization the die edges give 14,808 pin positions at every second
+# track.
+ifeq ($(PNR_UNIT),reduce_core)
+export CORE_UTILIZATION = 40
+
+# Hold is repaired to 50 ps, because detailed routing takes up to about
+# 40 ps of hold slack from input paths of the reduction tree's ports. Repair
+# to 0 after global routing left 148 endpoints down to -14.0 ps at WC after
+# detailed routing, and repair to 30 ps left 14 down to -7.8 ps.
+export HOLD_SLACK_MARGIN = 50
+endif
+
 # feature cache core
 # The core carries every line between the banks and the reorder buffer, so its
-# 16,003 ports fit on its edges only with a pin on every track and a die
+# 16,327 ports fit on its edges only with a pin on every track and a die
 # larger than its cells need.
 ifeq ($(PNR_UNIT),feature_cache_core)
 export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired to 10 ps rather than 0, because detailed routing took 76
+# endpoints that global routing had left clean to -1.1 ps at BC, and the flow
+# does not repair hold after detailed routing.
+export HOLD_SLACK_MARGIN = 10
 endif
