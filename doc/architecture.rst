@@ -1297,6 +1297,10 @@ when it is read. An assertion checks that the copy matches the input from
 the cycle after that node is taken until the job's end leaves the unit. The
 reader also takes an abort one cycle after it is raised, and the pool read
 address leaves from a register that steps with the partial and chunk counts.
+The abort is taken only as a node starts, because a mean node cut after its
+first chunk would leave its factor in the queue for the next mean node. The
+rest of a node that is being read when the abort comes is read and passed on,
+and writeback starts no burst of it.
 
 An entry of several rows is cut at line ends, so that each of its pieces
 holds whole rows of one line. The piece names its first node and gives the

@@ -9,35 +9,19 @@ them fails CI, and ``dv/known_failures.txt`` lists no test.
 Failing runs
 ============
 
-``make test-top_random_mix_abort_mean`` fails from a fault of the design,
-which ``make soak SOAK_BUILDS=default SOAK_SEEDS=3015`` found. The run keeps
-the first two batches of that seed and one job of the third. In batch 1 the
-abort of ring 3 cuts the INT8 mean job 30544 (127-element rows, 144 nodes)
-after 112 rows. The FP32 mean job 30550 of batch 2, on the same ring, then
-writes 3 of its 49 BF16 rows wrong. Lane 0 of node 6 holds 552.0 (0x440a),
-the undivided sum, where the model gives 3.6875 (0x406c), about 1/150 of it,
-and 150 is the job's largest degree. In the full soak run every mean job of
-the four later batches is wrong, on every ring, while every other op passes,
-so the fault outlives the abort's batch. The run fails the same way on the
-simulator, with the same cycle count.
+No run is known to fail from a fault of the design. The runs that wrote
+mean rows wrong after an abort cut an INT8 mean job (``make
+test-top_random_mix_abort_mean``, and ``make soak`` with seeds 3015 and 3026
+of the default build and 3201 of ``cache32``) pass since normalization takes
+an abort only as a node starts, and ``mean_after_int8_mean_abort`` of ``make
+test-unit_norm`` covers the case. A mean node cut after its first chunk had
+left its degree reciprocal queued, so every later mean node took the factor
+of the node before it.
 
-Two more soak runs fail in the same way. In ``make soak SOAK_BUILDS=default
-SOAK_SEEDS=3026`` the abort of ring 0 cuts the INT8 mean job 3948 after 50
-rows, and three mean jobs of batches 4 and 5 are wrong. In
-``make soak SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` the abort of ring 1 cuts
-the INT8 mean job 26611, normalization's assertion
-``FactorsOutnumberEntries`` fires 800 cycles later on Verilator, and on the
-simulator (``SOAK_SIM='$(SIM_MAIN)' SOAK_BATCHES=3``) it fires too and the
-BF16 mean job 26615 writes two rows at half their value. In every failing
-run the job cut was an INT8 mean job. Aborts that cut FP32 and BF16 mean jobs
-after 4 to 34 rows, and the same job 26611 on the 16-slot build, left the
-later mean jobs correct.
-
-No other run is known to fail from a fault of the design. The two soak runs that
-lost the tail of a zero row while a job of another ring was aborted (``make
-soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and ``make soak
-SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``) pass since
-normalization clears its row skip at every row start, and
+The two soak runs that lost the tail of a zero row while a job of another
+ring was aborted (``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and
+``make soak SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``) pass
+since normalization clears its row skip at every row start, and
 ``zero_rows_whole_beside_abort`` of ``make test-unit_norm`` covers the case.
 
 Features not built
@@ -380,13 +364,15 @@ Weaknesses
        at a load average of about 40 the run passed its 3,000 s limit. Its
        degree-1 figures depend on their order in the run, because the first
        measure warms the cache (0.74 rows per cycle cold against 0.96 warm).
-   * - abort inside a chunk
-     - Normalization takes an abort only between chunks. A job aborted while
-       a chunk's partials are being read finishes that chunk's reads, so one
-       more output entry of the aborted job can reach writeback. Before this
-       rule a chunk cut after its even partial left the partial held in the
-       pairing stages, which the pairing assertions caught in
-       ``top_errors`` test_abort.
+   * - abort inside a node
+     - Normalization takes an abort only as a node starts. A job aborted
+       while a node's chunks are being read finishes that node's reads, so
+       up to 32 more output entries of the aborted job can reach writeback,
+       which starts no burst of an aborted job. A chunk cut after its even
+       partial left the partial held in the pairing stages, which the
+       pairing assertions caught in ``top_errors`` test_abort, and a mean
+       node cut after its first chunk left its factor queued (see Failing
+       runs).
    * - odd partial counts on long rows
      - A chunk of more than 32 lanes with an odd number of partials in use
        takes one cycle more than its reads in normalization.

@@ -654,9 +654,10 @@ first problem of a failed one, and the target fails if any run failed. A
 seed is replayed alone with the same settings and ``SOAK_SEEDS`` set to it.
 
 The table gives the soak runs made on Verilator, and on the simulator with
-``SOAK_SIM`` set to it (``$(SIM_MAIN)``), at the default size, on a machine
-shared with other work. Every passing run took 28,544 to 54,283 cycles for
-its 48 jobs, and a seed gives the same cycle count on both simulators. Three
+``SOAK_SIM`` set to it (``$(SIM_MAIN)``), at the default size unless a row
+names another build, on a machine shared with other work. Every passing run
+of the default size took 28,544 to 54,283 cycles for its 48 jobs, and a seed
+gives the same cycle count on both simulators. Three
 failures came from errors of the test, since corrected (a failed job cut by
 an abort, a job dispatched after the abort, and the model's index lines for a
 failed first row pointer), and their seeds were run again. The rows with
@@ -692,6 +693,12 @@ SOAK_START_SEED=1 gather several invocations.
        SOAK_BUILDS=default SOAK_SEEDS=1013 SOAK_START_SEED=1``, after
        normalization's output stage clears its row skip at every row start
      - both pass, in 29,857 and 29,545 cycles
+   * - ``make soak SOAK_BUILDS=default SOAK_SEEDS="3015 3026"``, ``make soak
+       SOAK_BUILDS=cache32 SOAK_SEEDS=3201`` and the same cache32 seed on the
+       simulator with ``SOAK_BATCHES=3``, after normalization takes an abort
+       only as a node starts
+     - all pass, in 42,178, 52,500 and 61,940 cycles on Verilator and in
+       23,797 cycles for the three batches on the simulator
 
 Formal proofs
 =============
@@ -1614,6 +1621,11 @@ Errors and abort
    * - abort
      - ``test_abort``
      - no burst later than 64 cycles after the abort, prefix of rows
+     - written
+   * - abort in the middle of a mean node of several chunks
+     - ``mean_after_int8_mean_abort`` (``make test-unit_norm``)
+     - INT8 mean rows of 127 elements with four partials, the abort at 16
+       times over the job, an FP32 mean job with BF16 output after it
      - written
    * - abort inside a hub of more segments than slots, at 64 slots
      - ``test_abort_hub_past_slot_count`` (``make test-top_review_abort_hub``)
