@@ -186,6 +186,12 @@ Checks not run
        its enable to its data input and adds no flop. They were not run
        again for lack of time. Normalization's layout
        (``make pnr-norm_pack``) was made again on the fixed RTL.
+   * - runs before normalization's abort fix
+     - Normalization takes an abort only as a node starts, which adds a
+       compare of the 4-bit chunk count to the term that drops a row ahead
+       of the pool read enable and adds no flop. No synthesis, layout or
+       netlist run was made on this RTL (``make elab-default`` and
+       ``make lint-default`` pass).
    * - runs before the fifth bank queue entry
      - Each cache bank queue holds five requests, one more than in the
        default netlist run (``make netlist``), which was not made again.
