@@ -75,8 +75,19 @@ module abx_sampler_threefry
     end else begin : g_inject
       localparam int unsigned Inject = (s - 1) / 5 + 1;
 
-      assign next[0] = word[s][0] + key_q[block[s].tag][Inject%3];
-      assign next[1] = word[s][1] + key_step_q[block[s].tag][Inject];
+      // the job's key words are selected a stage ahead, beside the block they
+      // travel with, so that the injection is one add from a flop
+      logic [1:0][31:0] inject_q;
+
+      always_ff @(posedge clk_i) begin
+        if (valid[s-1]) begin
+          inject_q[0] <= key_q[block[s-1].tag][Inject%3];
+          inject_q[1] <= key_step_q[block[s-1].tag][Inject];
+        end
+      end
+
+      assign next[0] = word[s][0] + inject_q[0];
+      assign next[1] = word[s][1] + inject_q[1];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
