@@ -117,19 +117,6 @@ Targets not met
 
    * - Item
      - Figure and reason
-   * - both builds with ideal clocks
-     - ``make synth-default`` on this RTL misses 400 MHz with ideal clocks
-       by 2.3 ps on two endpoints of the sampler's Threefry rounds (TNS
-       -3.1 ps), and ``make synth-nocache`` misses by 16.8 ps from the
-       read slot of one command processor ring to its fetch register and by
-       15.5 ps on one Threefry endpoint (TNS -32.4 ps). Both meet the layout
-       estimate (+63.0 ps and +57.0 ps). None of these paths changed in the
-       RTL, and each met in the run before, in which the cache-less build
-       met with ideal clocks by 18.5 ps. The earlier misses in gather issue's
-       address stage and the sampler's first multiply stage, and the 94.0 ps
-       miss at the pick queue's head that the default build showed in that
-       run, were fixed in the RTL. One run of each build was made on this
-       RTL, and no further fix has been made.
    * - CI wall time
      - A clean ``.ci/run`` of this main on 8 cores took 51 min 47 s and
        23,438 s of processor time, and a later one 43 min 22 s, against a
@@ -175,7 +162,7 @@ Checks not run
        of the pool read enable and adds no flop. No synthesis, layout or
        netlist run was made on this RTL (``make elab-default`` and
        ``make lint-default`` pass).
-   * - synthesis runs before the sampler's pipelining
+   * - synthesis runs before the timing fixes
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)
        missed the clock by 125.4 ps with ideal clocks, at 301 endpoints, all
@@ -187,7 +174,16 @@ Checks not run
        gather issue's port queue, which the sampling work did not change and
        which met in the other runs). The line releases, key words, products,
        head reads and pick steps are now registered, and the runs of the
-       landing before SAMPLE jobs met the clock in both builds.
+       landing before SAMPLE jobs met the clock in both builds. With SAMPLE
+       jobs, runs missed with ideal clocks by 13.9 ps in gather issue's
+       address stage, by 4.3 ps into the sampler's first multiply stage, by
+       94.0 ps from the sampler's pick queue head to its RAM count and by
+       up to 18.6 ps on the key selection of the Threefry injection stages,
+       beside swings of some tens of ps on unchanged paths (a command
+       processor ring's fetch moved from +18.5 ps to -16.8 ps between two
+       runs of the cache-less build). Each was fixed in the RTL, and the
+       runs of release 1.1 meet 400 MHz in both timings in both builds (see
+       the README).
    * - layouts before the fixed FIFO head
      - The FIFO primitive gained an option that keeps the head in a fixed
        register, which only the sampler's pick queue sets. The sampler was

@@ -8,11 +8,11 @@ feature cache, reduces them in a 64-lane tree and writes one output row per
 node and one completion record per job. It runs on one clock, aimed at
 400 MHz on ASAP7.
 
-This is release 1.0 with on-chip neighbor sampling and SAMPLE jobs added
-(interface version 1.1). The VERSION register reads 0x00010100, the value
-that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h` gives. The release 1.1
-closure is not complete: the figures below that are not from this RTL say
-so, and doc/known_issues.rst lists what is still open.
+This is release 1.1, which adds on-chip neighbor sampling and SAMPLE jobs
+to release 1.0 (interface version 1.1). The VERSION register reads
+0x00010100, the value that `ABX_VERSION_VALUE` in `sw/include/abx_regs.h`
+gives. doc/known_issues.rst lists the rate limits, checks not run and
+targets not met of this release.
 
 ```
                  AXI4-Lite                          irq_o
@@ -181,50 +181,47 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. Both rows come
-from one run each of `make synth-default` (6 min 14 s, 8.5 GB peak) and
-`make synth-nocache` (3 min 19 s, 6.2 GB peak) on this RTL,
-both made beside other heavy work. Both builds meet 400 MHz on the
-estimate. With ideal clocks the default build misses by 2.3 ps on two
-endpoints of the sampler's Threefry rounds, and the cache-less build by
-16.8 ps from one ring of the command processor to its fetch register and by
-15.5 ps on one Threefry endpoint. None of these paths changed in the RTL
-since the last runs, in which they met (see doc/known_issues.rst).
+from one run each of `make synth-default` and `make synth-nocache` on the
+RTL of release 1.1, made side by side in about 4 minutes each. Both builds
+meet 400 MHz on the estimate and with ideal clocks, with no failing
+endpoint. The default build's worst path with ideal clocks runs from the
+reduction core's skid buffer to its issue stage, and the cache-less build's
+from gather issue's walk to a port queue.
 
-The run before this one, on the same RTL except for the sampler's pick
-queue, met 400 MHz in the cache-less build in both timings (+83.0 ps on the
-estimate, +18.5 ps with ideal clocks, 1,815,097 cells). The default build of
-that run missed with ideal clocks by 94.0 ps from the pick queue's head
-select to its RAM count, which the fixed head register removed. Runs of
-nearly the same RTL differ by some tens of ps: the command processor's path
-moved from +18.5 ps to -16.8 ps between the two cache-less runs without a
-change to its RTL.
+Runs of nearly the same RTL differ by some tens of ps. The runs before the
+last sampler fix missed with ideal clocks by 18.6 ps (default) and 6.3 ps
+(cache-less) on the key selection of the sampler's Threefry injection
+stages, which the RTL now makes a stage ahead. Earlier runs of this release
+missed in gather issue's address stage, the sampler's first multiply stage
+and its pick queue head, which were also fixed in the RTL (see
+doc/known_issues.rst).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +63.0 ps | 2,500 ps (400 MHz) | -2.3 ps | -3.1 ps | 2,476,507 | 502,816 | 359,714 um2 | 460,503 um2 |
-| nocache | +57.0 ps | 2,500 ps (400 MHz) | -16.8 ps | -32.4 ps | 1,816,868 | 337,863 | 261,799 um2 | 318,557 um2 |
+| default | +97.0 ps | 2,500 ps (400 MHz) | +27.6 ps | 0 | 2,478,548 | 503,136 | 359,766 um2 | 460,555 um2 |
+| nocache | +30.0 ps | 2,500 ps (400 MHz) | +26.3 ps | 0 | 1,824,504 | 338,183 | 262,698 um2 | 319,456 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
 summary of the same `make synth-default` run. The read managers' row is the
 sum of the three copies (descriptor port and two feature ports). The macro
-counts are those of release 1.0's run, and the 22 macros that the build
-gained (346 against 324) are given to the sampler.
+counts per unit are those of release 1.0's run, and the 22 macros that the
+build gained (346 against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,910 um2 | 163,823 | 16 fakeram7_256x256 |
-| reduction | 89,641 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,224 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 25,909 um2 | 26,716 | none |
-| neighbor reorder | 21,468 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| neighbor sampler | 15,893 um2 | 21,882 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| writeback | 9,892 um2 | 16,106 | 9 fakeregfile_64x64 |
-| command processor | 8,517 um2 | 15,391 | none |
-| CSR walker | 6,983 um2 | 11,545 | none |
-| gather issue | 6,434 um2 | 9,996 | none |
-| AXI read managers (3) | 5,584 um2 | 10,229 | none |
-| index streamer | 4,214 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 45 um2 | 2 | none |
+| feature cache | 96,859 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,567 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,186 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 26,039 um2 | 26,716 | none |
+| neighbor reorder | 21,472 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 15,988 um2 | 22,202 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| writeback | 9,885 um2 | 16,106 | 9 fakeregfile_64x64 |
+| command processor | 8,518 um2 | 15,391 | none |
+| CSR walker | 6,969 um2 | 11,545 | none |
+| gather issue | 6,433 um2 | 9,996 | none |
+| AXI read managers (3) | 5,582 um2 | 10,229 | none |
+| index streamer | 4,220 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 47 um2 | 2 | none |
 
 ## Place and route
 
