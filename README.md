@@ -126,8 +126,8 @@ make target.
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
 | 2, max pooling on 16-element BF16 rows, edges per cycle | 3.85 | at least 3.5 | `make test-top_usecase_2` |
 | 2, the same on the 32 KB cache build | 3.85 | at least 3.5 | `make test-top_usecase_2_cache32` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.70 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.79 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.60 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.63 | none | `make test-top_max_pooling_low_degrees` |
 | sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.37 and 3.36, 3.68 and 3.79 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.82 | none | `make test-top_node_rate` |
@@ -137,15 +137,12 @@ make target.
 | S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.9953 (1.9994 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
 | S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4116 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
 
-The low-degree rows are from the simulator's run of
-`make test-top_max_pooling_low_degrees`. The rows of
-`make test-top_usecase_1_bypass`, `_1_cached`, `_2`, `_3` and `_6`, of S1 to
-S3 and of `make test-top_short_row_rates` were taken on this main's RTL from
-the Verilator runs that these targets make. The simulator's runs of the same
-targets (`SIM_ALL=1`) printed the same figures and ended at the same
-simulated time. The rows of `make test-top_perf`, `make test-top_node_rate`
-and `make test-top_usecase_2_cache32` were taken on this main's RTL from
-the simulator's runs. S1's rows are within the float64 bound
+Every figure of the table was printed by the runs of the clean `.ci/run`
+of release 1.1, on Verilator except those of `make test-top_node_rate` and
+`make test-top_usecase_2_cache32`, which run on the simulator. On the RTL
+before the last timing fixes the simulator's runs of twenty of the
+Verilator-only targets (`SIM_ALL=1`) printed the same figures and ended at
+the same simulated time. S1's rows are within the float64 bound
 of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
 NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, runs in
 `make test-top_sample_jobs`, `make test-top_sample_jobs_long` and
@@ -169,10 +166,11 @@ checks the error record, the rows of the failed job, a job of another ring
 and that no read is left outstanding. Reset under traffic on all four rings
 runs in `make test-top_rings`.
 
-Coverage of `rtl/` from the Verilator runs of `make test` on this main, with
-SAMPLE jobs: 98.8% of lines and 97.5% of branches, and all 82 cover points
-and covergroup bins hit (`make coverage`). The sampler's own files reach
-380 of 383 lines and 146 of 146 branches.
+Coverage of `rtl/` from the Verilator runs of the clean `.ci/run` of
+release 1.1: 98.9% of lines (6,196 of 6,268) and 97.8% of branches (1,897
+of 1,940), and all 82 cover points and covergroup bins hit
+(`make coverage`). The sampler's own files reach 384 of 387 lines and 148
+of 148 branches.
 
 ## Synthesis
 
@@ -236,48 +234,40 @@ from the clock's arrival at one of the unit's own flops, so hold repair no
 longer pads the ports.
 
 Each row below comes from one `make pnr-UNIT` run under these constraints,
-on the commit of this branch in its last column. The rows of `cmd`,
-`sampler`, `gather_issue`, `rd_mgr_feat`, `feature_cache_core`, `unpack`,
-`reduce_tree` and `reduce_core` were made for this release, two at a time
-on 4 threads each, on a machine shared with simulations and syntheses. The
-other rows are from earlier runs, one at a time on 4 threads, and their
-units' files have not changed since except the package constant of the
-VERSION register, which only the command processor reads, and the FIFO
-primitive. Slacks are in ps. Every row passes every criterion.
-
-During these runs the FIFO primitive gained an option that keeps the head
-in a fixed register. Only the sampler's pick queue sets it, and every other
-FIFO keeps the same logic. The sampler's row is from the RTL with it, and
-the routed netlists of `cmd`, `gather_issue`, `rd_mgr_feat` and
-`feature_cache_core` were proved equal to the final RTL again
-(`make pnr-equiv-UNIT`).
+on the main commit in its last column, whose RTL of that unit is the RTL of
+release 1.1. The rows of `cmd`, `gather_issue`, `feature_cache_core` and
+`rd_mgr_feat` were made before the FIFO primitive gained the option that
+keeps the head in a fixed register, which only the sampler's pick queue
+sets, so their routed netlists were proved equal to the final RTL again
+(`make pnr-equiv-UNIT`). The rows of `unpack`, `reduce_tree`, `reduce_core`
+and `neighbor_reorder` hold no FIFO. The rows were made two at a time
+on 4 threads each, on a machine shared with simulations and syntheses.
+Slacks are in ps. Every row passes every criterion.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | `cmd` | 63,816 | 2 (0.0%) | 9,199 um2 | 457.7 / 13.0 | 733.5 / 14.6 | 0 | 0 | proved | `2bc81bc` |
-| `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `438f63d` |
-| `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `a058bad` |
-| `sampler` | 123,564 | 1,721 (1.4%) | 23,302 um2 | 231.0 / 9.7 | 612.0 / 10.3 | 0 | 0 | proved | `0b5f360` |
+| `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `426f69f` |
+| `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `426f69f` |
+| `sampler` | 126,085 | 2,229 (1.8%) | 23,525 um2 | 236.9 / 13.6 | 654.8 / 12.8 | 0 | 0 | proved | `0fbb58e` |
 | `gather_issue` | 45,056 | 88 (0.2%) | 6,943 um2 | 105.0 / 15.4 | 642.0 / 14.4 | 0 | 0 | proved | `9e7b569` |
-| `rd_mgr_desc` | 7,964 | 1 (0.0%) | 1,025 um2 | 449.1 / 27.3 | 687.4 / 18.8 | 0 | 0 | proved | `7e92b82` |
-| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | `2bc81bc` |
-| `feature_cache_bank` | 75,856 | 59 (0.1%) | 16,252 um2 | 336.7 / 34.1 | 618.3 / 15.4 | 0 | 0 | proved | `c45180b` |
+| `rd_mgr_desc` | 7,925 | 2 (0.0%) | 1,023 um2 | 469.5 / 24.7 | 692.3 / 15.5 | 0 | 0 | proved | `426f69f` |
+| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | `6883352` |
+| `feature_cache_bank` | 75,856 | 59 (0.1%) | 16,252 um2 | 336.7 / 34.1 | 618.3 / 15.4 | 0 | 0 | proved | `426f69f` |
 | `feature_cache_core` | 178,817 | 11,335 (6.3%) | 22,036 um2 | 142.3 / 8.1 | 526.2 / 5.0 | 0 | 0 | proved | `2bc81bc` |
 | `neighbor_reorder` | 238,796 | 8,696 (3.6%) | 57,377 um2 | 257.0 / 24.3 | 556.1 / 20.5 | 0 | 0 | proved | `438f63d` |
 | `unpack` | 241,217 | 7,449 (3.1%) | 29,171 um2 | 405.2 / 22.5 | 712.9 / 12.5 | 0 | 0 | proved | `2bc81bc` |
 | `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved | `ba5ac4b` |
 | `reduce_core` | 409,262 | 70,046 (17.1%) | 64,986 um2 | 215.3 / 7.6 | 553.3 / 12.8 | 0 | 0 | proved | `47a27a9` |
-| `norm_pack` | 532,093 | 5,395 (1.0%) | 75,602 um2 | 357.8 / 12.8 | 636.0 / 10.5 | 0 | 0 | proved | `e30c375` |
-| `writeback` | 77,136 | 1,603 (2.1%) | 12,946 um2 | 160.9 / 12.7 | 569.6 / 10.8 | 0 | 0 | proved | `438f63d` |
+| `norm_pack` | 542,778 | 12,473 (2.3%) | 76,446 um2 | 333.4 / 14.2 | 618.2 / 10.3 | 0 | 0 | proved | `33a7641` |
+| `writeback` | 76,108 | 570 (0.7%) | 12,850 um2 | 164.8 / 14.6 | 573.0 / 14.2 | 0 | 0 | proved | `426f69f` |
 
-The command processor was laid out again for the new VERSION value, and
-gather issue and the sampler for their timing fixes. The feature read
-manager, unpack and the reduction, whose rows were from release 1.0, were
-laid out again on this RTL. The read manager's file had changed since by
-the padding of its client inputs to a power of two, and unpack, the cache
-core and the reduction core take the job context, which gained the
-sampling fields. The read manager and the reduction tree gave exactly the
-figures of release 1.0.
+Every unit whose RTL changed since release 1.0 was laid out again, and so
+were the feature read manager, unpack and the reduction, whose ports
+changed with the job context's sampling fields or whose rows were from
+release 1.0. The read manager and the reduction tree gave exactly the
+figures of release 1.0, and the CSR walker, the index streamer and the
+cache bank those of their earlier rows.
 
 The cache core now repairs hold to a 10 ps margin. Its earlier row, with no
 margin, missed hold at BC by 1.1 ps on 76 endpoints after detailed routing.
@@ -295,13 +285,12 @@ missed setup by 468.2 ps at WC on a path from the job context to
 `out_ready_o` through the unit, which `438f63d` removed by parking a job end
 in flops.
 
-`make pnr-cells`, run against the default build's synthesis of the final
-RTL, with every unit synthesized alone on that RTL (`make pnr-syn-UNIT` for
-the units with earlier rows), found the units'
-cells over every copy at 2,535,257, 2.4% above the top's 2,476,507 and
-within the 10% allowed for the top's optimization across unit borders. The
-largest differences are in the reduction (+29,840) and normalization
-(+24,191).
+`make pnr-cells`, run against the default build's synthesis of release
+1.1 with every unit synthesized alone on that RTL (`make pnr-syn-UNIT`),
+found the units' cells over every copy at 2,536,539, 2.3% above the top's
+2,478,548 and within the 10% allowed for the top's optimization across
+unit borders. The largest differences are in the reduction (+30,070) and
+normalization (+24,912).
 
 ## Netlist checks
 
@@ -416,34 +405,19 @@ packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
 with the machine.
 
-Two clean `.ci/run`s of release 1.0 with an empty HOME, on 8 cores, gave
-the figures below. Each passed 1,530 tests. The run on a machine loaded with
-other work is over the half-hour aim (see
-[doc/known_issues.rst](doc/known_issues.rst)).
+A clean `.ci/run` of release 1.1's RTL and tests with an empty HOME, on 8
+cores, passed every step and 1,854 tests and checks in 19 min 43 s with
+7,864 s of processor time (4,110 s in 128 runs on the simulator, 1,502 s in
+106 Verilator runs and 1,271 s in 36 Verilator builds). A layout, an
+equivalence proof and two unit syntheses ran beside it on the same machine.
+Earlier runs varied with the machine's speed, as the table shows.
 
-| Machine | Wall time | Processor time | Of it in the 126 runs on the simulator |
+| Run | Wall time | Processor time | Of it on the simulator |
 |---|---|---|---|
-| 8 cores, idle | 15 min 55 s | 7,341 s | 4,874 s |
-| 8 cores, loaded with other work | 46 min 36 s | 20,583 s | 14,046 s |
-
-A clean `.ci/run` of this main's RTL and tests with an empty HOME, on 8 cores
-with no other work, passed every step and 1,843 tests and checks in
-51 min 47 s with 23,438 s of processor time (16,274 s in 151 runs on the
-simulator). That is over the half-hour aim. The previous main's run took
-23 min 59 s and 10,873 s (7,571 s in 145 simulator runs), and the new
-SAMPLE job runs do not account for the difference (see
-doc/known_issues.rst).
-
-Twenty long runs of the default build have since moved to Verilator in CI,
-as described above. Run two or three at a time beside other work on an
-8-core machine (`make build/test/NAME/SIM`), they took 2,048 s of
-processor time on the simulator and 689 s on Verilator, which needs no
-build beyond the one CI already makes. That takes about 1,360 s off the
-processor time of a run like the one above, or up to about 3,500 s if the
-machine was as slow as in the earlier measurements of
-doc/known_issues.rst, which leaves it between about 20,000 s and 22,000 s,
-still over the 14,400 s that 8 cores give in half an hour. No clean
-`.ci/run` has been made since the change.
+| release 1.0, idle machine | 15 min 55 s | 7,341 s | 4,874 s in 126 runs |
+| release 1.0, machine loaded with other work | 46 min 36 s | 20,583 s | 14,046 s in 126 runs |
+| SAMPLE jobs, before the move to Verilator | 51 min 47 s | 23,438 s | 16,274 s in 151 runs |
+| release 1.1 | 19 min 43 s | 7,864 s | 4,110 s in 128 runs |
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
