@@ -535,11 +535,11 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT``, each run on the commit in the last column.
-The rows of ``cmd``, ``sampler``, ``gather_issue``, ``rd_mgr_feat``,
-``feature_cache_core``, ``unpack``, ``reduce_tree`` and ``reduce_core`` were
-run two at a time on 4 threads each, beside simulations and syntheses. The
-other rows were run one at a time on 4 threads, beside simulations. Cells
+Figures from ``make pnr-UNIT``, each run on the commit in the last column,
+whose RTL of that unit is that of release 1.1 (the README says which rows
+were proved equal to the final RTL again after the FIFO primitive changed).
+The rows were run two at a time on 4 threads each, beside simulations and
+syntheses. Cells
 are standard cells after routing, tap cells included and fill cells left
 out. Area and utilization include the macros. Slacks are in picoseconds.
 Run times are the flow from
@@ -592,9 +592,9 @@ final report and the equivalence check, and vary with the machine's load.
      - 14.9
      - 0
      - 0
-     - proved (61 s)
-     - 265
-     - ``438f63d``
+     - proved (19 s)
+     - 89
+     - ``426f69f``
    * - ``index_streamer``
      - 33,459
      - 26 (0.1%)
@@ -607,24 +607,24 @@ final report and the equivalence check, and vary with the machine's load.
      - 20.0
      - 0
      - 0
-     - proved (19 s)
-     - 168
-     - ``a058bad``
+     - proved (7 s)
+     - 79
+     - ``426f69f``
    * - ``sampler``
-     - 123,564
-     - 1,721 (1.4%)
+     - 126,085
+     - 2,229 (1.8%)
      - 22
-     - 23,302
-     - 47.7%
-     - 231.0
-     - 9.7
-     - 612.0
-     - 10.3
+     - 23,525
+     - 48.0%
+     - 236.9
+     - 13.6
+     - 654.8
+     - 12.8
      - 0
      - 0
-     - proved (92 s)
-     - 138
-     - ``0b5f360``
+     - proved (356 s)
+     - 755
+     - ``0fbb58e``
    * - ``gather_issue``
      - 45,056
      - 88 (0.2%)
@@ -641,20 +641,20 @@ final report and the equivalence check, and vary with the machine's load.
      - 158
      - ``9e7b569``
    * - ``rd_mgr_desc``
-     - 7,964
-     - 1 (0.0%)
+     - 7,925
+     - 2 (0.0%)
      - 0
-     - 1,025
+     - 1,023
      - 50.2%
-     - 449.1
-     - 27.3
-     - 687.4
-     - 18.8
+     - 469.5
+     - 24.7
+     - 692.3
+     - 15.5
      - 0
      - 0
-     - proved (4 s)
-     - 105
-     - ``7e92b82``
+     - proved (2 s)
+     - 44
+     - ``426f69f``
    * - ``rd_mgr_feat``
      - 19,444
      - 2 (0.0%)
@@ -667,9 +667,9 @@ final report and the equivalence check, and vary with the machine's load.
      - 16.4
      - 0
      - 0
-     - proved (8 s)
-     - 106
-     - ``2bc81bc``
+     - proved (46 s)
+     - 62
+     - ``6883352``
    * - ``feature_cache_bank``
      - 75,856
      - 59 (0.1%)
@@ -682,9 +682,9 @@ final report and the equivalence check, and vary with the machine's load.
      - 15.4
      - 0
      - 0
-     - proved (46 s)
-     - 310
-     - ``c45180b``
+     - proved (15 s)
+     - 102
+     - ``426f69f``
    * - ``feature_cache_core``
      - 178,817
      - 11,335 (6.3%)
@@ -761,35 +761,35 @@ final report and the equivalence check, and vary with the machine's load.
      - 363
      - ``47a27a9``
    * - ``norm_pack``
-     - 532,093
-     - 5,395 (1.0%)
+     - 542,778
+     - 12,473 (2.3%)
      - 27
-     - 75,602
-     - 47.2%
-     - 357.8
-     - 12.8
-     - 636.0
-     - 10.5
+     - 76,446
+     - 47.7%
+     - 333.4
+     - 14.2
+     - 618.2
+     - 10.3
      - 0
      - 0
-     - proved (364 s)
-     - 1,194
-     - ``e30c375``
+     - proved (209 s)
+     - 428
+     - ``33a7641``
    * - ``writeback``
-     - 77,136
-     - 1,603 (2.1%)
+     - 76,108
+     - 570 (0.7%)
      - 9
-     - 12,946
-     - 48.0%
-     - 160.9
-     - 12.7
-     - 569.6
-     - 10.8
+     - 12,850
+     - 47.7%
+     - 164.8
+     - 14.6
+     - 573.0
+     - 14.2
      - 0
      - 0
-     - proved (66 s)
-     - 246
-     - ``438f63d``
+     - proved (26 s)
+     - 106
+     - ``426f69f``
 
 
 Every unit in the table passes every criterion of `Pass criteria`_. The

@@ -159,15 +159,6 @@ Checks not run
        runs of the cache-less build). Each was fixed in the RTL, and the
        runs of release 1.1 meet 400 MHz in both timings in both builds (see
        the README).
-   * - layouts before the fixed FIFO head
-     - The FIFO primitive gained an option that keeps the head in a fixed
-       register, which only the sampler's pick queue sets. The sampler was
-       laid out again with it, and the routed netlists of the command
-       processor, gather issue, the feature read manager and the cache core
-       were proved equal to the final RTL again (``make pnr-equiv-UNIT``).
-       Those of the CSR walker, the index streamer, the descriptor read
-       manager, the cache bank, normalization and writeback, whose rows are
-       from earlier runs, were not. Their FIFOs keep the same logic.
    * - sampler pick path proof depth
      - The proof that every pick leaves the sampler once and in order
        (``make formal``, run ``sampler_picks``) is bounded at 14

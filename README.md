@@ -322,8 +322,6 @@ The default netlist simulated 1.6 cycles a second and the cache-less one
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- new equivalence proofs against the final FIFO primitive for the routed
-  netlists of the units with earlier rows that contain a FIFO;
 - the proof that every pick leaves the sampler once and in order beyond
   14 cycles from reset and with aborts (it is bounded there, and the
   simulation checker covers the rest);
