@@ -1246,8 +1246,8 @@ load average of 15 to 19, with ``VERILATOR_BUILD_JOBS=2``.
      - 75, 6
      - 79, 7
 
-The twenty runs that CI makes on Verilator alone were measured on this
-main's RTL on both simulators with ``make build/test/NAME/SIM``, two or three
+The first twenty runs that CI makes on Verilator alone were measured on
+the RTL before release 1.1's last timing fixes on both simulators with ``make build/test/NAME/SIM``, two or three
 runs at a time beside other work on the shared 8-core machine, at load
 averages of 7 to 20. Together they took 2,048 s of processor time on the
 simulator and 689 s on Verilator. On these runs Verilator takes a third of
@@ -1257,8 +1257,11 @@ take about 1,360 s off a clean run, whose processor time was 23,438 s before
 it. The machine was faster than in the earlier measurements of Known Issues.
 The simulator run of ``top_ops_part1`` took 50 s of processor time beside
 these runs against 88 to 134 s there, so in a run as slow as the 23,438 s
-one the saving may be up to 2.6 times larger (about 3,500 s). Either way the
-half-hour aim is still not met (see Known Issues).
+one the saving may be up to 2.6 times larger (about 3,500 s). The clean
+``.ci/run`` of release 1.1, with twenty-three runs on Verilator alone, took
+19 min 43 s and 7,864 s of processor time, 4,110 s of it in 128 runs on the
+simulator, on a machine as fast as in these measurements (see Known Issues,
+CI run time).
 
 .. list-table::
    :header-rows: 1
