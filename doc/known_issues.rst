@@ -131,12 +131,6 @@ Checks not run
        and an X reaching their checks would go unseen. ``make
        test-sim-extra`` makes their simulator runs, and each passed on both
        simulators on this main's RTL with the same figures.
-   * - runs before normalization's abort fix
-     - Normalization takes an abort only as a node starts, which adds a
-       compare of the 4-bit chunk count to the term that drops a row ahead
-       of the pool read enable and adds no flop. No synthesis, layout or
-       netlist run was made on this RTL (``make elab-default`` and
-       ``make lint-default`` pass).
    * - synthesis runs before the timing fixes
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)
@@ -548,8 +542,8 @@ Weaknesses
      - The layout equivalence check lets registers merge or duplicate, treats
        glitches on a best-effort basis and has no clock-crossing sign-off.
    * - netlist run memory
-     - The simulator peaked at 16.3 GiB in the default build's
-       ``make netlist`` and at 14.9 GiB in the cache-less build's. On a
+     - The runs of release 1.1 peaked at 16.4 GiB in the default build's
+       ``make netlist`` and at 17.1 GiB in the cache-less build's. On a
        shared machine the kernel ended several runs of earlier netlists.
    * - register header check
      - ``make test-regs_header`` compares the header with the specification's

@@ -303,19 +303,19 @@ FP32 sum over 33 nodes (`test_node_first_offset`, 537 cycles on the RTL) and
 a sampled FP32 sum over six nodes at fanout 4 (`test_sampled_short_job`,
 508 cycles on the RTL). Both jobs read their features around the cache.
 
-Both builds were run one at a time on the netlists of `make synth`, taken
-from the release RTL with the sampler's fixed pick queue head (`f0fb3e3`).
+Both builds were run one at a time on the netlists of `make synth` of the
+release RTL (`0fbb58e`), with no other heavy work beside them.
 `make netlist` ran the default build and `make netlist NETLIST_BUILD=nocache`
 the cache-less one. Wall time covers the whole run, compile included, and
-memory is the simulator's peak resident size.
+memory is the peak resident size of the run.
 
 | Build | Cells | Reset check | Register values | `test_node_first_offset` | `test_sampled_short_job` | Wall time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| default | 2,476,507 | pass | pass | pass | pass | 795 s | 16.3 GiB |
-| nocache | 1,816,868 | pass | pass | pass | pass | 540 s | 14.9 GiB |
+| default | 2,478,548 | pass | pass | pass | pass | 776 s | 16.4 GiB |
+| nocache | 1,824,504 | pass | pass | pass | pass | 562 s | 17.1 GiB |
 
-The default netlist simulated 1.6 cycles a second and the cache-less one
-2.3, on a machine shared with other simulations.
+The four tests take 1,200 cycles, so the default netlist ran at about 1.5
+cycles a second over the whole run and the cache-less one at about 2.1.
 
 ## Checks not run
 
@@ -326,7 +326,7 @@ The following were not run on this release, each for the reason given in
   14 cycles from reset and with aborts (it is bounded there, and the
   simulation checker covers the rest);
 - the top-level tests other than the four of `make netlist` on a netlist,
-  because a netlist simulates at about 1.6 to 2.3 cycles a second, and any
+  because a netlist simulates at about 1.5 to 2.1 cycles a second, and any
   netlist run that passes features through the cache;
 - a 100,000-edge hub on 1,024-element rows, which would take 1.6 million
   cycles in the reduction tree (a 1,100-edge hub on such rows and a
