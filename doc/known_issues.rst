@@ -167,8 +167,8 @@ Checks not run
      - ``make netlist`` runs the reset check from unknown values, the
        register reset values, an FP32 sum and a sampled FP32 sum at fanout 4
        on the synthesized top of each build. The rest of the top-level tests
-       were not run on a netlist, because the netlist simulates at about 1.6
-       to 2.3 cycles a second. Both jobs read their features around the
+       were not run on a netlist, because the netlist simulates at about 1.5
+       to 2.1 cycles a second. Both jobs read their features around the
        cache, so the cache's netlist runs only through reset and idle.
    * - use case 4 against the FP32 weights
      - An INT8 weighted sum multiplies by each weight rounded to 16-bit fixed
