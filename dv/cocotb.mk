@@ -66,6 +66,12 @@ verilator_runtime = flock $(VERILATOR_RUNTIME).lock sh -c "mkdir -p $(VERILATOR_
   [ "$$($(call verilator_settings,$(VERILATOR_RUNTIME)))" = "$$($(call verilator_settings,$(1)))" ] && \
   cp $(addprefix $(VERILATOR_RUNTIME)/,$(VERILATOR_RUNTIME_OBJS)) $(1)/ || true
 
+# VERILATOR_PRUNE=1 deletes a build's precompiled headers and objects once
+# Vtop is linked. the headers take about 170 MB a build, so the 36 builds of
+# a CI run would otherwise fill some 4 GB of disk. a later build then
+# compiles from scratch.
+VERILATOR_PRUNE ?=
+
 # cocotb reaches only the toplevel's own signals and parameters and the few
 # internal ones in dv/cocotb_public.vlt, so only those are public. making the
 # whole design public kept every net and made the top's C++ take most of an
@@ -79,7 +85,8 @@ verilator_build = { printf '`verilator_config\npublic_flat_rw -module "%s" -var 
   $(cocotb_share)/lib/verilator/verilator.cpp && \
   { $(call verilator_runtime,$(1)); } && \
   MAKEFLAGS= make -C $(1) -f Vtop.mk -j $(VERILATOR_BUILD_JOBS) \
-  $(if $(filter $(2),$(VERILATOR_UNOPTIMIZED)),OPT_FAST=-O0) Vtop; }
+  $(if $(filter $(2),$(VERILATOR_UNOPTIMIZED)),OPT_FAST=-O0) Vtop \
+  $(if $(filter 1,$(VERILATOR_PRUNE)),&& rm -f $(1)/*.gch $(1)/*.o $(1)/*.a); }
 
 # $(call cocotb_run,name,simulator): the command, run inside the run folder.
 # Verilator stops at the first failed assertion, so a run that must fire

@@ -401,7 +401,10 @@ protocol models (outside CI; needs the Debian package rumur).
 `.ci/run` installs what the flow needs (Debian packages through apt, Python
 packages pinned in `dv/requirements.txt` into `build/venv`) and runs
 `make ci`. The simulators, linters, SymbiYosys and the synthesis tool come
-with the machine.
+with the machine. It stops at once where less than 3 GB of disk is free
+for `build/`, and it deletes each Verilator build's precompiled headers and
+objects once the build is linked (`VERILATOR_PRUNE=1`), because they
+otherwise take about 4 GB in a run.
 
 A clean `.ci/run` of release 1.1's RTL and tests with an empty HOME, on 8
 cores, passed every step and 1,854 tests and checks in 19 min 43 s with
