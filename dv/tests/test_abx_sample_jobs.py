@@ -344,6 +344,115 @@ async def test_sample_rows(dut):
     problems.done("SAMPLE rows")
 
 
+# the pick tables of the specification, seed 0x2222222211111111: (node, degree, fanout,
+# replace) and the positions picked, in pick order
+TABLE_SEED = 0x2222222211111111
+TABLE_PICKS = {(7, 100, 5, 0): [5, 18, 55, 95, 6], (7, 100, 5, 1): [6, 18, 56, 96, 6],
+               (7, 3, 5, 0): [0, 1, 2], (7, 3, 5, 1): [0, 0, 1, 2, 0],
+               (0, 8, 6, 0): [2, 0, 3, 5, 6, 7]}
+
+
+def identity_graph(env, values):
+    """A graph of the given degrees whose column index of edge e is e, over a feature table
+    that holds a row for every edge, so a SAMPLE row gives b + p_i for each pick. No SAMPLE
+    job reads the table, so it is only reserved."""
+    base = graph_table(env, values, rows=64, in_fmt=IN_INT8)
+    edges = int(degrees(values)[-1])
+    env.memory.write(base.col_base, np.arange(edges, dtype="<u4").tobytes())
+    rows = max(edges, 1)
+    lines = -(-((rows - 1) * base.feat_stride + 64) // LINE)
+    start = env.alloc.take(lines * LINE, LINE)
+    env.tables.append((start, start + lines * LINE))
+    return base.copy(feat_base=start, feat_rows=rows, feat_lines=lines)
+
+
+def position_problems(env, job, indptr):
+    """Positions that the rows of a SAMPLE job over an identity graph list, against the
+    sampling rule alone: the number of picks, the pad after them, p_i = i without
+    replacement up to K edges, distinct positions with p_i <= d - K + i above K, and every
+    position inside its node."""
+    d = job.desc
+    k = d.fanout
+    for node in range(d.node_first, d.node_first + d.node_count):
+        b, degree = int(indptr[node]), int(indptr[node + 1] - indptr[node])
+        words = [int(w) for w in np.frombuffer(env.memory.read(d.out_base + node * d.out_stride,
+                                                                4 * k), "<u4")]
+        count = 0 if degree == 0 else k if d.replace else min(degree, k)
+        name = f"job {d.job_id} node {node} (d {degree}, K {k}, replace {d.replace})"
+        if any(w == SAMPLE_PAD for w in words[:count]) or \
+                any(w != SAMPLE_PAD for w in words[count:]):
+            return [f"{name}: {count} picks expected before the pad, row {words[:8]}"]
+        positions = [w - b for w in words[:count]]
+        if any(not 0 <= p < degree for p in positions):
+            return [f"{name}: position outside the node in {positions[:8]}"]
+        if d.replace or degree == 0:
+            continue
+        if degree <= k and positions != list(range(degree)):
+            return [f"{name}: positions {positions[:8]} are not 0 to d - 1 in order"]
+        if len(set(positions)) != count:
+            return [f"{name}: a position is picked twice in {positions[:8]}"]
+        if degree > k and any(p > degree - k + i for i, p in enumerate(positions)):
+            return [f"{name}: a pick above its Floyd bound d - K + i in {positions[:8]}"]
+    return []
+
+
+@cocotb.test()
+async def test_sample_positions(dut):
+    """SAMPLE jobs over graphs whose column index is the edge number, so that every row
+    lists positions: the pick tables of the specification bit for bit, and fanouts 1, 10
+    and 64 in both modes over degrees 0, 1, K-1, K, K+1 and a hub of 100,000 edges held to
+    the sampling rule itself, beside the reference sampler and the model."""
+    env = await bring_up(dut, rings=(0, 1), budget=150_000)
+    problems = Findings(dut)
+    table_graphs = {100: [8, 0, 0, 0, 0, 0, 0, 100], 3: [8, 0, 0, 0, 0, 0, 0, 3]}
+    graphs = {degree: (identity_graph(env, values), degrees(values))
+              for degree, values in table_graphs.items()}
+    tabled = []
+    for (node, degree, fanout, replace), want in TABLE_PICKS.items():
+        base, indptr = graphs[100 if node == 0 else degree]
+        job = post_sample(env, replace, sample_spec(env, base, fanout, replace, seed=TABLE_SEED))
+        tabled.append((job, node, indptr, want))
+        got = reference_floyd(TABLE_SEED, node, int(indptr[node + 1] - indptr[node]), fanout,
+                              replace)[0]
+        if got != want:
+            problems.model.append(f"reference sampler picks {got} for the table's {want}")
+
+    base = identity_graph(env, ROW_DEGREES)
+    indptr = degrees(ROW_DEGREES)
+    ruled = [post_sample(env, replace, sample_spec(env, base, fanout, replace))
+             for fanout, replace in LAYOUTS]
+    jobs = [job for job, *_ in tabled] + ruled
+    for job in jobs:
+        problems.model += model_sample_problems(job)
+    stimulus(any(j.reference.replacements for j in ruled), "no Floyd replacement in the jobs")
+
+    before = Counter(env.desc_mem.addresses)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await collect(env, len(jobs), problems)
+    for job in jobs:
+        check_sample_job(env, job, problems)
+    for job, node, graph, want in tabled:
+        d = job.desc
+        words = np.frombuffer(env.memory.read(d.out_base + node * d.out_stride, 4 * d.fanout),
+                              "<u4")
+        got = [int(w) - int(graph[node]) if w != SAMPLE_PAD else None for w in words]
+        listed = want + [None] * (d.fanout - len(want))
+        if got != listed:
+            problems.append(f"job {d.job_id} node {node} (K {d.fanout}, replace {d.replace}): "
+                            f"positions {got}, specification {listed}")
+    for job in ruled:
+        problems += position_problems(env, job, indptr)
+    await drain(env, problems)
+    problems.run(env.check_bursts)
+    found, _ = desc_read_problems(env, jobs, before)
+    problems += found
+    log(dut, f"sample positions: {len(jobs)} jobs, {sum(j.reference.picks for j in jobs)} "
+             f"picks, {sum(j.reference.replacements for j in jobs)} replacements, "
+             f"{env.cycles.now} cycles")
+    problems.done("SAMPLE positions")
+
+
 @cocotb.test()
 async def test_sample_empty_jobs(dut):
     """A SAMPLE job and a sampled sum with node_count 0 beside a SAMPLE job of degree-0 nodes
@@ -834,6 +943,8 @@ async def test_sample_mix(dut):
         job.kind = kind
         jobs.append(job)
         log(dut, f"ring {ring} index {job.index}: {kind} {detail} job {job.desc.job_id}")
+    stimulus({j.ring for j in jobs if is_sample(j)} == {0, 1, 2, 3},
+             "SAMPLE jobs missing from a ring")
     problems.model += model_problems(jobs)
 
     await clear_counters(env)
