@@ -25,6 +25,7 @@ module abx_cover_top
       bins mean = {OP_MEAN};
       bins max = {OP_MAX};
       bins min = {OP_MIN};
+      bins sample = {OP_SAMPLE};
     }
     cp_in_fmt: coverpoint dispatch_ctx_i.in_fmt {
       bins fp32 = {IN_FP32};
