@@ -526,13 +526,65 @@ else) and no read left outstanding.
        latency up to 150 cycles and pauses on 30% of cycles on every channel.
        EDGES, ROWS, PF_N, CACHE_LOOKUP, the beats and the pick counts are
        checked.
+   * - ``test_sample_positions``
+     - SAMPLE jobs over graphs in which the column index of edge e is e, so
+       that word i of row n reads b + p_i. The five pick lists of the
+       specification's table (seed 0x2222222211111111) must appear bit for
+       bit. Fanouts 1, 10 and 64 in both modes over the degrees of
+       ``test_sample_rows`` are also held to the sampling rule itself: d'
+       picks before the pad, p_i = i without replacement up to K edges,
+       distinct positions with p_i at most d - K + i above K, and every
+       position inside its node.
    * - ``test_sample_empty_jobs``
      - A SAMPLE job and a sampled sum with node_count 0 beside a SAMPLE job
        of degree-0 nodes alone.
 
 The first two tests run on both simulators as ``top_sample_jobs``, the next
-four in ``top_sample_jobs_long_part1`` to ``_part3`` and the last in
+five in ``top_sample_jobs_long_part1`` to ``_part3`` and the last in
 ``top_sample_jobs_empty``, these two on Verilator in CI.
+
+Each requirement on SAMPLE jobs maps to the tests and runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Requirement
+     - Test
+     - Run
+   * - both modes, fanouts 1, 10 and 64, degrees 0, 1, K - 1, K, K + 1
+       and 100,000, against the model and the test's sampler
+     - ``test_sample_rows``, ``test_sample_positions``
+     - ``top_sample_jobs``, ``top_sample_jobs_long_part3``
+   * - runs of degree-0 nodes at the start, middle and end of a job
+     - ``test_sample_rows``, ``test_sample_empty_jobs``
+     - ``top_sample_jobs``, ``top_sample_jobs_empty``
+   * - a SAMPLE job, then an aggregation job with the same seed whose rows
+       equal NumPy over the listed neighbors
+     - ``test_sample_then_aggregate``
+     - ``top_sample_jobs_long_part1``
+   * - an out-of-range picked index, SLVERR on a pick line and on a row
+       burst
+     - ``test_sample_errors``
+     - ``top_sample_jobs_long_part1``
+   * - an abort inside a SAMPLE job
+     - ``test_sample_abort``
+     - ``top_sample_jobs_long_part2``
+   * - SAMPLE jobs among every other kind of job, on all four rings
+     - ``test_sample_mix``
+     - ``top_sample_jobs_long_part3``
+   * - SAMPLE jobs from the random job generator
+     - ``test_random_mix``
+     - ``top_random_mix`` and the mixes named in Test plan
+   * - mutants on the lines that SAMPLE jobs added
+     - rows m053 to m060 of ``dv/mutants/mutants.csv``
+     - ``make mutants`` (``unit_gather_issue``, ``unit_writeback``,
+       ``unit_csr_walker``)
+   * - coverage of SAMPLE jobs and their counters
+     - bin ``sample`` of ``cg_job.cp_op`` and its crosses, PICKS,
+       PICK_REPLACE and PICK_LOOKUP exact and the pick-line identities in
+       ``test_sample_rows``, ``test_sample_errors`` and ``test_sample_mix``
+     - ``make coverage``, and the runs above
 
 ``test_abx_shared_groups`` (``dv/tests_shared_groups.mk``) covers short rows
 of several nodes. ``test_shared_blocks_slot8``, ``_slot16`` and ``_slot32``
@@ -1424,13 +1476,19 @@ label and a bin by its covergroup, coverpoint and bin.
      - the next line of a run starts a new 4 KB page, so the burst ends
    * - ``cg_job.cp_op``, ``cg_job.cp_in_fmt``, ``cg_job.cp_out_fmt``,
        ``cg_job.x_op_in_fmt``
-     - every operation, feature format and output format, and every
-       operation on every feature format, over dispatched jobs that pass
-       the descriptor check
+     - every operation (SAMPLE included), feature format and output
+       format, and every operation on every feature format, over
+       dispatched jobs that pass the descriptor check
    * - ``cg_error.cp_err``
      - every error class (descriptor fetch and check, row-pointer read and
        order, index and weight read, index range, feature read, output
        write, abort) in a completion record
+
+The bin ``sample`` of ``cg_job.cp_op`` and its three crosses with the
+feature formats came after the coverage run of release 1.1 that the README
+reports, whose 82 points do not include them. All four are hit in the
+Verilator runs of ``top_sample_jobs`` and ``top_sample_jobs_long_part3``,
+and ``make coverage`` has not been run with them.
 
 Test plan
 =========
@@ -1899,8 +1957,9 @@ jobs only lines that some job needs.
      - written, 0.4112 picks per cycle at a 153.0-cycle round trip, bound
        0.4183, target 0.3556
    * - S4: SAMPLE jobs
-     - ``test_sample_rows``, ``test_sample_then_aggregate``,
-       ``test_sample_empty_jobs`` and the rest of ``test_abx_sample_jobs``
+     - ``test_sample_rows``, ``test_sample_positions``,
+       ``test_sample_then_aggregate``, ``test_sample_empty_jobs`` and the
+       rest of ``test_abx_sample_jobs``
        (``make test-top_sample_jobs``, ``make test-top_sample_jobs_long``,
        ``make test-top_sample_jobs_empty``)
      - rows, records and counters against the model and the test's sampler
