@@ -1485,8 +1485,8 @@ label and a bin by its covergroup, coverpoint and bin.
        write, abort) in a completion record
 
 The bin ``sample`` of ``cg_job.cp_op`` and its three crosses with the
-feature formats came after the coverage run of release 1.1 that the README
-reports, whose 82 points do not include them. All four are hit in the
+feature formats came after the coverage run of release 1.1, whose 82
+points do not include them. All four are hit in the
 Verilator runs of ``top_sample_jobs`` and ``top_sample_jobs_long_part3``,
 and ``make coverage`` has not been run with them.
 
