@@ -129,8 +129,11 @@ Checks not run
      - CI makes twenty-three long runs of the default build on Verilator
        alone to save processor time, so their tests are not run in four states there
        and an X reaching their checks would go unseen. ``make
-       test-sim-extra`` makes their simulator runs, and each passed on both
-       simulators on this main's RTL with the same figures.
+       test-sim-extra`` makes their simulator runs. On the RTL of release
+       1.1 (``0fbb58e``) all twenty-three passed on the
+       simulator (``make test-sim-extra``) and on Verilator (``make
+       test-NAME SIM=verilator``), 26 tests on each, with the same figures
+       and the same simulated end time of every test.
    * - synthesis runs before the timing fixes
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)

@@ -464,11 +464,14 @@ the rate runs ``top_perf``, ``top_max_pooling_low_degrees``,
 The sampling rate limits (``top_sampling_limits``) and the soak cases
 ``top_random_mix_start1006``, ``_start1007`` and ``_abort_mean`` go on
 Verilator only. Their entries name ``ci-verilator`` as their simulators. ``SIM_ALL=1`` adds
-their simulator runs and ``make test-sim-extra`` makes those alone. On this
-main's RTL the first twenty of them passed on both simulators, printed the same
-``USECASE`` and ``MEASURE`` lines on both and ended at the same simulated
-time (``top_perf``, ``top_usecase_4`` and ``top_max_pooling_low_degrees``
-ran on both simulators in CI until then), because the testbench counts cycles and draws from fixed seeds. None
+their simulator runs and ``make test-sim-extra`` makes those alone. On the
+RTL of release 1.1 all twenty-three passed on the simulator (``make
+test-sim-extra``) and on Verilator (``make test-NAME SIM=verilator``). Every
+``USECASE``, ``MEASURE`` and ``THROUGHPUT`` line and the simulated end time
+of every test were the same on both, because the testbench counts cycles and
+draws from fixed seeds. The rest of their logs differed only in the
+simulators' own lines and in a wall-clock time that
+``top_review_next_stream`` logs. None
 of them expects an assertion to fire or checks unknown values. Every other
 run goes on both simulators. Tests that fail for a reason listed in Known Issues are
 named in ``dv/known_failures.txt`` with the message that they must fail
@@ -1333,6 +1336,12 @@ CI run time).
    * - together
      - 2,048
      - 689
+
+On the RTL of release 1.1 all twenty-three runs were made again, three at a
+time at a load average of about 12. They took 1,981 s of processor time on
+the simulator (``make test-sim-extra``) and 813 s on Verilator (``make
+test-NAME SIM=verilator`` for each), beside 442 s for the Verilator build of
+the top.
 
 A build other than the default needs its own Verilator build of the top,
 which took 524 s of processor time (759 s wall, ``VERILATOR_BUILD_JOBS=2``)
