@@ -4,9 +4,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from abx_model.desc import IN_FP32, OP_MAX, OUT_FP32
 from abx_tb import TestFailure, graphs
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import make_job
 from test_abx_short_row_rate import NODES, TABLE_ROWS, WINDOW, line_aligned
-from test_abx_usecases import Feeder, finish_checks, rate, sample, start
+from test_abx_usecases import finish_checks, rate, sample, start
 
 ROW_LEN = 8
 
@@ -77,7 +78,7 @@ async def measure(dut, name, cached):
                              feat_lines=table.feat_lines)
         return line_aligned(env, desc)
 
-    feeder = Feeder(env, make, depth=3)
+    feeder = JobFeeder.from_descriptors(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     first = await sample(env, "ROWS")

@@ -5,8 +5,9 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 from abx_model.desc import IN_BF16, IN_FP32, OP_MEAN, OP_SUM, OP_WSUM, OUT_BF16
-from abx_tb import TestFailure, graphs
+from abx_tb import graphs
 from abx_tb.env import COUNTERS, REG_COUNTER
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
 from test_abx_sample_jobs import (all_counters, check_sample_job, desc_read_problems,
                                   expected_picks, graph_table, model_sample_problems,
@@ -30,48 +31,8 @@ MEASURED = {"EDGES": COUNTERS.index("EDGES"), "ROWS": COUNTERS.index("ROWS"),
             "PICKS": CNT_PICKS, "PICK_REPLACE": CNT_PICK_REPLACE}
 
 
-class JobFeeder:
-    """Keeps depth jobs posted on ring 0 ahead of their records until stopped. post(i)
-    places and posts job i, and check(job) runs on its record."""
-
-    def __init__(self, env, post, check, depth=DEPTH):
-        self.env = env
-        self.post = post
-        self.check = check
-        self.depth = depth
-        self.jobs = []
-        self.done = 0
-        self.stopped = False
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        env = self.env
-        while True:
-            posted = False
-            while not self.stopped and len(self.jobs) - self.done < self.depth:
-                self.jobs.append(self.post(len(self.jobs)))
-                posted = True
-            if posted:
-                await env.doorbell(0)
-            if self.stopped and self.done == len(self.jobs):
-                return
-            for record in await wait_records(env, 1):
-                self.check(env.match(record))
-                self.done += 1
-
-    async def first_done(self, limit=20_000):
-        start = self.env.cycles.now
-        while self.done < 1:
-            await self.env.wait_cycles(50)
-            if self.task.done():
-                self.task.result()
-            if self.env.cycles.now - start > limit:
-                raise TestFailure(f"no job completed in {limit} cycles")
-
-    async def finish(self):
-        self.stopped = True
-        await self.task
-        return self.jobs
+def start_feeder(env, post, check):
+    return JobFeeder(env, post, DEPTH, check=check, wait=lambda count: wait_records(env, count))
 
 
 async def snapshot(env):
@@ -116,7 +77,7 @@ def report(dut, name, figures, bound, blocks, problems):
 
 
 async def measure(env, feeder):
-    await feeder.first_done()
+    await feeder.first_done(20_000)
     first = await snapshot(env)
     await ClockCycles(env.dut.clk, WINDOW)
     last = await snapshot(env)
@@ -188,7 +149,7 @@ async def test_sampled_aggregation_limits(dut):
             ext = Ext(sample=1, fanout=fanout, seed=new_seed(env.rng))
             return post_sampled(env, 0, desc, ext)
 
-        feeder = JobFeeder(env, post, lambda job: problems.run(check_record, job))
+        feeder = start_feeder(env, post, lambda job: problems.run(check_record, job))
         figures = await measure(env, feeder)
         jobs = await feeder.finish()
         if fanout:
@@ -230,7 +191,7 @@ async def test_sample_job_limits(dut):
             problems.extend(model_sample_problems(job))
             return job
 
-        feeder = JobFeeder(env, post, lambda job: check_sample_job(env, job, problems))
+        feeder = start_feeder(env, post, lambda job: check_sample_job(env, job, problems))
         figures = await measure(env, feeder)
         jobs = await feeder.finish()
         runs = [[len(positions) for _, _, _, positions in job.reference.nodes] for job in jobs]

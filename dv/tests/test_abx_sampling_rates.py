@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles
 
 from abx_model.desc import IN_BF16, OP_MAX, OP_MEAN, OUT_BF16, OUT_FP32
 from abx_tb import TestFailure, graphs
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
 from test_abx_sampling import (CNT_PICKS, Ext, Problems, RoundTrip, check_record,
                                desc_read_problems, drain, exact_desc_reads, feature_read_problems,
@@ -16,45 +17,12 @@ from test_abx_usecases import PoolingTable, clear_counters, rate, report, sample
 WINDOW = 20_000
 
 
-class SampledFeeder:
-    """Keeps depth sampled jobs posted on ring 0 ahead of their records until stopped."""
-
-    def __init__(self, env, make, depth, problems):
-        self.env = env
-        self.make = make
-        self.depth = depth
-        self.problems = problems
-        self.jobs = []
-        self.done = 0
-        self.stopped = False
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        env = self.env
-        while True:
-            posted = False
-            while not self.stopped and len(self.jobs) - self.done < self.depth:
-                desc, ext = self.make(len(self.jobs))
-                self.jobs.append(post_sampled(env, 0, desc, ext))
-                posted = True
-            if posted:
-                await env.doorbell(0)
-            if self.stopped and self.done == len(self.jobs):
-                return
-            for record in await wait_records(env, 1):
-                job = env.match(record)
-                self.problems.run(check_record, job)
-                self.done += 1
-
-    def check(self):
-        """Raise the feeder's own failure, such as a record that matches no job."""
-        if self.task.done():
-            self.task.result()
-
-    async def finish(self):
-        self.stopped = True
-        await self.task
-        return self.jobs
+def sampled_feeder(env, make, depth, problems):
+    """A feeder of the sampled jobs that make(index) returns as a descriptor and extension,
+    each record held to the model's."""
+    return JobFeeder(env, lambda index: post_sampled(env, 0, *make(index)), depth,
+                     check=lambda job: problems.run(check_record, job),
+                     wait=lambda count: wait_records(env, count))
 
 
 async def check_jobs(env, jobs, problems, name):
@@ -90,11 +58,11 @@ async def test_s1_graphsage_mean(dut):
                         out_fmt=OUT_FP32, op=OP_MEAN, bypass=1)
         return desc, Ext(sample=1, replace=0, fanout=10, seed=new_seed(env.rng))
 
-    feeder = SampledFeeder(env, make, 2, problems)
+    feeder = sampled_feeder(env, make, 2, problems)
     ports = env.feat_mem
     while sum(p.r_bursts for p in ports) < 2_000:
         await env.wait_cycles(100)
-        feeder.check()
+        feeder.raise_failure()
         if env.cycles.now > 50_000:
             raise TestFailure("feature reads did not start")
     first = sum(p.r_bursts for p in ports)
@@ -130,10 +98,10 @@ async def test_s2_max_pooling_replace(dut):
         return pool.job(indptr, indices), Ext(sample=1, replace=1, fanout=20,
                                               seed=new_seed(env.rng))
 
-    feeder = SampledFeeder(env, make, 3, problems)
+    feeder = sampled_feeder(env, make, 3, problems)
     while feeder.done < 1:
         await env.wait_cycles(50)
-        feeder.check()
+        feeder.raise_failure()
         if env.cycles.now > 50_000:
             raise TestFailure("no sampled job completed in 50,000 cycles")
     first = await sample(env, "EDGES")

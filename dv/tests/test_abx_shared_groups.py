@@ -13,8 +13,9 @@ from abx_model.reduce import LANES, row_slot
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
 from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_HEAD)
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
-from test_abx_usecases import Feeder, finish_checks, rate, sample, start
+from test_abx_usecases import finish_checks, rate, sample, start
 
 SPLIT = 64
 SUMS = (OP_SUM, OP_WSUM, OP_MEAN)
@@ -639,7 +640,7 @@ async def measure(env, name, make, counter, cycles=RATE_WINDOW):
     """The counter's rate over the window, as the low-degree pooling cases measure it, and the
     rate of the jobs completed between the first and last record of the window (or the first
     two records), which in-flight work does not skew."""
-    feeder = Feeder(env, make, depth=3)
+    feeder = JobFeeder.from_descriptors(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     names = ("EDGES", "ROWS", "TREE_BUSY")

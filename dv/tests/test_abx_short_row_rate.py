@@ -5,8 +5,9 @@ from cocotb.triggers import ClockCycles
 from abx_model.desc import IN_BF16, IN_FP32, OP_MAX, OP_MEAN, OP_MIN, OP_SUM, OUT_BF16, OUT_FP32
 from abx_tb import graphs
 from abx_tb.env import FILL
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import make_job
-from test_abx_usecases import Feeder, finish_checks, rate, sample, start
+from test_abx_usecases import finish_checks, rate, sample, start
 
 LINE = 64
 NODES = 400
@@ -38,7 +39,7 @@ async def measure(dut, cases, degree, row_len, in_fmt, out_fmt):
                             in_fmt=in_fmt, out_fmt=out_fmt)
             return line_aligned(env, desc)
 
-        feeder = Feeder(env, make, depth=3)
+        feeder = JobFeeder.from_descriptors(env, make, depth=3)
         while feeder.done < 1:
             await env.wait_cycles(50)
         first = await sample(env, "ROWS")

@@ -8,6 +8,7 @@ from abx_model.check import (bf16_reference, bf16_to_fp32_reference, csr, int_su
 from abx_model.desc import IN_BF16, IN_INT8, OP_MAX, OP_SUM, OP_WSUM, OUT_BF16, OUT_FP32, OUT_INT32
 from abx_tb import Latency, TestFailure, bring_up, graphs
 from abx_tb.env import COUNTERS, REG_COUNTER, REG_CTRL, REG_SPLIT, REG_STATUS
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
 from test_abx_random_mix import (as_values, feature_problems, fixed_weights, independent_check,
                                  written)
@@ -43,40 +44,6 @@ def report(dut, name, figure, value, window, target, above=True):
                   relation, target, verdict)
     print(f"USECASE {name} {figure}={value:.4f} window={window} target={target}")
     return value >= target if above else value < target
-
-
-class Feeder:
-    """Keeps depth jobs posted on ring 0 ahead of the completion records until stopped, so
-    that a measuring window always sees back-to-back work and little is left after it."""
-
-    def __init__(self, env, make, depth):
-        self.env = env
-        self.make = make
-        self.depth = depth
-        self.jobs = []
-        self.done = 0
-        self.stopped = False
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        env = self.env
-        while True:
-            posted = False
-            while not self.stopped and len(self.jobs) - self.done < self.depth:
-                self.jobs.append(env.post(0, self.make(len(self.jobs))))
-                posted = True
-            if posted:
-                await env.doorbell(0)
-            if self.stopped and self.done == len(self.jobs):
-                return
-            for record in await env.wait_records(1):
-                env.check_record(env.match(record))
-                self.done += 1
-
-    async def finish(self):
-        self.stopped = True
-        await self.task
-        return self.jobs
 
 
 async def finish_checks(env, jobs):
@@ -119,7 +86,7 @@ async def use_case_1(dut, bypass):
         graphs_of[desc.job_id] = dict(indptr=indptr, indices=indices, weights=None)
         return desc
 
-    feeder = Feeder(env, make, depth=2)
+    feeder = JobFeeder.from_descriptors(env, make, depth=2)
     ports = env.feat_mem
     while sum(p.r_bursts for p in ports) < 2_000:
         await env.wait_cycles(100)
@@ -233,7 +200,7 @@ async def test_use_case_2_max_pooling(dut):
         return pool.job(indptr, indices)
 
     # the window opens with the first record, once the hot set is in the cache
-    feeder = Feeder(env, make, depth=3)
+    feeder = JobFeeder.from_descriptors(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     first = await sample(env, "EDGES")
@@ -273,7 +240,7 @@ async def test_max_pooling_low_degrees(dut):
     }
     figures = {}
     for name, draw in cases.items():
-        feeder = Feeder(env, lambda _: pool.job(*draw()), depth=3)
+        feeder = JobFeeder.from_descriptors(env, lambda _: pool.job(*draw()), depth=3)
         while feeder.done < 1:
             await env.wait_cycles(50)
         first = {c: await sample(env, c) for c in ("EDGES", "TREE_BUSY", "INDEX_STALL")}
@@ -310,7 +277,7 @@ async def test_use_case_3_rmat_one_port(dut):
         return make_job(env, indptr, 128, indices=indices, rows=512, codes=codes, in_fmt=IN_BF16,
                         out_fmt=OUT_FP32)
 
-    feeder = Feeder(env, make, depth=2)
+    feeder = JobFeeder.from_descriptors(env, make, depth=2)
     while env.feat_mem[0].r_bursts < 2_000:
         await env.wait_cycles(100)
         if env.cycles.now > 50_000:
@@ -425,7 +392,7 @@ async def test_use_case_6_counters(dut):
         return make_job(env, indptr, 16, indices=indices, rows=4_096, in_fmt=IN_BF16,
                         out_fmt=OUT_BF16, op=OP_SUM)
 
-    feeder = Feeder(env, make, depth=3)
+    feeder = JobFeeder.from_descriptors(env, make, depth=3)
     while sum(p.r_bursts for p in env.feat_mem) < 1_000:
         await env.wait_cycles(50)
     first = await sample(env, "INDEX_STALL")
