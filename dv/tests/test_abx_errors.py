@@ -7,9 +7,10 @@ from abx_model.desc import (BAD_FEAT_ALIGN, BAD_OP, BAD_OUT_FMT, BAD_RESERVED, B
                             ERR_ABORT, ERR_OUT_WRITE, OP_WSUM, OUT_INT32, STATUS_ABORTED,
                             STATUS_ERROR, STATUS_OK)
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
-from abx_tb.env import (FILL, REG_ABORT, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
+from abx_tb.env import (REG_ABORT, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_HEAD)
 from abx_tb.jobs import degrees, make_job
+from abx_tb.output import check_prefix
 
 
 def job_on(env, nodes=40, row_len=16, avg=4, rows=64, **fields):
@@ -215,16 +216,6 @@ async def test_abort(dut):
     await env.drain()
     if await env.read(REG_ABORT) & 1:
         raise TestFailure("ABORT bit 0 still set after the aborted job completed")
-
-
-def check_prefix(env, job, rows):
-    d, res = job.desc, job.result
-    for i, node in enumerate(res.row_order):
-        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
-        if i < rows and got != res.rows[node]:
-            raise TestFailure(f"aborted job: counted row {node} differs from the model")
-        if i > rows and got != bytes([FILL]) * len(got):
-            raise TestFailure(f"aborted job: row {node} past the written prefix was touched")
 
 
 @cocotb.test()

@@ -15,6 +15,7 @@ from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, R
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_HEAD)
 from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
+from abx_tb.output import check_prefix
 from test_abx_usecases import finish_checks, rate, sample, start
 
 SPLIT = 64
@@ -385,17 +386,6 @@ async def test_feature_slverr_in_shared_group(dut):
     for case in ((12, IN_BF16, OP_MEAN, OUT_BF16, 1), (5, IN_FP32, OP_SUM, OUT_BF16, 1),
                  (16, IN_INT8, OP_SUM, OUT_FP32, 0), (32, IN_BF16, OP_WSUM, OUT_FP32, 0)):
         await shared_group_error(env, *case[:4], "slverr", bypass=case[4])
-
-
-def check_prefix(env, job, rows):
-    """Counted rows equal the model's, and rows past the one that a burst can cut hold the fill."""
-    d, res = job.desc, job.result
-    for i, node in enumerate(res.row_order):
-        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
-        if i < rows and got != res.rows[node]:
-            raise TestFailure(f"aborted job: counted row {node} differs from the model")
-        if i > rows and got != bytes([FILL]) * len(got):
-            raise TestFailure(f"aborted job: row {node} past the written prefix was touched")
 
 
 @cocotb.test()

@@ -95,6 +95,17 @@ def check_row_lines(env, job):
                                   f"or not the model's value")
 
 
+def check_prefix(env, job, rows):
+    """Counted rows equal the model's, and rows past the one that a burst can cut hold the fill."""
+    d, res = job.desc, job.result
+    for i, node in enumerate(res.row_order):
+        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
+        if i < rows and got != res.rows[node]:
+            raise TestFailure(f"aborted job: counted row {node} differs from the model")
+        if i > rows and got != bytes([FILL]) * len(got):
+            raise TestFailure(f"aborted job: row {node} past the written prefix was touched")
+
+
 def check_partial_prefix(env, job, rows):
     """An aborted or failed job: rows before rows are the model's, the next row holds the
     model's bytes or the fill, and every later row and gap holds the fill."""
