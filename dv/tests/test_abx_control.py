@@ -7,7 +7,7 @@ from abx_model import run_job
 from abx_model.desc import ERR_ABORT, ERR_FEAT_READ, LINE, STATUS_ABORTED, STATUS_ERROR
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
 from abx_tb.control import (ArStarts, feature_reads, first_bvalid, image_with_rows, output_table,
-                            read_from, reads_of, record_answer, repredict)
+                            poll, read_from, reads_of, record_answer, repredict)
 from abx_tb.env import (FILL, REG_ABORT, REG_CPL_CONS, REG_CPL_ERR, REG_CPL_PROD, REG_CTRL,
                         REG_ERR_INFO, REG_IRQ_STATUS, REG_RING, REG_SPLIT, REG_STATUS, RING_HEAD,
                         RING_STRIDE)
@@ -31,18 +31,6 @@ async def finish(env, count):
         env.check_record(job)
         env.check_rows(job)
     return records
-
-
-async def poll(env, addr, done, limit, what):
-    """Read a register until done(value) holds, within limit cycles."""
-    end = env.cycles.now + limit
-    while True:
-        value = await env.read(addr)
-        if done(value):
-            return value
-        if env.cycles.now > end:
-            raise TestFailure(f"{what} not seen within {limit} cycles (last {value:#x})")
-        await ClockCycles(env.dut.clk, 8)
 
 
 def timed(dut, started, what):

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from abx_model.desc import ERR_ABORT, IN_BF16, LINE, OUT_BF16, OUT_FP32, STATUS_ABORTED
 from abx_tb import Latency, TestFailure, bring_up, graphs, okay_rows
-from abx_tb.control import feature_reads, first_bvalid, read_from, record_answer
+from abx_tb.control import feature_reads, first_bvalid, poll, read_from, record_answer
 from abx_tb.env import (COUNTERS, REG_ABORT, REG_COUNTER, REG_CTRL, REG_RING, REG_SPLIT,
                         REG_STATUS, RING_HEAD, RING_STRIDE)
 from abx_tb.jobs import degrees, make_job
@@ -28,17 +28,6 @@ def timed(dut, started, what):
 
 async def clear_counters(env):
     await env.write(REG_CTRL, (await env.read(REG_CTRL)) & 1 | 4)
-
-
-async def poll(env, addr, done, limit, what):
-    end = env.cycles.now + limit
-    while True:
-        value = await env.read(addr)
-        if done(value):
-            return value
-        if env.cycles.now > end:
-            raise TestFailure(f"{what} not seen within {limit} cycles (last {value:#x})")
-        await ClockCycles(env.dut.clk, 8)
 
 
 async def heads(env, rings):

@@ -1,10 +1,22 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from abx_model import Memory, run_job
 from abx_model.desc import LINE
 
 from .env import FILL, MEM_BASE, MEM_SIZE, TestFailure
+
+
+async def poll(env, addr, done, limit, what):
+    """Read a register until done(value) holds, within limit cycles."""
+    end = env.cycles.now + limit
+    while True:
+        value = await env.read(addr)
+        if done(value):
+            return value
+        if env.cycles.now > end:
+            raise TestFailure(f"{what} not seen within {limit} cycles (last {value:#x})")
+        await ClockCycles(env.dut.clk, 8)
 
 
 def image_with_rows(env, jobs):
