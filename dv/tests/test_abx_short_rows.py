@@ -9,6 +9,7 @@ from abx_model.desc import (IN_BF16, IN_FP32, IN_INT8, OP_MAX, OP_MEAN, OP_MIN, 
 from abx_tb import TestFailure, bring_up
 from abx_tb.env import REG_SPLIT
 from abx_tb.jobs import degrees, make_job
+from test_abx_usecases import finish_checks
 
 FORMATS = {IN_FP32: "FP32", IN_BF16: "BF16", IN_INT8: "INT8"}
 OPS = {OP_SUM: "sum", OP_WSUM: "wsum", OP_MEAN: "mean", OP_MAX: "max", OP_MIN: "min"}
@@ -77,13 +78,7 @@ async def test_short_row_mixes(dut):
     records = await env.wait_records(len(jobs))
     for rec in records:
         env.check_record(env.match(rec))
-    for job in jobs:
-        env.check_rows(job)
-    await env.drain(max_cycles=40_000)
-    if all(j.desc.bypass for j in env.submitted):
-        env.check_feature_reads()
-    env.check_bursts()
-    env.check_desc_reads()
+    await finish_checks(env, jobs)
 
     edges = sum(j.result.edges for j in jobs)
     dut._log.info("short-row mixes: %d jobs, %d edges, %d jobs with a hub, row lengths %s, "
