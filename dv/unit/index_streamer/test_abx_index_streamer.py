@@ -497,18 +497,24 @@ async def short_nodes_backpressure(dut):
     dut._log.info("%d edges in %d beats", bench.edges, bench.beats)
 
 
-@cocotb.test()
-async def read_errors_short_nodes(dut):
-    """A read error inside a beat of two slots leads its own beat."""
-    rng = await start(dut, 18)
-    jobs = make_jobs(rng, 6, sequential=False, weighted_mix=1.0, mean_degree=3, zero_fraction=0.05)
+def error_lines(jobs, rng, rate):
+    """Index and weight lines of the jobs, each drawn to be answered with an error at the rate."""
     err = {"ix": set(), "wt": set()}
     for job in jobs:
         for stream, base in (("ix", job.col_base), ("wt", job.weight_base)):
             first, last = job.lines(base)
             for addr in range(first, last + 1, LINE):
-                if rng.random() < 0.1:
+                if rng.random() < rate:
                     err[stream].add(addr)
+    return err
+
+
+@cocotb.test()
+async def read_errors_short_nodes(dut):
+    """A read error inside a beat of two slots leads its own beat."""
+    rng = await start(dut, 18)
+    jobs = make_jobs(rng, 6, sequential=False, weighted_mix=1.0, mean_degree=3, zero_fraction=0.05)
+    err = error_lines(jobs, rng, 0.1)
     bench = Bench(dut, jobs, rng, latency=40, jitter=60, interleave=True, edge_ready=0.9,
                   err_lines=err)
     await release_reset(dut, bench)
@@ -521,13 +527,7 @@ async def read_errors(dut):
     """Index and weight lines answered with an error mark the edges they hold."""
     rng = await start(dut, 14)
     jobs = make_jobs(rng, 6, sequential=False, weighted_mix=1.0, mean_degree=9)
-    err = {"ix": set(), "wt": set()}
-    for job in jobs:
-        for stream, base in (("ix", job.col_base), ("wt", job.weight_base)):
-            first, last = job.lines(base)
-            for addr in range(first, last + 1, LINE):
-                if rng.random() < 0.08:
-                    err[stream].add(addr)
+    err = error_lines(jobs, rng, 0.08)
     bench = Bench(dut, jobs, rng, latency=40, jitter=60, interleave=True, edge_ready=0.9,
                   err_lines=err)
     await release_reset(dut, bench)
