@@ -769,6 +769,21 @@ async def run_sample_jobs(bench, jobs, rng, gap=0.2, per_record=None):
     await bench.drive(pieces, gap=gap, lists=False)
 
 
+async def run_mixed_jobs(bench, jobs, rng):
+    """Aggregation and SAMPLE jobs in their order, each job's list records queued as its
+    pieces are drawn, until every job is done."""
+    await bench.start()
+    pieces = []
+    for job in jobs:
+        if isinstance(job, SampleJob):
+            bench.list_queue += job.list_records(rng)
+        else:
+            bench.list_queue.append(dict(kind=LIST_JOB, tag=job.tag))
+        pieces += job.pieces(rng)
+    await bench.drive(pieces, lists=False)
+    await bench.wait_done(len(jobs))
+
+
 def ok_rows(bench, job):
     ok_bytes = set()
     for _, (_, resp, addr, length) in bench.b_log:
@@ -829,16 +844,7 @@ async def sample_between_jobs(dut):
                   degree_list(rng, 25, 64, [(10, 2)]), 3),
     ]
     bench = Bench(dut, 32, jobs)
-    await bench.start()
-    pieces = []
-    for job in jobs:
-        if isinstance(job, SampleJob):
-            bench.list_queue += job.list_records(rng)
-        else:
-            bench.list_queue.append(dict(kind=LIST_JOB, tag=job.tag))
-        pieces += job.pieces(rng)
-    await bench.drive(pieces, lists=False)
-    await bench.wait_done(len(jobs))
+    await run_mixed_jobs(bench, jobs, rng)
     for job in jobs:
         check_job(bench, job, STATUS_OK, 0, rows=job.count)
         assert [(a["addr"], a["len"]) for a in row_bursts(bench, job)] == job.expected_bursts()
@@ -871,16 +877,7 @@ async def record_fields_full_width(dut):
     for job, index in zip(jobs, [0xFFFF, 0x8000, 0x5A3C, 0x7FFF]):
         job.ctx["ring_index"] = index
     bench = Bench(dut, 14, jobs)
-    await bench.start()
-    pieces = []
-    for job in jobs:
-        if isinstance(job, SampleJob):
-            bench.list_queue += job.list_records(rng)
-        else:
-            bench.list_queue.append(dict(kind=LIST_JOB, tag=job.tag))
-        pieces += job.pieces(rng)
-    await bench.drive(pieces, lists=False)
-    await bench.wait_done(len(jobs))
+    await run_mixed_jobs(bench, jobs, rng)
     for job in jobs:
         check_job(bench, job, STATUS_OK, 0, rows=job.count)
     check_protocol(bench, jobs)
