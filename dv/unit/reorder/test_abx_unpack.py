@@ -6,6 +6,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from layouts import JOB_CTX
 from test_abx_neighbor_reorder import INFO_FIELDS, META_FIELDS, pack, unpack
 
 LANES = 64
@@ -21,21 +22,9 @@ ERR_NONE, ERR_INDEX_RANGE, ERR_FEAT_READ, ERR_ABORT = 0, 7, 8, 10
 OP_SUM, OP_WSUM, OP_MEAN, OP_MAX, OP_MIN = range(5)
 CANON = 0x7FC00000
 
-CTX_FIELDS = [
-    ("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
-    ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
-    ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
-    ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
-    ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
-    ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
-    ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-    ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
-    ("invalid", 1), ("bad", 16), ("fetch_error", 1),
-]
-
 # fields that unpack never reads, left at 0 so that the draws of the others stay as they were
 UNREAD_FIELDS = {"sampled", "replace", "fanout", "seed"}
-CTX_W = sum(w for _, w in CTX_FIELDS)
+CTX_W = sum(w for _, w in JOB_CTX)
 META_W = sum(w for _, w in META_FIELDS)
 INFO_W = sum(w for _, w in INFO_FIELDS)
 RETIRE_W = META_W + INFO_W + 512 + 1
@@ -442,7 +431,7 @@ class Checker:
 
 def make_ctx(rng, fmt, length, op=OP_SUM):
     ctx = {name: 0 if name in UNREAD_FIELDS else rng.getrandbits(width if name != "bad" else 12)
-           for name, width in CTX_FIELDS}
+           for name, width in JOB_CTX}
     ctx["in_fmt"] = fmt
     ctx["row_len"] = length
     ctx["op"] = op
@@ -465,7 +454,7 @@ async def run(dut, rng, setups, jobs, valid_rate, ready_rate, greedy=False, node
     ctx = [make_ctx(rng, *setup) for setup in setups]
     word = 0
     for tag in range(4):
-        word |= pack(CTX_FIELDS, ctx[tag]) << (tag * CTX_W)
+        word |= pack(JOB_CTX, ctx[tag]) << (tag * CTX_W)
     dut.job_ctx_i.value = word
     model = Model(rng, ctx)
     for job in range(jobs):

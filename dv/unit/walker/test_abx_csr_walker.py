@@ -4,16 +4,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from layouts import DESC_REQ, JOB_CTX, pack, unpack, width
+
 # packed layouts, most significant field first, as declared in abx_pkg
-JOB_CTX = [("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
-           ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
-           ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
-           ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
-           ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
-           ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
-           ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-           ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
-           ("invalid", 1), ("bad", 16), ("fetch_error", 1)]
 SLOT_ITEM = [("kind", 2), ("tag", 2), ("slot", 7), ("node", 32), ("degree", 32),
              ("graph_degree", 32), ("edge_base", 32), ("seg_edges", 32), ("seg_pos", 32),
              ("zero_run", 32), ("seg_first", 1), ("seg_last", 1), ("err", 8)]
@@ -21,32 +14,11 @@ SLOT_INFO = [("kind", 2), ("tag", 2), ("node", 32), ("degree", 32), ("zero_run",
              ("seg_first", 1), ("seg_last", 1), ("err", 8)]
 STREAM_OPEN = [("tag", 2), ("edge_first", 32), ("edge_end", 32), ("weighted", 1)]
 JOB_SRC = [("tag", 2), ("sampled", 1)]
-DESC_REQ = [("addr", 48), ("dest", 8)]
 
 ITEM_NODE, ITEM_ZERO, ITEM_JOB_END = 0, 1, 2
 ERR_NONE, ERR_ROWPTR_BAD, ERR_ABORT = 0, 4, 10
 OP_SUM, OP_WSUM, OP_MEAN, OP_SAMPLE = 0, 1, 2, 5
 SIDES = ("main", "smp")
-
-
-def width(layout):
-    return sum(w for _, w in layout)
-
-
-def pack(layout, values):
-    word = 0
-    for name, w in layout:
-        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
-    return word
-
-
-def unpack(layout, word):
-    out = {}
-    shift = width(layout)
-    for name, w in layout:
-        shift -= w
-        out[name] = (word >> shift) & ((1 << w) - 1)
-    return out
 
 
 def picks_of(d, fanout, replace):

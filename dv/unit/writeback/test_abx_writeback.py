@@ -4,23 +4,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
+from layouts import CPL_DONE, JOB_CTX, pack, unpack, width
+
 CLOCK_NS = 2.5
 MAX_BEATS = 16
 DRAIN_CYCLES = 64
 MAX_OUTSTANDING = 16
 
 # packed layouts from abx_pkg, most significant field first
-JOB_CTX = [
-    ("job_id", 16), ("ring", 2), ("ring_index", 16), ("cpl_index", 16), ("op", 3),
-    ("in_fmt", 2), ("out_fmt", 2), ("relu", 1), ("bypass", 1), ("irq_en", 1),
-    ("int8_scale", 32), ("wfrac", 4), ("node_first", 32), ("node_count", 32),
-    ("rowptr_base", 48), ("col_base", 48), ("weight_base", 48), ("feat_base", 48),
-    ("feat_rows", 32), ("feat_stride", 16), ("row_len", 11), ("row_bytes", 13),
-    ("elem_shift", 2), ("chunks", 5), ("row_slot", 6), ("rows_per_group", 4),
-    ("partials", 4), ("out_base", 48), ("out_stride", 16), ("out_row_bytes", 13),
-    ("sampled", 1), ("replace", 1), ("fanout", 7), ("seed", 64),
-    ("invalid", 1), ("bad", 16), ("fetch_error", 1),
-]
 OUT_PIECE = [
     ("kind", 2), ("tag", 2), ("node", 32), ("row_off", 13), ("nbytes", 7), ("data", 512),
     ("row_last", 1), ("extra_rows", 2), ("status", 4), ("err", 8), ("err_node", 32), ("err_edge", 32),
@@ -30,10 +21,6 @@ LIST_REC = [
     ("last", 1), ("err", 8), ("err_edge", 32),
 ]
 LIST_PICKS, LIST_ZERO, LIST_END, LIST_JOB = range(4)
-CPL_DONE = [
-    ("tag", 2), ("record_ok", 1), ("status", 4), ("err", 8), ("err_node", 32),
-    ("err_edge", 32), ("rows_written", 32),
-]
 EVENTS = ([("active", 1), ("edges", 3), ("rows", 4)]
           + [(n, 1) for n in ("tree_busy", "feat_beat0", "feat_beat1", "index_stall")]
           + [("cache_lookup", 3)]
@@ -53,26 +40,6 @@ ERR_DESC_FETCH, ERR_DESC_CHECK, ERR_FEAT_READ, ERR_OUT_WRITE, ERR_ABORT = 1, 2, 
 ERR_INDEX_READ, ERR_INDEX_RANGE = 5, 7
 OP_SAMPLE, OUT_INT32 = 5, 2
 CPL_BASE = 0x7_0000_0000
-
-
-def width(layout):
-    return sum(w for _, w in layout)
-
-
-def pack(layout, fields):
-    value = 0
-    for name, w in layout:
-        value = (value << w) | (fields.get(name, 0) & ((1 << w) - 1))
-    return value
-
-
-def unpack(layout, value):
-    out = {}
-    shift = width(layout)
-    for name, w in layout:
-        shift -= w
-        out[name] = (value >> shift) & ((1 << w) - 1)
-    return out
 
 
 class Job:
