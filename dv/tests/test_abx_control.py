@@ -13,6 +13,7 @@ from abx_tb.env import (FILL, REG_ABORT, REG_CPL_CONS, REG_CPL_ERR, REG_CPL_PROD
                         RING_STRIDE)
 from abx_tb.jobs import degrees, make_job
 from abx_tb.memory import pauses
+from abx_tb.output import check_prefix
 
 NOT_16_SLOTS = cocotb.top.DEST_SLOTS.value != 16
 ON_16_SLOTS = not NOT_16_SLOTS
@@ -547,13 +548,8 @@ async def test_abort_hub_100k_segments(dut):
     rows = okay_rows(env, victim)
     if rec.rows_written != rows:
         raise TestFailure(f"rows_written {rec.rows_written}, rows in OKAY bursts {rows}")
-    d, res = victim.desc, victim.result
-    for i, node in enumerate(res.row_order):
-        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
-        if i < rows and got != res.rows[node]:
-            raise TestFailure(f"counted row {node} of the aborted job differs from the model")
-        if i > rows and got != bytes([FILL]) * len(got):
-            raise TestFailure(f"row {node} past the written prefix was touched")
+    check_prefix(env, victim, rows)
+    d = victim.desc
     region = (d.out_base, d.out_base + 5 * d.out_stride)
     late = [e for e in env.out_mem.log if region[0] <= e["addr"] < region[1]
             and env.out_mem.started(e) > abort_cycle + 64]
