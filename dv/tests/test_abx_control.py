@@ -7,12 +7,13 @@ from abx_model import run_job
 from abx_model.desc import ERR_ABORT, ERR_FEAT_READ, LINE, STATUS_ABORTED, STATUS_ERROR
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
 from abx_tb.control import (ArStarts, feature_reads, first_bvalid, image_with_rows, output_table,
-                            read_from, reads_of, record_answer, repredict)
+                            poll, read_from, reads_of, record_answer, repredict)
 from abx_tb.env import (FILL, REG_ABORT, REG_CPL_CONS, REG_CPL_ERR, REG_CPL_PROD, REG_CTRL,
                         REG_ERR_INFO, REG_IRQ_STATUS, REG_RING, REG_SPLIT, REG_STATUS, RING_HEAD,
                         RING_STRIDE)
 from abx_tb.jobs import degrees, make_job
 from abx_tb.memory import pauses
+from abx_tb.output import check_prefix
 
 NOT_16_SLOTS = cocotb.top.DEST_SLOTS.value != 16
 ON_16_SLOTS = not NOT_16_SLOTS
@@ -31,18 +32,6 @@ async def finish(env, count):
         env.check_record(job)
         env.check_rows(job)
     return records
-
-
-async def poll(env, addr, done, limit, what):
-    """Read a register until done(value) holds, within limit cycles."""
-    end = env.cycles.now + limit
-    while True:
-        value = await env.read(addr)
-        if done(value):
-            return value
-        if env.cycles.now > end:
-            raise TestFailure(f"{what} not seen within {limit} cycles (last {value:#x})")
-        await ClockCycles(env.dut.clk, 8)
 
 
 def timed(dut, started, what):
@@ -559,13 +548,8 @@ async def test_abort_hub_100k_segments(dut):
     rows = okay_rows(env, victim)
     if rec.rows_written != rows:
         raise TestFailure(f"rows_written {rec.rows_written}, rows in OKAY bursts {rows}")
-    d, res = victim.desc, victim.result
-    for i, node in enumerate(res.row_order):
-        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
-        if i < rows and got != res.rows[node]:
-            raise TestFailure(f"counted row {node} of the aborted job differs from the model")
-        if i > rows and got != bytes([FILL]) * len(got):
-            raise TestFailure(f"row {node} past the written prefix was touched")
+    check_prefix(env, victim, rows)
+    d = victim.desc
     region = (d.out_base, d.out_base + 5 * d.out_stride)
     late = [e for e in env.out_mem.log if region[0] <= e["addr"] < region[1]
             and env.out_mem.started(e) > abort_cycle + 64]

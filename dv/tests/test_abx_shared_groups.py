@@ -13,8 +13,10 @@ from abx_model.reduce import LANES, row_slot
 from abx_tb import TestFailure, bring_up, graphs, okay_rows
 from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
                         REG_ERR_RING_INDEX, REG_IRQ_STATUS, REG_RING, REG_SPLIT, RING_HEAD)
+from abx_tb.feeder import JobFeeder
 from abx_tb.jobs import degrees, make_job
-from test_abx_usecases import Feeder, finish_checks, rate, sample, start
+from abx_tb.output import check_prefix
+from test_abx_usecases import finish_checks, rate, sample, start
 
 SPLIT = 64
 SUMS = (OP_SUM, OP_WSUM, OP_MEAN)
@@ -386,17 +388,6 @@ async def test_feature_slverr_in_shared_group(dut):
         await shared_group_error(env, *case[:4], "slverr", bypass=case[4])
 
 
-def check_prefix(env, job, rows):
-    """Counted rows equal the model's, and rows past the one that a burst can cut hold the fill."""
-    d, res = job.desc, job.result
-    for i, node in enumerate(res.row_order):
-        got = env.memory.read(d.out_base + node * d.out_stride, len(res.rows[node]))
-        if i < rows and got != res.rows[node]:
-            raise TestFailure(f"aborted job: counted row {node} differs from the model")
-        if i > rows and got != bytes([FILL]) * len(got):
-            raise TestFailure(f"aborted job: row {node} past the written prefix was touched")
-
-
 @cocotb.test()
 async def test_abort_during_small_node_run(dut):
     """Abort while a job of several thousand nodes of degree 0 to 2 on 8-element rows runs."""
@@ -639,7 +630,7 @@ async def measure(env, name, make, counter, cycles=RATE_WINDOW):
     """The counter's rate over the window, as the low-degree pooling cases measure it, and the
     rate of the jobs completed between the first and last record of the window (or the first
     two records), which in-flight work does not skew."""
-    feeder = Feeder(env, make, depth=3)
+    feeder = JobFeeder.from_descriptors(env, make, depth=3)
     while feeder.done < 1:
         await env.wait_cycles(50)
     names = ("EDGES", "ROWS", "TREE_BUSY")
