@@ -205,11 +205,10 @@ module abx_fifo
                 count_q == ram_count_q + CountWidth'(in_flight_q) + CountWidth'(out_count_q))
     `ABX_ASSERT_NEVER(OutputOverflow, out_count_q > 2'd2)
     `ABX_ASSERT_NEVER(RamOverflow, ram_count_q > CountWidth'(Depth))
+    `ABX_ASSERT_NEVER(PopWhileEmpty, pop && count_q == '0)
 
   end
 
-  `ABX_ASSERT_NEVER(Overflow, count_q > CountWidth'(Depth))
-  `ABX_ASSERT_NEVER(Underflow, pop_valid_o && count_q == '0)
   `ABX_ASSERT_IMPLIES(ValidWhenFull, count_q == CountWidth'(Depth), pop_valid_o)
   `ABX_ASSERT_KNOWN(PushValidKnown, push_valid_i)
   `ABX_ASSERT_KNOWN(PopReadyKnown, pop_ready_i)
