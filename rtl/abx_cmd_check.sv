@@ -251,6 +251,8 @@ module abx_cmd_check
   `ABX_ASSERT_IMPLIES(
       ExtFieldsHeld, ext_pair_i && (s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q),
       $stable({ext_mark_i, ext_rsvd_i, ext_sample_i, ext_replace_i, ext_fanout_i, ext_seed_i}))
+  `ABX_ASSERT_IMPLIES(DescHeld, s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q,
+                      $stable({desc_i, fetch_error_i, ring_i, ring_index_i, cpl_index_i}))
   `ABX_ASSERT_IMPLIES(SampleOpOnOpFive, out_valid_o && ctx_o.bad[BAD_SAMPLE_OP],
                       ctx_o.op == OP_SAMPLE)
   `ABX_ASSERT_IMPLIES(SampleJobSampled, out_valid_o && !ctx_o.invalid && ctx_o.op == OP_SAMPLE,
