@@ -101,7 +101,7 @@ module abx_gather_issue_port
           .count_o     (count)
       );
 
-      `ABX_ASSERT_NEVER(CacheQueueCount, count > 2'(CacheDepth))
+      `ABX_ASSERT_NEVER(CachePushFull, cache_push_i[c] && count == 2'(CacheDepth))
 
       `ABX_ASSERT_HANDSHAKE(CacheStable, cache_req_valid_o[c], cache_req_ready_i[c], cache_req_o[c])
     end

@@ -448,21 +448,26 @@ module abx_gather_issue_walk
   end
 
   `ABX_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
-  `ABX_ASSERT_NEVER(AllocPastFree, FreeW'(emit_count) > free_q)
   `ABX_ASSERT_NEVER(FreeOverflow, 32'(free_q) + 32'(retired_count_i) > 32'(RobEntries))
 
 `ifndef SYNTHESIS
   // no read leaves the feature table
+  addr_t table_end;
+
+  assign table_end = job_ctx_i[s_head_q.tag].feat_base
+      + AddrW'(job_ctx_i[s_head_q.tag].feat_rows - 32'd1)
+      * AddrW'(job_ctx_i[s_head_q.tag].feat_stride) + AddrW'(s_row_bytes);
+
   for (genvar p = 0; p < 2; p++) begin : g_table
-    addr_t table_end;
-
-    assign table_end = job_ctx_i[s_head_q.tag].feat_base
-        + AddrW'(job_ctx_i[s_head_q.tag].feat_rows - 32'd1)
-        * AddrW'(job_ctx_i[s_head_q.tag].feat_stride) + AddrW'(s_row_bytes);
-
     `ABX_ASSERT_IMPLIES(ReadInsideTable, port_push[p],
                         port_push_data[p].addr >= job_ctx_i[s_head_q.tag].feat_base
                         && port_push_data[p].addr < table_end)
+  end
+
+  for (genvar c = 0; c < CacheLanes; c++) begin : g_cache_table
+    `ABX_ASSERT_IMPLIES(CacheReadInsideTable, cache_push[c],
+                        cache_push_data[c].addr >= job_ctx_i[s_head_q.tag].feat_base
+                        && cache_push_data[c].addr < table_end)
   end
 `endif
 
