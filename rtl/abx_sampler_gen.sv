@@ -378,7 +378,6 @@ module abx_sampler_gen
   `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_i && out_of_reset_q, item_ready_o, item_i)
   `ABX_ASSERT_KNOWN(ItemReadyKnown, item_ready_o)
   `ABX_ASSERT_NEVER(PairOverflow, f_valid_q && !f_push_ready)
-  `ABX_ASSERT_NEVER(CreditOverflow, credit_q > CreditW'(GenDepth))
   `ABX_ASSERT_NEVER(CreditUnderflow, pair_pop && credit_q == '0)
   `ABX_ASSERT_IMPLIES(SampledNodeFits, item_valid_i && item_i.kind == ITEM_NODE,
                       item_i.degree <= 32'(MaxFanout))

@@ -466,7 +466,7 @@ module abx_sampler_lookup
   `ABX_ASSERT_NEVER(ReadIssuedTwice, req_fire && issued_q[req_q.id])
   `ABX_ASSERT_IMPLIES(ReadOfPendingLine, req_fire, ent_pending_q[req_q.id])
   `ABX_ASSERT_IMPLIES(ReturnWasIssued, pk_rsp_valid_i, issued_q[rsp_i.dest[StoreIdW-1:0]])
-  `ABX_ASSERT_IMPLIES(IssuedIsPending, 1'b1, (issued_q & ~ent_pending_q) == '0)
+  `ABX_ASSERT(IssuedIsPending, (issued_q & ~ent_pending_q) == '0)
 `endif
 
   `ABX_ASSERT_HANDSHAKE(PairStable, pair_valid_i, pair_ready_o, pair_i)
