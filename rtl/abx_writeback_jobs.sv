@@ -256,6 +256,8 @@ module abx_writeback_jobs
   assign cpl_done_o = cpl_done_q;
 
   `ABX_ASSERT_NEVER(TwoRecords, load_record_i && rec_sent_q[record_tag_i])
+  `ABX_ASSERT_NEVER(ResponseWithoutOutstanding,
+                    b_take_i && !resp_record_i && outstanding_q[resp_tag_i] == '0)
 
 `ifndef SYNTHESIS
   // the copies read by a record must match the live context
@@ -267,6 +269,18 @@ module abx_writeback_jobs
 
   `ABX_ASSERT_IMPLIES(RecordLoadCopyCurrent, load_record_i, load_ctx_current)
   `ABX_ASSERT_IMPLIES(RecordBeatCopyCurrent, beat_record_i, beat_ctx_current)
+
+  // response queue bound
+  logic [7:0] outstanding_total;
+
+  always_comb begin
+    outstanding_total = '0;
+    for (int t = 0; t < NumJobs; t++) begin
+      outstanding_total = outstanding_total + 8'(outstanding_q[t]);
+    end
+  end
+
+  `ABX_ASSERT_NEVER(OutstandingPastDepth, outstanding_total > 8'(RespDepth))
 `endif
 
   // the record beat flag only qualifies a check
