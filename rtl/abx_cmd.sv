@@ -30,21 +30,21 @@ module abx_cmd
     output logic                 s_axil_rvalid_o,
     input  logic                 s_axil_rready_i,
 
-    // descriptor fetch, client 0 of the descriptor port
+    // descriptor fetch port
     output logic      desc_req_valid_o,
     input  logic      desc_req_ready_i,
     output desc_req_t desc_req_o,
     input  logic      desc_rsp_valid_i,
     input  desc_rsp_t desc_rsp_i,
 
-    // jobs
+    // job contexts and starts
     output job_ctx_t [NumJobs-1:0] job_ctx_o,
     output logic     [NumJobs-1:0] job_abort_o,
     output logic                   job_start_valid_o,
     input  logic                   job_start_ready_i,
     output job_tag_t               job_start_tag_o,
 
-    // settings
+    // global settings
     output logic [31:0] split_threshold_o,
     output logic        port1_enable_o,
     input  logic        port1_active_i,
@@ -57,7 +57,7 @@ module abx_cmd
     input  logic            cpl_done_valid_i,
     input  cpl_done_t       cpl_done_i,
 
-    // counters
+    // counter read port
     output logic [CounterIdxW-1:0] cnt_rd_idx_o,
     input  logic [           63:0] cnt_rd_data_i,
     output logic                   cnt_clear_o,
@@ -100,7 +100,7 @@ module abx_cmd
   logic [2:0] jobs;
   logic [NumRings-1:0] aborting;
 
-  // rings
+  // ring registers
   logic [NumRings-1:0][31:0] ring_base_lo;
   logic [NumRings-1:0][15:0] ring_base_hi;
   logic [NumRings-1:0][4:0] ring_size;
@@ -165,7 +165,7 @@ module abx_cmd
   logic check_valid;
   job_ctx_t check_ctx;
 
-  // invalidate
+  // cache invalidate
   inval_state_e inval_state_q;
   logic [NumRings-1:0] inval_rings_q;
   logic inval_from_reg_q;
@@ -174,12 +174,11 @@ module abx_cmd
   logic inval_block;
   logic inval_req_q;
 
-  // protection bits and the rows count carry nothing this unit uses
+  // unused input fields
   logic unused_inputs;
 
-  // completion
+  // job completion
   job_tag_t done_tag;
-  // only the record-related fields of the finished job are read
   /* verilator lint_off UNUSEDSIGNAL */
   job_ctx_t done_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -224,7 +223,7 @@ module abx_cmd
 
   assign cpl_room = cpl_size_ok && ((cpl_alloc_q - cpl_cons) & cpl_mask) != cpl_mask;
 
-  // rings
+  // ring instances
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     assign ring_abort[r] = abort_mask[r];
 
@@ -274,7 +273,7 @@ module abx_cmd
     assign rsp_valid[r] = desc_rsp_valid_i && desc_rsp_i.dest[RingSlotW+:2] == 2'(r);
   end
 
-  // descriptor read-ahead, rotating over the rings
+  // round-robin descriptor read-ahead
   always_comb begin
     fetch_any  = 1'b0;
     fetch_pick = fetch_last_q;
@@ -312,7 +311,7 @@ module abx_cmd
   assign desc_req_valid_o = req_valid_q;
   assign desc_req_o = req_q;
 
-  // dispatch selection: highest priority, rotating within a priority level
+  // priority dispatch selection
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       eligible[r] = head_ready[r] && (head_err[r]
@@ -350,7 +349,8 @@ module abx_cmd
     end
   end
 
-  // a register write takes the cycle, so aborts and ring writes never meet a dispatch
+  // dispatch waits out a register write so that an abort or a ring write
+  // never meets a dispatch in the same cycle
   assign dispatch_go = any_eligible && tag_free && cpl_room && !cpl_hold && !busy_q && !wr_en;
 
   always_comb begin
@@ -426,7 +426,7 @@ module abx_cmd
         busy_q <= 1'b0;
       end
 
-      // per-tag state; the free of a completed tag and a new dispatch never name one tag
+      // a completed tag and a new dispatch never name the same tag
       for (int t = 0; t < NumJobs; t++) begin
         if (dispatch_go && free_tag == job_tag_t'(t)) begin
           in_use_q[t]    <= 1'b1;
@@ -455,7 +455,7 @@ module abx_cmd
   assign job_start_valid_o = start_valid_q;
   assign job_start_tag_o = disp_tag_q;
 
-  // cache invalidate: hold cache jobs, wait for none in flight, then ask the cache
+  // cache invalidate sequence
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       ring_inval_req[r] = head_ready[r] && head_inval[r] && ring_busy_q[r] == '0

@@ -6,7 +6,7 @@ module abx_cmd_check
     input logic clk_i,
     input logic rst_ni,
 
-    // one descriptor at a time, held stable until out_valid_o
+    // held until out_valid_o
     input logic                   in_valid_i,
     input logic [DescDataW*2-1:0] desc_i,
     input logic                   fetch_error_i,
@@ -14,7 +14,7 @@ module abx_cmd_check
     input logic [           15:0] ring_index_i,
     input logic [           15:0] cpl_index_i,
 
-    // extension slot, present when pair is set
+    // extension slot
     input logic        ext_pair_i,
     input logic        ext_mark_i,
     input logic        ext_rsvd_i,
@@ -30,7 +30,7 @@ module abx_cmd_check
   localparam int unsigned ProdW = 49;
   localparam int unsigned RoomW = 39;
 
-  // the fence and invalidate flags are handled at dispatch, not here
+  // fence and invalidate unused
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,7 +124,7 @@ module abx_cmd_check
     bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0c || desc.rsvd5 != '0
         || desc.rsvd11 != '0 || desc.rsvd15 != '0;
 
-    // extension
+    // extension checks
     bad_early[BAD_FANOUT] = sample_ext && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
     bad_early[BAD_EXT_RESERVED] = has_ext && (!ext_mark_i || ext_rsvd_i);
     bad_early[BAD_EXT_RING] = desc.ext && !ext_pair_i;
@@ -133,11 +133,9 @@ module abx_cmd_check
   end
 
   // the fit test (rows - 1) * stride + row_bytes <= lines * 64 is evaluated as
-  // rows * stride + row_bytes <= lines * 64 + stride, so the product needs no
-  // decrement in front of it. the multiplier operands are registered first, away
-  // from the ring select, and the 32 x 16 product is formed from four 16 x 8
-  // parts, summed into two 32 x 8 halves a stage later, to keep each stage
-  // within the clock.
+  // rows * stride + row_bytes <= lines * 64 + stride to keep a decrement off the
+  // multiplier. the product is built from four 16 x 8 parts over two stages to
+  // meet the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q  <= 1'b0;
@@ -167,7 +165,7 @@ module abx_cmd_check
         stride_q <= desc.feat_stride;
       end
 
-      // stage 1: partial products and early checks
+      // stage 1 partial products
       if (s0_valid_q) begin
         part_q[0]   <= 24'(rows_q[15:0]) * 24'(stride_q[7:0]);
         part_q[1]   <= 24'(rows_q[31:16]) * 24'(stride_q[7:0]);
@@ -177,19 +175,19 @@ module abx_cmd_check
         rows_zero_q <= desc.feat_rows == '0;
       end
 
-      // stage 2: halves
+      // stage 2 halves
       if (s1_valid_q) begin
         prod_lo_q <= 40'(part_q[0]) + (40'(part_q[1]) << 16);
         prod_hi_q <= 40'(part_q[2]) + (40'(part_q[3]) << 16);
       end
 
-      // stage 3: sums
+      // stage 3 sums
       if (s2_valid_q) begin
         need_q <= ProdW'(prod_lo_q) + (ProdW'(prod_hi_q) << 8) + ProdW'(row_bytes);
         room_q <= (RoomW'(desc.feat_lines) << 6) + RoomW'(desc.feat_stride);
       end
 
-      // stage 4: fit and context
+      // stage 4 context
       if (s3_valid_q) begin
         ctx_q <= ctx_d;
       end

@@ -24,13 +24,13 @@ module abx_cmd_lite
     output logic                 s_axil_rvalid_o,
     input  logic                 s_axil_rready_i,
 
-    // register write, one cycle per access
+    // register write port
     output logic                 wr_en_o,
     output logic [LiteAddrW-1:0] wr_addr_o,
     output logic [LiteDataW-1:0] wr_data_o,
     output logic [LiteDataW-1:0] wr_mask_o,
 
-    // register read: the address is held from the cycle after AR until capture
+    // register read, address held from the cycle after AR until capture
     output logic [LiteAddrW-1:0] rd_addr_o,
     output logic                 rd_capture_o,
     input  logic [LiteDataW-1:0] rd_data_i
@@ -62,7 +62,7 @@ module abx_cmd_lite
   logic ar_take;
   logic do_write;
 
-  // byte lanes within a word are selected by strobes only
+  // low address bits unused
   logic unused_low_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,7 +75,7 @@ module abx_cmd_lite
 
   assign unused_low_addr = ^{s_axil_awaddr_i[1:0], s_axil_araddr_i[1:0]};
 
-  // write address and data channels, independent
+  // independent write channels
   assign s_axil_awready_o = live_q && !aw_full_q;
   assign s_axil_wready_o = live_q && !w_full_q;
   assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
@@ -124,7 +124,7 @@ module abx_cmd_lite
   assign s_axil_bvalid_o = b_valid_q;
   assign s_axil_bresp_o = 2'b00;
 
-  // read channel, one access at a time
+  // read channel
   assign s_axil_arready_o = live_q && rd_state_q == RD_IDLE;
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
 

@@ -17,7 +17,7 @@ module abx_cmd_regs
     input  logic                 rd_capture_i,
     output logic [LiteDataW-1:0] rd_data_o,
 
-    // ring registers, read back only
+    // ring register readback
     input logic [NumRings-1:0][31:0] ring_base_lo_i,
     input logic [NumRings-1:0][15:0] ring_base_hi_i,
     input logic [NumRings-1:0][ 4:0] ring_size_i,
@@ -26,7 +26,7 @@ module abx_cmd_regs
     input logic [NumRings-1:0][15:0] ring_tail_i,
     input logic [NumRings-1:0][15:0] ring_head_i,
 
-    // status
+    // status inputs
     input logic                port1_active_i,
     input logic                idle_i,
     input logic [         2:0] jobs_i,
@@ -35,7 +35,7 @@ module abx_cmd_regs
     input logic                inval_reg_clear_i,
     input logic [NumRings-1:0] aborting_i,
 
-    // completion of a job
+    // job completion
     input logic             done_valid_i,
     input logic             done_ok_i,
     input status_e          done_status_i,
@@ -48,12 +48,12 @@ module abx_cmd_regs
     input logic             done_irq_en_i,
     input logic             done_fetch_error_i,
 
-    // counters
+    // counter read port
     output logic [CounterIdxW-1:0] cnt_rd_idx_o,
     input  logic [           63:0] cnt_rd_data_i,
     output logic                   cnt_clear_o,
 
-    // settings
+    // setting outputs
     output logic                 port1_enable_o,
     output logic                 inval_reg_o,
     output logic  [        31:0] split_threshold_o,
@@ -68,7 +68,7 @@ module abx_cmd_regs
     output logic                 irq_o
 );
 
-  // a finished job's record, waiting to be published in slot order
+  // records in slot order
   typedef struct packed {
     logic ok;
     logic irq_en;
@@ -133,12 +133,12 @@ module abx_cmd_regs
   logic fail;
   logic [$clog2(NumJobs+1)-1:0] unused_rec_count;
 
-  // only the low bits of a write-1 register are used
+  // unused write-one bits
   logic unused_ones;
 
   assign wr_global = wr_en_i && wr_addr_i[LiteAddrW-1:8] == '0;
 
-  // current value of a written register, for byte strobes
+  // old value under strobes
   always_comb begin
     case (wr_addr_i)
       RegCtrl: wr_cur = {31'b0, port1_enable_q};
@@ -161,7 +161,7 @@ module abx_cmd_regs
   assign cpl_mask = cpl_size_ok ? 16'(~(17'h1ffff << cpl_size_q)) : 16'h0000;
   assign cons_mask = 16'(~(17'h1ffff << cpl_size_q));
 
-  // the completion ring is set up only while nothing can use it
+  // completion ring setup while idle
   assign cpl_write_ok = idle_i && ring_enable_i == '0 && !rec_valid;
   assign cpl_setup = wr_global && cpl_write_ok
       && (wr_addr_i == RegCplBaseLo || wr_addr_i == RegCplBaseHi || wr_addr_i == RegCplSize);
@@ -171,7 +171,7 @@ module abx_cmd_regs
   assign cnt_lo_read = rd_capture_i && rd_addr_i[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8]
       && !rd_addr_i[2];
 
-  // records wait here while CPL_ERR holds a failed slot
+  // records held behind CPL_ERR
   assign done_record = '{
           ok: done_ok_i,
           irq_en: done_irq_en_i,
@@ -292,7 +292,7 @@ module abx_cmd_regs
         cpl_cons_q <= '0;
       end
 
-      // publishing; a status set here wins over a clear in the same cycle
+      // a status set here wins over a clear in the same cycle
       if (done_valid_i && !done_ok_i) begin
         irq_status_q[IrqCplWriteErr] <= 1'b1;
       end
@@ -329,7 +329,7 @@ module abx_cmd_regs
 
       irq_q <= |(irq_status_q & irq_enable_q);
 
-      // one latch for every counter, emptied by a counter clear
+      // counter high word latch
       if (wr_global && wr_addr_i == RegCtrl && wr_ones[2]) begin
         hi_latch_q <= '0;
       end else if (cnt_lo_read && rd_addr_i[7:3] < CounterIdxW'(NumCounters)) begin

@@ -9,7 +9,7 @@ module abx_cmd_ring
     input logic clk_i,
     input logic rst_ni,
 
-    // register access, already decoded to this ring
+    // decoded register access
     input logic                 wr_en_i,
     input logic [          4:0] wr_off_i,
     input logic [LiteDataW-1:0] wr_data_i,
@@ -37,7 +37,7 @@ module abx_cmd_ring
     input logic [DescDataW-1:0] rsp_data_i,
     input logic                 rsp_err_i,
 
-    // head of the ring, ready for dispatch
+    // ring head for dispatch
     output logic                   head_ready_o,
     output logic                   head_err_o,
     output logic                   head_fence_o,
@@ -46,7 +46,7 @@ module abx_cmd_ring
     input  logic                   dispatch_i,
     output logic [DescDataW*2-1:0] desc_o,
 
-    // extension slot of the dispatched descriptor, held like desc_o
+    // extension of the head
     output logic        ext_pair_o,
     output logic        ext_mark_o,
     output logic        ext_rsvd_o,
@@ -64,7 +64,7 @@ module abx_cmd_ring
   localparam int unsigned FlagFence = 30;
   localparam int unsigned FlagExt = 31;
 
-  // extension fields kept per slot, word 1 bits 14:8 and 1:0 and words 2 and 3
+  // per-slot extension fields
   typedef struct packed {
     logic [63:0] seed;
     logic [6:0]  fanout;
@@ -119,7 +119,7 @@ module abx_cmd_ring
   logic mark_drop;
   logic [1:0] pops;
 
-  // extension decode of a response beat
+  // response beat extension
   ext_desc_t rsp_ext;
   logic rsp_mark;
   logic rsp_rsvd;
@@ -133,7 +133,7 @@ module abx_cmd_ring
   assign index_mask = size_ok ? 16'(~(17'h1ffff << size_q)) : 16'h0000;
   assign tail_mask = 16'(~(17'h1ffff << size_q));
 
-  // registers, written under byte strobes
+  // strobed register writes
   always_comb begin
     case (wr_off_i)
       RingBaseLo[4:0]: cur_word = {base_lo_q, 6'b0};
@@ -216,7 +216,7 @@ module abx_cmd_ring
   assign fetch_addr_o = {base_hi_q, base_lo_q, 6'b0} + {26'b0, fetch_q & index_mask, 6'b0};
   assign fetch_slot_o = slot_wr_q;
 
-  // slot queue, freed in ring order; a stale slot is dropped once both beats are in
+  // a stale slot is dropped once both of its beats are in
   assign head_present = slot_count_q != '0;
   assign head_complete = &arrived_q[slot_rd_q];
   assign head_drop = head_present && head_complete && stale_q[slot_rd_q];
@@ -237,7 +237,7 @@ module abx_cmd_ring
   assign mark_drop = head_live && head_mark;
   assign pops = 2'(head_drop || mark_drop) + (dispatch_i ? (head_pair ? 2'd2 : 2'd1) : 2'd0);
 
-  // extension decode, beat 0 holds words 0 to 7
+  // extension in beat 0
   assign rsp_ext = ext_desc_t'({256'b0, rsp_data_i});
   assign rsp_mark = rsp_ext.mark && rsp_ext.mark_op == ExtMarkOp;
   assign rsp_rsvd = rsp_beat_i ? rsp_data_i != '0
@@ -302,7 +302,7 @@ module abx_cmd_ring
   assign head_inval_o = inval_q[slot_rd_q] && !head_err_o;
   assign head_bypass_o = bypass_q[slot_rd_q] && !head_err_o;
 
-  // the extension's flags are taken at dispatch, its fields read from their own array
+  // extension flags at dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ext_pair_q <= 1'b0;
@@ -336,7 +336,7 @@ module abx_cmd_ring
   assign ext_fanout_o = ext_fields.fanout;
   assign ext_seed_o = ext_fields.seed;
 
-  // descriptor buffer, one array per beat
+  // descriptor buffer per beat
   for (genvar b = 0; b < 2; b++) begin : g_beat
     abx_ram_1r1w #(
         .Depth(Slots),
