@@ -55,8 +55,7 @@ module abx_gather_issue
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
-  // input and address pipeline; a beat is taken only with room for it in the
-  // queue behind the pipeline, so the pipeline itself never stalls
+  // input and address pipeline
   logic edge_fire;
   logic smp_fire;
   logic pipe_push;
@@ -79,7 +78,7 @@ module abx_gather_issue
 
   assign room = queue_claimed < (QueueCountW + 1)'(QueueDepth);
 
-  // job sources, one entry per job in job order
+  // per-job source order
   logic src_head_valid;
   job_src_t src_head;
   logic job_done;
@@ -100,10 +99,8 @@ module abx_gather_issue
       .count_o     (src_count)
   );
 
-  // beat sources. only the source that a job's entry names has beats of the
-  // job, and the other one has just its job end, so each source is taken
-  // freely until its job end and then waits for the other's. the readies
-  // then come from flops and the room count alone.
+  // each source runs freely up to its job end and then waits for the other's,
+  // because only the source named by the job's entry has beats of the job
   logic edge_end_q;
   logic smp_end_q;
   job_end_t edge_end_hold_q;
@@ -125,7 +122,7 @@ module abx_gather_issue
   assign edge_beat_in = edge_fire && edge_i.kind != ITEM_JOB_END;
   assign smp_beat_in = smp_fire && smp_i.kind != ITEM_JOB_END;
 
-  // with both job ends in, the one of the named source is passed on
+  // named source's job end
   assign job_done = src_head_valid && room && (edge_end_q || edge_end_in)
       && (smp_end_q || smp_end_in);
   assign use_hold = src_head_valid && (src_head.sampled ? smp_end_q : edge_end_q);
@@ -163,8 +160,7 @@ module abx_gather_issue
     end
   end
 
-  // while the named job end is held nothing else can enter, so the hold
-  // alone picks it
+  // held job end select
   always_comb begin
     in_head = '0;
     if (use_hold) begin
@@ -190,7 +186,7 @@ module abx_gather_issue
     end
   end
 
-  // beats of sampled jobs are marked after the first stage, from flops
+  // sampled beat marks
   head_t formed_head;
   job_ctx_t formed_ctx;
 
@@ -213,10 +209,8 @@ module abx_gather_issue
     end
   end
 
-  // a job end needs no address, so these stages load from the taken source
-  // alone, with the context of each source looked up before the choice. the
-  // sampler's end of an unsampled job is not taken, and the streamer's beat
-  // beside it may be idle, so neither loads them then.
+  // the sampler's end of an unsampled job is not taken, and the streamer's
+  // beat beside it may be idle, so neither loads these stages then
   job_ctx_t edge_ctx;
   job_ctx_t smp_ctx;
   logic smp_listed;
@@ -225,7 +219,7 @@ module abx_gather_issue
   assign smp_ctx = job_ctx_i[smp_i.tag];
 
   // a SAMPLE job reads no rows, so its index words pass through the address
-  // stages unchanged, as a base with a stride of 0, and leave as row_addr
+  // stages as a base with a stride of 0 and leave as row_addr
   assign smp_listed = smp_ctx.sampled && smp_ctx.op == OP_SAMPLE;
 
   for (genvar i = 0; i < Lanes4; i++) begin : g_addr
@@ -295,9 +289,8 @@ module abx_gather_issue
       .count_o     (queue_count)
   );
 
-  // the abort is taken through a flop so that the lane decisions start at
-  // flops. a tag keeps its abort until it is freed, so acting a cycle later
-  // changes no outcome.
+  // a tag keeps its abort until it is freed, so acting on it a cycle late
+  // changes no outcome
   logic [NumJobs-1:0] job_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,7 +301,7 @@ module abx_gather_issue
     end
   end
 
-  // lanes of the queue head
+  // lanes of the head
   logic [Lanes4-1:0] lane_active;
   logic [Lanes4-1:0][EntriesW-1:0] lane_entries;
   logic [Lanes4-1:0] lane_marker;
@@ -333,8 +326,7 @@ module abx_gather_issue
       .abort_o       (lane_abort)
   );
 
-  // list records of SAMPLE jobs and one at every job end. the queue head waits
-  // for room in the record queue, never for anything behind it.
+  // list records
   logic list_room;
   logic list_hold;
 
@@ -353,7 +345,7 @@ module abx_gather_issue
 
   assign list_hold = (queue_head.head.listed || queue_head.head.kind == ITEM_JOB_END) && !list_room;
 
-  // line walk and reorder allocation
+  // line walk and allocation
   logic port1_active;
   logic change_pending;
   logic [1:0] port_push;
@@ -394,9 +386,8 @@ module abx_gather_issue
       .cache_push_data_o (cache_push_data)
   );
 
-  // the port-1 request is taken through a flop so that port1_drain comes off
-  // flops. the hold then starts in the first BVALID cycle of the CTRL write,
-  // which is still within the port-1 bound.
+  // port-1 request is registered. the hold then starts in the first BVALID
+  // cycle of the CTRL write, which is still within the port-1 bound.
   logic port1_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,7 +398,7 @@ module abx_gather_issue
     end
   end
 
-  // port and cache queues, port-1 setting
+  // port and cache queues
   abx_gather_issue_port #(
       .FeatPorts(FeatPorts),
       .CacheKb  (CacheKb)
@@ -436,7 +427,7 @@ module abx_gather_issue
   assign port1_active_o = port1_active;
   assign port1_drain_o  = change_pending;
 
-  // events, one cycle after the edges are taken
+  // registered events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o <= '0;

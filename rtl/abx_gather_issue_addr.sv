@@ -15,7 +15,7 @@ module abx_gather_issue_addr
     output logic         in_range_o
 );
 
-  // partial products, one byte of the index by one byte of the stride each
+  // byte partial products
   logic [3:0][1:0][15:0] part_q;
   addr_t base_q;
   logic range_q;
@@ -36,8 +36,8 @@ module abx_gather_issue_addr
     end
   end
 
-  // sums split at bit 24: the low sum carries at most 4 into the high sum,
-  // which the last stage adds, so no carry runs through all 48 bits
+  // the sum is split at bit 24 and the low half's carry of at most 4 is
+  // added in the last stage, so no carry runs through all 48 bits
   localparam int unsigned SplitW = 24;
   localparam int unsigned HighW = AddrW - SplitW;
   localparam int unsigned LowW = SplitW + 3;

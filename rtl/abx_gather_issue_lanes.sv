@@ -28,7 +28,7 @@ module abx_gather_issue_lanes
   edge_idx_t [NumJobs-1:0] fail_edge_q;
   logic dropping_q;
 
-  // decision: entries per lane, markers for dropped items
+  // lane entries and markers
   logic [RowBytesW-1:0] head_row_bytes;
   logic head_abort;
   logic [Lanes4-1:0] lane_last;
@@ -45,7 +45,7 @@ module abx_gather_issue_lanes
   assign head_row_bytes = job_ctx_i[queue_head_i.head.tag].row_bytes;
   assign head_abort = job_abort_i[queue_head_i.head.tag];
 
-  // a lane ends its slot at the split point or at the end of a last beat
+  // slot end per lane
   for (genvar i = 0; i < Lanes4; i++) begin : g_lane_last
     assign lane_last[i] = (3'(i + 1) == queue_head_i.head.split
                            && queue_head_i.head.split != queue_head_i.head.count)
@@ -105,9 +105,8 @@ module abx_gather_issue_lanes
             lane_closes[i]  = lane_last[i];
           end
         end
-        // a node beat without picks, which the sampler sends for the rest of a node
-        // after an abort, ends its slot with one marker unless an earlier marker of
-        // the node already has
+        // a node beat without picks, sent by the sampler after an abort, ends its
+        // slot with one marker unless an earlier marker of the node already did
         if (queue_head_i.head.count == '0) begin
           if (!dropping) begin
             lane_active[0]  = 1'b1;
@@ -144,7 +143,7 @@ module abx_gather_issue_lanes
         decide_err = queue_head_i.head.err;
       end
     endcase
-    // the nodes and runs of a SAMPLE job go to the list and take no entry
+    // listed beats take no entry
     if (queue_head_i.head.listed) begin
       lane_active = '0;
       lane_entries = '0;

@@ -22,9 +22,8 @@ module abx_gather_issue_list
   localparam int unsigned ListDepth = 4;
   localparam int unsigned ListCountW = $clog2(ListDepth + 1);
 
-  // the queue head is taken every cycle and its record formed a cycle after
-  // the pop, so that the pop, which ends the walk's longest path, loads one
-  // flop here
+  // the record is formed a cycle after the pop, so that the pop, which ends
+  // the walk's longest path, loads one flop here
   logic r_load_q;
   head_t r_head_q;
   logic [ListPicks-1:0] r_range_q;
@@ -66,7 +65,7 @@ module abx_gather_issue_list
   assign aborted = job_abort_i[head.tag];
   assign node = fresh_q ? ctx.node_first : node_q;
 
-  // first failing pick in pick order; a read error is always on lane 0
+  // read error is on lane 0
   err_e pick_err;
   edge_idx_t pick_edge;
 
@@ -85,7 +84,7 @@ module abx_gather_issue_list
     end
   end
 
-  // record of the queue head
+  // head record
   list_rec_t record;
   logic push;
 
@@ -123,7 +122,7 @@ module abx_gather_issue_list
     endcase
   end
 
-  // after a failed record the job writes nothing further
+  // nothing written after a failure
   assign push = r_load_q && (head.kind == ITEM_JOB_END || (head.listed && !aborted && !failed_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,9 +5,7 @@ package abx_gather_issue_pkg;
   localparam int unsigned Lanes4 = EdgesPerBeat;
   localparam int unsigned EntriesW = 7;
 
-  // a degree-0 run reads no edge, so edge_num holds the run's length on its
-  // beat; listed marks the node and run beats of a SAMPLE job, which become
-  // list records and take no reorder entry
+  // a degree-0 run reads no edge, so edge_num holds the run's length on its beat
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -32,14 +30,14 @@ package abx_gather_issue_pkg;
     logic [Lanes4-1:0] in_range;
   } addressed_t;
 
-  // a sampled beat holds at most two picks, each naming its own edge, so lane
-  // 1 keeps the edge it was given and the other lanes count up from lane 0
+  // a sampled beat holds at most two picks, each with its own edge, so lane 1
+  // keeps the edge it was given
   function automatic edge_idx_t lane_edge_of(input head_t head, input int unsigned lane);
     if (head.sampled && lane == 1) return head.pick_edge;
     return head.edge_num + 32'(lane);
   endfunction
 
-  // what a job end passes on; its other fields reach no output
+  // job end fields
   typedef struct packed {
     job_tag_t tag;
     slot_t slot;

@@ -42,8 +42,7 @@ module abx_gather_issue_port
 
   assign change_pending = TwoPorts && port1_enable_i != port1_active_q;
 
-  // feature port queues; a one-port build has no port-1 queue and holds its
-  // outputs at 0
+  // feature port queues
   for (genvar p = 0; p < 2; p++) begin : g_port
     if (p < FeatPorts) begin : g_queue
       logic [$clog2(PortDepth+1)-1:0] count;
@@ -115,9 +114,8 @@ module abx_gather_issue_port
     assign unused_cache = ^{cache_req_ready_i, cache_push_i, cache_push_data_i};
   end
 
-  // port-1 setting, switched once the giving port has run dry. a cache read
-  // already presented to the giving port counts as in flight, because it must
-  // keep its port until it is taken.
+  // a cache read already presented to the giving port counts as in flight,
+  // because it must keep its port until it is taken
   logic giving_port;
   logic drained;
 

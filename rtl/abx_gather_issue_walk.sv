@@ -17,7 +17,7 @@ module abx_gather_issue_walk
     output logic       queue_pop_o,
     input  addressed_t queue_head_i,
 
-    // lane decision of the queue head
+    // head lane decision
     input logic      [Lanes4-1:0]               lane_active_i,
     input logic      [Lanes4-1:0][EntriesW-1:0] lane_entries_i,
     input logic      [Lanes4-1:0]               lane_marker_i,
@@ -44,7 +44,7 @@ module abx_gather_issue_walk
   localparam int unsigned FreeW = $clog2(RobEntries + 1);
   localparam logic HasCache = CacheKb > 0;
 
-  // lanes with entries packed to the front for the walk
+  // packed lanes
   logic [Lanes4-1:0][EntriesW-1:0] decide_entries;
   logic [Lanes4-1:0] decide_marker;
   logic [Lanes4-1:0] decide_closes;
@@ -71,7 +71,7 @@ module abx_gather_issue_walk
     end
   end
 
-  // sequencer: the lines of one beat, up to four entries a cycle
+  // line sequencer
   logic s_valid_q;
   head_t s_head_q;
   logic [Lanes4-1:0][EntriesW-1:0] s_entries_q;
@@ -100,9 +100,7 @@ module abx_gather_issue_walk
   logic [Lanes4:0][2:0] walk_next_lane;
   logic [Lanes4:0][EntriesW-1:0] walk_next_line;
 
-  // the walk in closed form: the steps left in each lane from the cursor on,
-  // capped at five, are summed, and step j lies in the first lane whose sum
-  // passes j. a lane without entries ends the walk.
+  // closed-form walk
   always_comb begin
     logic [Lanes4-1:0][EntriesW-1:0] ahead;
     logic [Lanes4-1:0][2:0] steps;
@@ -156,7 +154,7 @@ module abx_gather_issue_walk
     end
   end
 
-  // issue limits: reorder space, port queues, the port-1 drain
+  // issue limits
   logic [FreeW-1:0] free_q;
   logic [RobIdxW-1:0] next_entry_q;
   logic use_cache;
@@ -171,9 +169,8 @@ module abx_gather_issue_walk
   logic [RowBytesW-1:0] s_row_bytes;
   logic unused_head;
 
-  // row size and cache use of every tag, copied into flops so that the entry
-  // and issue decisions start at flops. a context is loaded long before its
-  // job's first edge gets here and stays unchanged until completion.
+  // the copy in flops is safe because a context is loaded long before its
+  // job's first edge gets here and holds until completion
   logic [NumJobs-1:0][RowBytesW-1:0] row_bytes_q;
   logic [NumJobs-1:0] bypass_q;
 
@@ -194,7 +191,7 @@ module abx_gather_issue_walk
   assign unused_head = ^{s_head_q.kind, s_head_q.count, s_head_q.last, s_head_q.err};
 
   // a data entry whose port would change waits during a drain, and every
-  // later entry waits behind it so that the giving port can run dry
+  // later entry waits behind it, so that the giving port can run dry
   always_comb begin
     logic stop;
     logic [1:0] port_used;
@@ -252,12 +249,10 @@ module abx_gather_issue_walk
 
   assign s_finish = s_valid_q && ((emit & walk_final) != '0 || s_entries_q == '0);
 
-  // reorder entries of this cycle
+  // reorder entries
   rob_meta_t [Lanes4-1:0] emit_meta;
 
-  // per lane, the bytes of the first line and the row's end counted from the
-  // first line's start, formed beside the walk so that only a compare on the
-  // walked line is left after it
+  // first line and row end
   logic [Lanes4-1:0][6:0] first_len;
   logic [Lanes4-1:0][RowBytesW:0] row_end;
 
@@ -283,8 +278,7 @@ module abx_gather_issue_walk
       row_off = '0;
       full_line = (RowBytesW + 1)'(line) < (row_end[lane] >> 6);
       emit_meta[j] = '0;
-      // a beat whose split equals its count holds one slot, the marker of a node
-      // beat without picks (split and count 0) included
+      // a beat whose split equals its count holds one slot
       if (3'(edge_lane) < s_head_q.split || s_head_q.split == s_head_q.count
           || s_head_q.kind != ITEM_NODE) begin
         emit_meta[j].slot = s_head_q.slot;
@@ -368,7 +362,7 @@ module abx_gather_issue_walk
     end
   end
 
-  // reorder allocation and free space
+  // reorder allocation
   logic [Lanes4-1:0] alloc_valid_q;
   rob_meta_t [Lanes4-1:0] alloc_meta_q;
 
@@ -419,7 +413,7 @@ module abx_gather_issue_walk
     end
   end
 
-  // a new slot only after the previous slot's last entry
+  // slot order check
   assign slot_open[0] = !last_closed_q;
 
   for (genvar j = 1; j < Lanes4; j++) begin : g_open
@@ -451,7 +445,7 @@ module abx_gather_issue_walk
   `ABX_ASSERT_NEVER(FreeOverflow, 32'(free_q) + 32'(retired_count_i) > 32'(RobEntries))
 
 `ifndef SYNTHESIS
-  // no read leaves the feature table
+  // feature table bounds
   addr_t table_end;
 
   assign table_end = job_ctx_i[s_head_q.tag].feat_base
