@@ -26,9 +26,8 @@ module abx_sampler
     output events_t                  events_o
 );
 
-  // the abort is taken through a flop, because it fans out to the sequencer,
-  // the lookup and the beat former. a tag keeps its abort until it is freed,
-  // so acting a cycle later changes no outcome.
+  // a tag keeps its abort until it is freed, so acting on it a cycle late
+  // changes no outcome
   logic [NumJobs-1:0] job_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

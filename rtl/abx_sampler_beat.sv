@@ -32,7 +32,7 @@ module abx_sampler_beat
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
-  // stage h: the queue head waits for its lines
+  // stage h, head waits
   pick_head_t head;
   logic aborted;
   logic picks;
@@ -64,15 +64,15 @@ module abx_sampler_beat
 
   assign data_ok = !picks || &line_ok;
 
-  // a job end leaves once every line its picks asked for has returned
+  // job end after its lines
   assign end_ok = head.kind != ITEM_JOB_END || !job_busy_i[head.tag];
   assign room = 32'(out_count) + 32'(r_valid_q) < 32'(OutDepth);
   assign go = queue_valid_i && data_ok && end_ok && room;
 
-  // a failing second pick of a pair leads a beat of its own
+  // failing second pick split
   assign split = picks && !head.weighted && head.count == 2'd2 && !half_q && line_bad[1];
 
-  // after an abort the rest of a node leaves as one marker, at its last entry
+  // aborted node as one marker
   assign drop = marker && !head.last && head.err == ERR_NONE;
   assign emit = go && !drop;
   assign pop = go && !split;
@@ -89,7 +89,7 @@ module abx_sampler_beat
     assign read_row_o[l] = {queue_i.line[l], queue_i.word[l][3]};
   end
 
-  // the beat without its data
+  // beat without data
   edge_beat_t h_beat;
   logic h_second;
 
@@ -148,7 +148,7 @@ module abx_sampler_beat
     end
   end
 
-  // stage r: words of the lines into lanes
+  // stage r, words into lanes
   edge_beat_t r_beat_q;
   logic r_picks_q;
   logic r_second_q;

@@ -57,15 +57,14 @@ module abx_sampler_gen
     end
   end
 
-  // every issued block takes a place in the output queue, so the pipeline
-  // never has to stop
+  // output queue credits
   assign credit_ok = credit_q < CreditW'(GenDepth);
   assign it_abort = job_abort_i[it_q.tag];
   assign it_pass = it_mode_q == MODE_PASS || it_abort;
   assign issue_last = it_pass || it_left_q <= PickIdxW'(2);
   assign issue = it_valid_q && credit_ok;
 
-  // no item is taken while the unit is in reset
+  // no item during reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
@@ -146,7 +145,7 @@ module abx_sampler_gen
       .out_word_o  (tf_word)
   );
 
-  // multiplicands: m = j + 1 for Floyd, the degree with replacement
+  // multiplicands
   logic m0_valid_q;
   block_t m0_block_q;
   logic [1:0][31:0] m0_word_q;
@@ -154,13 +153,12 @@ module abx_sampler_gen
   logic [31:0] m0_floor_q;
   logic [2:0][7:0] tf_step;
 
-  // i - K, i + 1 - K and i + 2 - K, each small and signed
+  // small signed steps
   for (genvar k = 0; k < 3; k++) begin : g_step
     assign tf_step[k] = 8'(tf_block.index) + 8'(k) - 8'(job_ctx_i[tf_block.tag].fanout);
   end
 
-  // the steps are registered before they meet the degree, because the fanout
-  // select, the small subtract and the 32-bit add miss the clock in one cycle
+  // registered steps
   logic st_valid_q;
   block_t st_block_q;
   logic [1:0][31:0] st_word_q;
@@ -196,9 +194,8 @@ module abx_sampler_gen
     end
   end
 
-  // 32 by 32 multiply, upper half: 16 by 8 products, 16 by 16 partial products,
-  // middle sum, upper sum. a whole 16 by 16 product misses the clock, and so does
-  // a 16 by 8 one unless each word half reads a multiplicand copy of its own
+  // a 16 by 16 product misses the clock, and so does a 16 by 8 one unless
+  // each word half reads a multiplicand copy of its own
   logic h_valid_q;
   block_t h_block_q;
   logic [1:0][3:0][1:0][23:0] h_half_q;
@@ -270,8 +267,7 @@ module abx_sampler_gen
     end
   end
 
-  // Floyd check against the node's earlier picks and the other pick of the
-  // block, which may itself have been replaced by its j
+  // Floyd duplicate check
   logic [MaxFanout-1:0][31:0] set_q;
   logic [MaxFanout-1:0] set_live;
   logic [1:0][MaxFanout-1:0] set_hit;
@@ -317,8 +313,8 @@ module abx_sampler_gen
     end
   end
 
-  // picks of a block whose job was aborted on its way through the pipeline are not
-  // formed; the block goes on, and the lookup and the beat former turn it into a marker
+  // picks of a block aborted in the pipeline are not formed, and the block goes
+  // on so that the lookup and the beat former turn it into a marker
   logic m3_aborted;
 
   assign m3_aborted = job_abort_i[m3_block_q.tag];

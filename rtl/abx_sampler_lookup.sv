@@ -27,7 +27,7 @@ module abx_sampler_lookup
     input  logic      pk_rsp_valid_i,
     input  desc_rsp_t rsp_i,
 
-    // beat former: releases, word reads and line state
+    // beat former side
     input  logic [        1:0]                release_i,
     input  logic [        1:0][ StoreIdW-1:0] release_line_i,
     input  logic [        1:0]                read_i,
@@ -43,10 +43,7 @@ module abx_sampler_lookup
     output logic [2:0] merges_o
 );
 
-  // stage a: edge numbers. a pick of a weighted sum needs its index line and
-  // its weight line, so the two picks of such a block go on one at a time and
-  // each leaves in a beat of its own. this keeps two lookups and two word
-  // reads per cycle.
+  // stage a, edge numbers
   logic a_valid_q;
   pick_head_t a_q;
   logic a_half_q;
@@ -92,7 +89,7 @@ module abx_sampler_lookup
     end
   end
 
-  // stage b: line addresses
+  // stage b, line addresses
   logic b_valid_q;
   lookup_t b_q;
   logic b_ready;
@@ -140,7 +137,7 @@ module abx_sampler_lookup
   logic [Lines-1:0][LineNumW-1:0] ent_line_q;
   logic [Lines-1:0][RefW-1:0] ent_ref_q;
 
-  // number of a one-hot entry, one reduction per bit so that no chain forms
+  // one-hot encode
   function automatic logic [StoreIdW-1:0] encode(input logic [Lines-1:0] hot);
     logic [StoreIdW-1:0] number;
     logic [Lines-1:0] mask;
@@ -153,7 +150,7 @@ module abx_sampler_lookup
     return number;
   endfunction
 
-  // stage l: associative lookup, allocation and the queue push
+  // stage l, lookup
   logic abort;
   logic [1:0] need;
   logic [1:0][Lines-1:0] match;
@@ -187,8 +184,7 @@ module abx_sampler_lookup
     assign found_id[l] = encode(match[l]);
   end
 
-  // two free entries per cycle, the lowest and the highest, as one-hot
-  // vectors so that the reference counts need no decode of an encoded number
+  // lowest and highest free
   logic [Lines-1:0] free;
   logic [Lines-1:0] free_lo_hot;
   logic [Lines-1:0] free_hi_hot;
@@ -196,8 +192,7 @@ module abx_sampler_lookup
 
   assign free = ~ent_valid_q;
 
-  // free entries at or below, and at or above, each entry, as prefix ORs of
-  // logarithmic depth
+  // free prefix ORs
   logic [Lines-1:0] free_up;
   logic [Lines-1:0] free_down;
 
@@ -220,7 +215,7 @@ module abx_sampler_lookup
   assign same = b_q.line[0] == b_q.line[1];
   assign joined = need[0] && same;
 
-  // the stall depends on flops alone, whatever the entry needs
+  // stall from flops only
   assign stall = !two_free || !queue_ready_i || !miss_ready[0] || !miss_ready[1];
   assign l_fire = b_valid_q && !stall;
   assign job_end = l_fire && b_q.head.kind == ITEM_JOB_END;
@@ -310,12 +305,12 @@ module abx_sampler_lookup
             ent_pending_q[e] <= 1'b0;
           end
         end
-        // a line leaves once no queued pick needs it and its read is back
+        // line free
         if (ent_ref_q[e] == RefW'(dec[e]) && !ent_pending_q[e] && inc[e] == '0) begin
           ent_valid_q[e] <= 1'b0;
         end
         // a line of a finished job stays until its last pick leaves but never
-        // matches again, so a later job with the same tag reads its own copy
+        // matches again, so that a later job with the same tag reads its own copy
         if (job_end) begin
           ent_live_q[e] <= 1'b0;
         end
@@ -329,7 +324,7 @@ module abx_sampler_lookup
     `ABX_ASSERT_IMPLIES(PendingIsValid, ent_pending_q[e], ent_valid_q[e])
   end
 
-  // line reads, two queues for the two allocations of a cycle
+  // line read queues
   logic [1:0] miss_valid;
   logic [1:0] miss_pop;
   miss_t [1:0] miss_head;
@@ -384,7 +379,7 @@ module abx_sampler_lookup
   assign pk_req_o.addr  = {req_q.line, 6'd0};
   assign pk_req_o.dest  = DescDestW'(req_q.id);
 
-  // line data, one copy per read port, a half line per row
+  // line data copies
   for (genvar p = 0; p < 2; p++) begin : g_copy
     abx_ram_1r1w #(
         .Depth(StoreRows),
@@ -433,7 +428,7 @@ module abx_sampler_lookup
   assign unused_rsp_dest = ^rsp_i.dest[DescDestW-1:StoreIdW];
 
 `ifndef SYNTHESIS
-  // reads on the port, for the checks only
+  // reads on the port
   logic [Lines-1:0] issued_q;
   logic req_fire;
   logic rsp_last;
@@ -454,7 +449,7 @@ module abx_sampler_lookup
     end
   end
 
-  // a pick leaving the queue is still in its entry's count
+  // release count check
   logic [1:0] release_counted;
 
   for (genvar l = 0; l < 2; l++) begin : g_release_check

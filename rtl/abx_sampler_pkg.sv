@@ -2,13 +2,13 @@ package abx_sampler_pkg;
 
   import abx_pkg::*;
 
-  // generator
+  // generator sizes
   localparam int unsigned ThreefryStages = 26;
   localparam int unsigned GenDepth = 64;
   localparam int unsigned PickIdxW = 7;
   localparam logic [31:0] KeyParity = 32'h1BD1_1BDA;
 
-  // line store and pick queue
+  // line store sizes
   localparam int unsigned StoreLines = 128;
   localparam int unsigned StoreIdW = $clog2(StoreLines);
   localparam int unsigned StoreRows = 2 * StoreLines;
@@ -25,9 +25,8 @@ package abx_sampler_pkg;
     MODE_REPLACE = 2'd3
   } pick_mode_e;
 
-  // one generator block: up to two picks of one node, or an item without picks.
-  // a degree-0 run has no picks, so its length rides in edge_base here and in
-  // the pair, and in edge_num[0] of the head, to keep the pick queue's width
+  // a degree-0 run has no picks, so its length rides in edge_base here, in
+  // the pair and in edge_num[0] of the head
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -42,7 +41,7 @@ package abx_sampler_pkg;
     edge_idx_t edge_base;
   } block_t;
 
-  // generator output: the picks of one block as positions within the node
+  // generator output picks
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -56,7 +55,7 @@ package abx_sampler_pkg;
     logic [1:0][31:0] offset;
   } pick_pair_t;
 
-  // fields that travel from the lookup to the beat
+  // lookup to beat fields
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -70,8 +69,7 @@ package abx_sampler_pkg;
     edge_idx_t [1:0] edge_num;
   } pick_head_t;
 
-  // one lookup: two lines, the index lines of two picks, or the index and
-  // weight lines of one pick of a weighted sum
+  // one lookup of two lines
   typedef struct packed {
     pick_head_t head;
     logic [1:0] need;

@@ -34,9 +34,8 @@ module abx_sampler_threefry
 
   localparam int unsigned Injections = 5;
 
-  // key words of every job, and for each injection the word added to x1 with the
-  // injection number, formed a cycle ahead so that an injection stage is one add
-  // after a select. a job's seed is loaded at dispatch, long before its first block.
+  // a job's seed is loaded at dispatch, long before its first block, so the
+  // key words can be formed a cycle ahead
   logic [NumJobs-1:0][2:0][31:0] key_q;
   logic [NumJobs-1:0][Injections:1][31:0] key_step_q;
 
@@ -59,8 +58,7 @@ module abx_sampler_threefry
   assign block[0] = in_block_i;
   assign word[0]  = in_counter_i;
 
-  // one round or one key injection per stage, since two rounds with their
-  // adds and xors do not fit one cycle
+  // one round per stage
   for (genvar s = 0; s < ThreefryStages; s++) begin : g_stage
     logic [1:0][31:0] next;
 
@@ -75,8 +73,7 @@ module abx_sampler_threefry
     end else begin : g_inject
       localparam int unsigned Inject = (s - 1) / 5 + 1;
 
-      // the job's key words are selected a stage ahead, beside the block they
-      // travel with, so that the injection is one add from a flop
+      // injection words a stage ahead
       logic [1:0][31:0] inject_q;
 
       always_ff @(posedge clk_i) begin
