@@ -14,7 +14,7 @@ module abx_writeback
     output logic       out_ready_o,
     input  out_piece_t out_i,
 
-    // picks of SAMPLE jobs and a place holder for every other job
+    // list records
     input  logic      list_valid_i,
     output logic      list_ready_o,
     input  list_rec_t list_i,
@@ -59,7 +59,7 @@ module abx_writeback
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned LenW = $clog2(MaxBeats);
   localparam int unsigned BurstRowsW = 10;
-  // one response entry per burst outstanding, the specification's limit
+  // specified burst limit
   localparam int unsigned RespDepth = 16;
   localparam int unsigned SchedDepth = 8;
   localparam int unsigned PendingW = 16;
@@ -91,7 +91,7 @@ module abx_writeback
   err_e rows_end_err;
   node_t rows_end_node;
   edge_idx_t rows_end_edge;
-  // a parked job end keeps only the fields that a job end carries
+  // parked job end fields
   typedef struct packed {
     job_tag_t tag;
     node_t node;
@@ -187,7 +187,7 @@ module abx_writeback
   logic b_take;
   logic b_ok;
 
-  // records waiting for the responses of their job
+  // records awaiting responses
   logic recq_valid;
   logic recq_ready;
   job_tag_t recq_tag;
@@ -256,11 +256,8 @@ module abx_writeback
       .end_done_i   (out_take && out_end && out_sample)
   );
 
-  // a job end waits for its list record: LIST_JOB at the head for most jobs,
-  // and for a SAMPLE job its LIST_END, after which every one of its rows has
-  // entered the combiner. a job end that must wait is parked in a register,
-  // so that the ready to normalization comes from flops and the combiner and
-  // never from the piece offered
+  // a job end waits for its list record (LIST_JOB, or LIST_END for a SAMPLE
+  // job). it waits in a register so that the ready to normalization comes from flops.
   assign front_valid = parked_q || out_valid_i;
   always_comb begin
     parked_piece = '0;
@@ -288,7 +285,7 @@ module abx_writeback
     end
   end
 
-  // rows of a SAMPLE job go first, since its job end waits for them
+  // sampled rows first
   assign piece_valid = rows_valid || (front_valid && out_allowed);
   assign piece = rows_valid ? rows_piece : norm_piece;
   assign rows_ready = piece_ready;
@@ -418,7 +415,7 @@ module abx_writeback
   assign end_take = line_valid && line_ready && line_end;
   assign record_beat = sched_valid && sched_kind == W_RECORD;
 
-  // job ends queue up for their records, which follow every response of the job
+  // job end queue
   abx_fifo #(
       .Width(JobTagW),
       .Depth(NumJobs)
@@ -434,10 +431,10 @@ module abx_writeback
       .count_o     (unused_record_count)
   );
 
-  // address stage: one burst, drop, job end or record per cycle
+  // address stage
   assign aw_free = !aw_valid_q || m_axi_awready_i;
   // an error response drops the job's next burst in the cycle it arrives, so
-  // that no AW of the job is raised after it.
+  // that no AW of the job is raised after it
   assign burst_drop = burst_stopped || (b_take && !resp_record && !b_ok && resp_tag == burst_tag);
 
   assign load_record = recq_valid && rec_idle && rows_pending_q == '0 && aw_free && resp_ready
@@ -450,10 +447,7 @@ module abx_writeback
 
   assign cpl_mask = 16'(~(17'h1ffff << cpl_size_log2_i));
 
-  // the ring base, its upper part plus one and the slot mask are taken a cycle
-  // late from flops, which is safe because they change only while idle; the
-  // index is added to the low 16 bits, and the carry picks the upper part, so
-  // that the record path holds no 42-bit carry chain
+  // ring base and slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_line_q  <= '0;
@@ -502,7 +496,7 @@ module abx_writeback
   assign m_axi_awqos_o = 4'd0;
   assign m_axi_awvalid_o = aw_valid_q;
 
-  // write schedule, in address order
+  // address-order write schedule
   always_comb begin
     sched_push = 1'b0;
     sched_push_data = '0;
@@ -578,7 +572,7 @@ module abx_writeback
     end
   end
 
-  // write responses return in issue order, since every burst uses ID 0
+  // every burst uses ID 0, so responses return in issue order
   assign resp_push = load_record || load_burst;
   assign resp_push_data = load_record ? {1'b1, recq_tag, BurstRowsW'(0), 1'b0, 32'd0}
       : {1'b0, burst_tag, burst_rows, burst_mid, burst_node};
@@ -603,9 +597,8 @@ module abx_writeback
   assign b_take = m_axi_bvalid_i && m_axi_bready_o;
   assign b_ok = !m_axi_bresp_i[1];
 
-  // a row counts when every burst holding one of its bytes was answered OKAY.
   // only the first row of a burst can have begun in an earlier burst, and
-  // carry_ok holds whether those earlier bursts were all OKAY.
+  // carry_ok holds whether those earlier bursts were all OKAY
   always_comb begin
     rows_counted = '0;
     if (b_ok) begin
@@ -637,11 +630,11 @@ module abx_writeback
 
   assign events_o = events_q;
 
-  // the ring base is line aligned, and OKAY and EXOKAY count alike
+  // aligned base, EXOKAY as OKAY
   logic unused_inputs;
   assign unused_inputs = ^{m_axi_bid_i, m_axi_bresp_i[0], cpl_base_i[5:0]};
 
-  // list against the job ends
+  // list against job ends
   `ABX_ASSERT_HANDSHAKE(ListInHeld, list_valid_i, list_ready_o, list_i)
   `ABX_ASSERT_IMPLIES(JobEndMeetsListJob, out_take && out_end && !out_sample,
                       head_valid && head_job && head.tag == front.tag)

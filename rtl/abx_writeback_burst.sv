@@ -13,7 +13,7 @@ module abx_writeback_burst
     input logic clk_i,
     input logic rst_ni,
 
-    // combined lines
+    // combined line input
     input  logic                     line_valid_i,
     output logic                     line_ready_o,
     input  logic                     line_end_i,
@@ -25,7 +25,7 @@ module abx_writeback_burst
     input  node_t                    line_node_i,
     input  logic                     line_mid_i,
 
-    // closed bursts and job ends, in order
+    // ordered bursts and ends
     output logic                      burst_valid_o,
     input  logic                      burst_ready_i,
     output logic                      burst_end_o,
@@ -36,7 +36,7 @@ module abx_writeback_burst
     output node_t                     burst_node_o,
     output logic                      burst_mid_o,
 
-    // line data of closed bursts
+    // closed burst data
     output logic                  data_valid_o,
     input  logic                  data_ready_i,
     output line_t                 data_o,
@@ -46,7 +46,7 @@ module abx_writeback_burst
   localparam int unsigned EntryW = 1 + JobTagW + LineAddrW + LenW + BurstRowsW + 32 + 1;
   localparam int unsigned DataW = LineW + LineBytes;
 
-  // open run of consecutive lines of one job
+  // open line run
   logic run_valid_q;
   job_tag_t run_tag_q;
   logic [LineAddrW-1:0] run_line_q;
@@ -68,12 +68,8 @@ module abx_writeback_burst
   logic [$clog2(BurstDepth+1)-1:0] unused_burst_count;
   logic [$clog2(LineDepth+1)-1:0] unused_line_count;
 
-  // a run ends at a 4 KB boundary, at a line that does not follow the last one,
-  // at another job, at the job end, or after MaxBeats lines. only the last of
-  // these is known before the next line arrives, so the others close the run
-  // when that line (or the end token) shows up.
-  // within a 4 KB page the next line only steps the low six bits, so the
-  // upper bits are compared and not incremented
+  // only the MaxBeats end of a run is known before the next line arrives,
+  // so the other ends close the run when that line or the end token shows up
   assign extend = run_valid_q && run_tag_q == line_tag_i
       && line_addr_i[LineAddrW-1:6] == run_last_q[LineAddrW-1:6]
       && line_addr_i[5:0] == run_last_q[5:0] + 6'd1 && line_addr_i[5:0] != '0;

@@ -14,7 +14,7 @@ module abx_writeback_combine
     output logic       out_ready_o,
     input  out_piece_t out_i,
 
-    // combined lines in order, and one end token per job
+    // ordered lines and ends
     output logic                      line_valid_o,
     input  logic                      line_ready_i,
     output logic                      line_end_o,
@@ -36,7 +36,7 @@ module abx_writeback_combine
   localparam int unsigned HalfW = AddrW / 2;
   localparam int unsigned CarryW = 4;
 
-  // fields common to every stage
+  // common stage fields
   typedef struct packed {
     logic       is_end;
     job_tag_t   tag;
@@ -55,7 +55,7 @@ module abx_writeback_combine
   logic advance;
   logic take;
 
-  // stage 1: input
+  // stage 1 input
   logic s1_valid_q;
   info_t s1_info_q;
   line_t s1_data_q;
@@ -63,14 +63,14 @@ module abx_writeback_combine
   addr_t s1_base_q;
   logic [15:0] s1_stride_q;
 
-  // stage 2: partial products
+  // stage 2 partial products
   logic s2_valid_q;
   info_t s2_info_q;
   line_t s2_data_q;
   logic [Digits-1:0][PartW-1:0] s2_part_q;
   addr_t s2_base_q;
 
-  // stage 3: byte address, the upper half still without the carry of the lower
+  // stage 3 byte address
   logic s3_valid_q;
   info_t s3_info_q;
   line_t s3_data_q;
@@ -84,9 +84,9 @@ module abx_writeback_combine
   logic [HalfW-1:0] s4_high;
   logic [HalfW-1:0] s4_high_next;
 
-  // stage 4: line fragments
+  // stage 4 line fragments
   logic s4_valid_q;
-  // the piece size is spent once the strobes exist
+  // size unused after strobes
   /* verilator lint_off UNUSEDSIGNAL */
   info_t s4_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,7 +154,7 @@ module abx_writeback_combine
     end
   end
 
-  // the whole pipe moves together; a bubble costs nothing because it is filled on entry
+  // pipe moves as one
   assign advance = live_q && (!s4_valid_q || take);
   assign out_ready_o = advance;
 
@@ -174,7 +174,7 @@ module abx_writeback_combine
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      // stage 1
+      // stage 1 load
       s1_info_q.is_end <= out_i.kind == OUT_JOB_END;
       s1_info_q.tag <= out_i.tag;
       s1_info_q.node <= out_i.node;
@@ -191,7 +191,7 @@ module abx_writeback_combine
       s1_base_q <= job_ctx_i[out_i.tag].out_base;
       s1_stride_q <= job_ctx_i[out_i.tag].out_stride;
 
-      // stage 2
+      // stage 2 load
       s2_info_q <= s1_info_q;
       s2_data_q <= s1_data_q;
       for (int k = 0; k < Digits; k++) begin
@@ -199,14 +199,14 @@ module abx_writeback_combine
       end
       s2_base_q <= s1_base_q + AddrW'(s1_row_off_q);
 
-      // stage 3
+      // stage 3 load
       s3_info_q <= s2_info_q;
       s3_data_q <= s2_data_q;
       s3_low_q <= s3_low_sum[HalfW-1:0];
       s3_carry_q <= s3_low_sum[HalfW+:CarryW];
       s3_high_q <= s3_high_sum;
 
-      // stage 4
+      // stage 4 load
       s4_info_q <= s3_info_q;
       s4_rot_q <= frag_rot;
       s4_line_q <= {s4_high, s3_low_q[HalfW-1:6]};
@@ -221,8 +221,7 @@ module abx_writeback_combine
     end
   end
 
-  // the address sum is split in halves, each a short carry chain, and the
-  // carry of the lower half is added to the upper one in the next stage
+  // split address sum
   always_comb begin
     s3_terms[0] = s2_base_q;
     for (int k = 0; k < Digits; k++) begin
@@ -236,18 +235,17 @@ module abx_writeback_combine
     end
   end
 
-  // line and next line, the upper half picked by the carry out of the lower
+  // line and next line
   assign s4_high = s3_high_q + HalfW'(s3_carry_q);
   assign s4_high_next = s3_high_q + HalfW'(s3_carry_q) + HalfW'(1);
   assign s4_low_next = (LineAddrW - HalfW + 1)'(s3_low_q[HalfW-1:6]) + (LineAddrW - HalfW + 1)'(1);
 
-  // byte rotation and strobes of the two lines a piece can touch
+  // rotation and strobes
   assign frag_off = s3_low_q[5:0];
   assign frag_end = 8'(frag_off) + 8'(s3_info_q.nbytes);
 
-  // the source byte index wraps at the line size. it is formed in its own
-  // 6-bit signal, because inside the part-select it would widen to 32 bits
-  // and point outside the line for bytes below the offset.
+  // the source byte index is formed in its own 6-bit signal, because inside
+  // the part-select it would widen to 32 bits and point outside the line
   always_comb begin
     for (int i = 0; i < LineBytes; i++) begin
       frag_src[i] = 6'(i) - frag_off;
@@ -263,7 +261,7 @@ module abx_writeback_combine
   assign hi_row_end = s4_info_q.row_last;
   assign lo_rows = lo_row_end ? 6'(s4_info_q.extra_rows) + 6'd1 : 6'd0;
 
-  // bytes outside the strobes are zero, in the open line and on the output
+  // zero outside the strobes
   always_comb begin
     for (int i = 0; i < LineBytes; i++) begin
       lo_data[8*i+:8] = s4_lo_strb_q[i] ? s4_rot_q[8*i+:8] : 8'h00;
@@ -274,9 +272,8 @@ module abx_writeback_combine
     merged_rows = open_rows_q + (replay_q ? 6'd0 : lo_rows);
   end
 
-  // a piece that both closes a different open line and fills its own first line
-  // would emit two lines in one cycle. it is taken in two cycles instead: the
-  // first emits the old line and opens the new one, the second (replay) emits it.
+  // a piece that closes another open line and fills its own first line would
+  // emit two lines at once, so it is replayed in a second cycle
   always_comb begin
     emit = 1'b0;
     emit_end = 1'b0;
@@ -345,7 +342,7 @@ module abx_writeback_combine
       end
     end
 
-    // nothing moves while an emitted line cannot leave
+    // stall on blocked emit
     if (emit && !line_ready_i) begin
       take = 1'b0;
       open_next = OPEN_KEEP;

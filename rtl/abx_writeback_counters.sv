@@ -25,8 +25,7 @@ module abx_writeback_counters
   logic [63:0] rd_data_q;
   events_t events_q;
 
-  // events are counted a cycle late from flops, because they come from every
-  // unit; one that meets a clear is dropped, so the counter still reads 0
+  // an event that meets a clear is dropped, so the counter still reads 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
@@ -51,7 +50,7 @@ module abx_writeback_counters
     step[CNT_CACHE_MISS] = StepW'(events_q.cache_miss);
     step[CNT_CACHE_MERGE] = StepW'(events_q.cache_merge);
     step[CNT_CACHE_BYPASS] = StepW'(events_q.cache_bypass);
-    // a prefetch field is the event count of both streams together, 0 to 3
+    // prefetch steps, 0 to 3
     step[CNT_PF_N] = StepW'(events_q.pf_n);
     step[CNT_PF_P] = StepW'(events_q.pf_p);
     step[CNT_PF_A] = StepW'(events_q.pf_a);
@@ -72,9 +71,8 @@ module abx_writeback_counters
     step[CNT_PICK_MERGE] = StepW'(events_q.pick_merge);
   end
 
-  // each count is two halves. the step is under 16, so the lower half carries
-  // only when its bits 31:4 are all ones, which is kept in a flop; the upper
-  // half then steps on a short add and not behind the lower carry chain
+  // the step is under 16, so the lower half carries only when its bits 31:4
+  // are all ones, which is kept in a flop to keep the upper add short
   always_comb begin
     for (int i = 0; i < NumCounters; i++) begin
       low_sum[i] = {1'b0, low_q[i]} + 33'(step[i]);

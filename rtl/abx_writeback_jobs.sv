@@ -13,7 +13,7 @@ module abx_writeback_jobs
     input job_ctx_t [NumJobs-1:0] job_ctx_i,
     input logic     [NumJobs-1:0] job_abort_i,
 
-    // job ends leaving the combiner
+    // combiner job ends
     input logic      end_take_i,
     input job_tag_t  end_tag_i,
     input status_e   end_status_i,
@@ -21,7 +21,7 @@ module abx_writeback_jobs
     input node_t     end_node_i,
     input edge_idx_t end_edge_i,
 
-    // bursts at the address stage
+    // address stage bursts
     input  logic     load_burst_i,
     input  job_tag_t burst_tag_i,
     output logic     burst_stopped_o,
@@ -34,7 +34,7 @@ module abx_writeback_jobs
     input node_t                     resp_node_i,
     input logic     [BurstRowsW-1:0] rows_counted_i,
 
-    // record at the address stage
+    // address stage record
     input  logic            load_record_i,
     input  job_tag_t        record_tag_i,
     output logic            record_idle_o,
@@ -49,7 +49,7 @@ module abx_writeback_jobs
     output cpl_done_t cpl_done_o
 );
 
-  // record fields of each job's context
+  // record context fields
   typedef struct packed {
     logic [15:0] job_id;
     logic [1:0] ring;
@@ -109,10 +109,8 @@ module abx_writeback_jobs
       || wr_err_q[burst_tag_i];
   assign record_idle_o = outstanding_q[record_tag_i] == '0;
 
-  // the record reads a registered copy of its job's context, so no path runs
-  // from the context to the W channel. a context is written before its job
-  // starts and holds until the job's completion frees the tag, and a record
-  // comes long after the start, so the copy is always current here.
+  // the registered copy is always current, because a context holds from
+  // before its job starts until completion frees the tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_ctx_q <= '0;
@@ -127,7 +125,7 @@ module abx_writeback_jobs
   assign rec_fetch_error = record_ctx_q[record_tag_i].fetch_error;
   assign rec_invalid = record_ctx_q[record_tag_i].invalid;
 
-  // record status, first match wins
+  // record status priority
   always_comb begin
     rec_status = STATUS_OK;
     rec_err = ERR_NONE;
@@ -196,7 +194,7 @@ module abx_writeback_jobs
 
       for (int t = 0; t < NumJobs; t++) begin
         // the tag's abort input stays high for one cycle after cpl_done, so the
-        // state of a finished job is cleared in the cycle cpl_done is shown.
+        // state of a finished job is cleared in the cycle cpl_done is shown
         if (cpl_done_valid_q && cpl_done_q.tag == job_tag_t'(t)) begin
           abort_seen_q[t]  <= 1'b0;
           wr_err_q[t]      <= 1'b0;
@@ -260,7 +258,7 @@ module abx_writeback_jobs
                     b_take_i && !resp_record_i && outstanding_q[resp_tag_i] == '0)
 
 `ifndef SYNTHESIS
-  // the copies read by a record must match the live context
+  // copies match live context
   logic load_ctx_current;
   logic beat_ctx_current;
 
@@ -283,7 +281,7 @@ module abx_writeback_jobs
   `ABX_ASSERT_NEVER(OutstandingPastDepth, outstanding_total > 8'(RespDepth))
 `endif
 
-  // the record beat flag only qualifies a check
+  // check-only input
   logic unused_beat_record;
   assign unused_beat_record = beat_record_i;
 

@@ -9,7 +9,7 @@ module abx_writeback_rows
     input job_ctx_t [NumJobs-1:0] job_ctx_i,
     input logic     [NumJobs-1:0] job_abort_i,
 
-    // list records of SAMPLE jobs
+    // sampled list records
     input  logic      list_valid_i,
     output logic      list_ready_o,
     input  list_rec_t list_i,
@@ -19,7 +19,7 @@ module abx_writeback_rows
     input  logic       piece_ready_i,
     output out_piece_t piece_o,
 
-    // list end taken, held until its job end passes
+    // held list end
     output logic      end_valid_o,
     output job_tag_t  end_tag_o,
     output err_e      end_err_o,
@@ -33,7 +33,7 @@ module abx_writeback_rows
   localparam int unsigned PieceWords = LineBytes / 4;
   localparam int unsigned PieceW = $clog2(Words / PieceWords);
 
-  // one row being formed or sent, or a run of degree-0 rows
+  // row or zero run
   typedef struct packed {
     logic zero;
     job_tag_t tag;
@@ -104,7 +104,7 @@ module abx_writeback_rows
   assign fail = take && list_i.kind == LIST_PICKS && !drop && list_i.err != ERR_NONE;
   assign close = (write && list_i.last) || (take && list_i.kind == LIST_ZERO && !drop);
 
-  // row shape from the fanout, which is 1 to 64
+  // row shape from fanout
   assign fanout_less = 6'(job_ctx_i[list_i.tag].fanout - 7'd1);
 
   always_comb begin
@@ -243,8 +243,7 @@ module abx_writeback_rows
   `ABX_ASSERT_NEVER(RowsCrossed, row_valid_q[fill_q] && !row_valid_q[drain_q])
 
 `ifndef SYNTHESIS
-  // records of one job arrive in order: a node's picks start at position 0
-  // and follow each other, and a run or the end comes only between nodes
+  // list record order check
   logic node_open_q;
   node_t node_q;
   logic [6:0] next_pos_q;
