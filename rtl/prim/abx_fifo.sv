@@ -68,17 +68,15 @@ module abx_fifo
       end
     end
 
-    // the pointer wraps at Depth - 1, but the guard lets synthesis see that
-    // the read stays inside an array whose depth is not a power of two
+    // the guard lets synthesis see that the read stays inside an array whose
+    // depth is not a power of two
     assign pop_valid_o = count_q != '0;
     assign pop_data_o  = (32'(rd_ptr_q) < Depth) ? mem_q[rd_ptr_q] : '0;
 
   end else begin : g_ram
 
-    // the RAM answers one cycle after a read, so two output registers hold
-    // the head and the word in flight. a push skips the RAM while it is empty
-    // and the output registers have room, in the same cycle as a returning
-    // read if need be, to avoid a bubble behind it.
+    // a push skips the RAM while it is empty and the output registers have
+    // room, to avoid a bubble behind the read in flight
     logic [PtrWidth-1:0] wr_ptr_q;
     logic [PtrWidth-1:0] rd_ptr_q;
     logic [CountWidth-1:0] ram_count_q;
@@ -141,12 +139,11 @@ module abx_fifo
 
     assign pop_valid_o = out_count_q != '0;
 
-    // the returning word goes to the tail, a bypassed push behind it
+    // returning word first
     if (FixedHead) begin : g_fixed_head
 
-      // the head stays in register 0, so that a consumer whose ready depends
-      // on the head sees it straight from a flop. the pop then steers the
-      // shift of every data bit instead.
+      // the head stays in register 0, so that a consumer whose ready depends on
+      // the head sees it straight from a flop
       logic [1:0] out_keep;
       logic [Width-1:0] first_in;
 
