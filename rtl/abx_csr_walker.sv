@@ -687,5 +687,7 @@ module abx_csr_walker
   `ABX_ASSERT_IMPLIES(item_without_slot, item_load && !slot_take,
                       item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
   `ABX_ASSERT_IMPLIES(sampled_bound_high, c_sampled_q, split_bound[32] && c_threshold_q == '0)
+  `ABX_ASSERT_IMPLIES(RspSlotRequested, rp_rsp_valid_i,
+                     buf_ptr_t'(BufIdxW'(rsp_slot - cons_slot)) < buf_ptr_t'(req_ptr - cons_ptr_q))
 
 endmodule

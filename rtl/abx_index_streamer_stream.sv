@@ -659,7 +659,7 @@ module abx_index_streamer_stream
   `ABX_ASSERT_NEVER(OpenBusyRecord, settle_q && rec_valid_q[settle_rec_q])
   `ABX_ASSERT_NEVER(PopWithLinesHeld, release_pop && release_line)
   `ABX_ASSERT_NEVER(ReadUnarrived, dm_read_i && dm_valid_i && !dm_arrived_o)
-  `ABX_ASSERT_NEVER(ReqFifoCount, req_count > ($clog2(ReqFifoDepth + 1))'(ReqFifoDepth))
+  `ABX_ASSERT_NEVER(QueuedReqsOutnumberLines, CountW'(req_count) > occupancy_q)
   `ABX_ASSERT_NEVER(CloseOpenMiss, dm_close_i && miss_pending_q)
   `ABX_ASSERT_NEVER(CloseBesideAllocation, dm_close_i && alloc && alloc_ptr_q == demand_ptr_q)
   `ABX_ASSERT_NEVER(CloseUnopened, dm_close_i && !rec_valid_q[demand_ptr_q])

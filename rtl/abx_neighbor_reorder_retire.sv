@@ -195,7 +195,7 @@ module abx_neighbor_reorder_retire
 
   // checks
   `ABX_ASSERT_NEVER(BufferOverflow, 3'(buf_count_q) + 3'(inflight_q) > 3'd2 + 3'(pop))
-  `ABX_ASSERT_HANDSHAKE(RetireStable, retire_valid_o[0], retire_ready_i, retire_valid_o)
+  `ABX_ASSERT_HANDSHAKE(RetireStable, retire_valid_o[0], retire_ready_i, {retire_valid_o, retire_o})
   `ABX_ASSERT_IMPLIES(RetireLanesFromZero, retire_valid_o != '0, retire_valid_o[0])
   `ABX_ASSERT_KNOWN(RetireReadyKnown, retire_ready_i)
 

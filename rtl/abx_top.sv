@@ -955,6 +955,25 @@ module abx_top
       .ready_i  (s_axil_rready_i),
       .payload_i({s_axil_rdata_o, s_axil_rresp_o})
   );
+
+  // event fields of each unit
+  localparam int unsigned EventSources = 9;
+
+  events_t [EventSources-1:0] ev_source;
+
+  always_comb begin
+    ev_source = {ev_ports, ev_writeback, ev_reduce, ev_cache, ev_gather, ev_sampler, ev_streamer,
+                 ev_walker, ev_cmd};
+    ev_source[EventSources-1].cache_bypass = '0;
+  end
+
+  // a pair that sets the same bit in one cycle would merge in the OR above. the
+  // top's own bypass count is left out, because the sum takes it beside the cache's.
+  for (genvar a = 0; a < EventSources; a++) begin : g_event_source
+    for (genvar b = a + 1; b < EventSources; b++) begin : g_event_pair
+      `ABX_ASSERT_NEVER(EventFieldsShared, (ev_source[a] & ev_source[b]) != '0)
+    end
+  end
 `endif
 
   // top-level checks

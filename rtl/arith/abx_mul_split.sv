@@ -132,4 +132,7 @@ module abx_mul_split #(
     end
   end
 
+  // checks
+  `ABX_ASSERT_NORESET(ProductKnown, $isunknown($past({a_i, b_i}, 2)) || !$isunknown(product_o))
+
 endmodule
