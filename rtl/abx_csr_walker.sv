@@ -674,19 +674,19 @@ module abx_csr_walker
   assign events_o = '0;
 
   // checks
-  `ABX_ASSERT_NEVER(rsp_beat_twice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
-  `ABX_ASSERT_NEVER(pop_unready_line, cons_pop && !line_ready)
-  `ABX_ASSERT_NEVER(pop_saved_line, cons_pop && c_fin_q)
-  `ABX_ASSERT_NEVER(job_ends_off_final_line,
+  `ABX_ASSERT_NEVER(RspBeatTwice, rp_rsp_valid_i && buf_valid_q[rsp_slot][rp_rsp_i.beat])
+  `ABX_ASSERT_NEVER(PopUnreadyLine, cons_pop && !line_ready)
+  `ABX_ASSERT_NEVER(PopSavedLine, cons_pop && c_fin_q)
+  `ABX_ASSERT_NEVER(JobEndsOffFinalLine,
                     advance && c_state_q == C_WALK && c_left_q == 32'd1 && !c_fin_q)
-  `ABX_ASSERT_NEVER(sampled_node_split,
+  `ABX_ASSERT_NEVER(SampledNodeSplit,
                     item_load && item_d.kind == ITEM_NODE && c_sampled_q && split)
   `ABX_ASSERT_NEVER(
-      sample_item_takes_slot,
+      SampleItemTakesSlot,
       slot_take && item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
-  `ABX_ASSERT_IMPLIES(item_without_slot, item_load && !slot_take,
+  `ABX_ASSERT_IMPLIES(ItemWithoutSlot, item_load && !slot_take,
                       item_d.kind != ITEM_JOB_END && c_ctx.sampled && c_ctx.op == OP_SAMPLE)
-  `ABX_ASSERT_IMPLIES(sampled_bound_high, c_sampled_q, split_bound[32] && c_threshold_q == '0)
+  `ABX_ASSERT_IMPLIES(SampledBoundHigh, c_sampled_q, split_bound[32] && c_threshold_q == '0)
   `ABX_ASSERT_IMPLIES(RspSlotRequested, rp_rsp_valid_i,
                      buf_ptr_t'(BufIdxW'(rsp_slot - cons_slot)) < buf_ptr_t'(req_ptr - cons_ptr_q))
 

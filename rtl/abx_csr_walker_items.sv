@@ -275,34 +275,34 @@ module abx_csr_walker_items
   );
 
   // checks
-  `ABX_ASSERT_NEVER(take_without_slot, slot_take_i && !slot_any_o)
-  `ABX_ASSERT_NEVER(take_without_item, slot_take_i && !item_valid_i)
-  `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
-  `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
-  `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
-  `ABX_ASSERT_HANDSHAKE(smp_item_stable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
-  `ABX_ASSERT_HANDSHAKE(src_stable, src_valid_o, src_ready_i, src_o)
-  `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
-  `ABX_ASSERT_IMPLIES(smp_item_slot_in_range, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
-  `ABX_ASSERT_NEVER(main_item_lost, stage_main_q && !main_push_ready)
-  `ABX_ASSERT_NEVER(smp_item_lost, stage_smp_q && !smp_push_ready)
-  `ABX_ASSERT_NEVER(source_lost, start_valid_i && !start_ready_o)
+  `ABX_ASSERT_NEVER(TakeWithoutSlot, slot_take_i && !slot_any_o)
+  `ABX_ASSERT_NEVER(TakeWithoutItem, slot_take_i && !item_valid_i)
+  `ABX_ASSERT_NEVER(FreeMoreThanUsed, slot_freed > slot_used_q)
+  `ABX_ASSERT_NEVER(FreeOutOfOrderSlot, |free_out_of_order)
+  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_o, item_ready_i, item_o)
+  `ABX_ASSERT_HANDSHAKE(SmpItemStable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
+  `ABX_ASSERT_HANDSHAKE(SrcStable, src_valid_o, src_ready_i, src_o)
+  `ABX_ASSERT_IMPLIES(ItemSlotInRange, item_valid_o, 32'(item_o.slot) < DestSlots)
+  `ABX_ASSERT_IMPLIES(SmpItemSlotInRange, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
+  `ABX_ASSERT_NEVER(MainItemLost, stage_main_q && !main_push_ready)
+  `ABX_ASSERT_NEVER(SmpItemLost, stage_smp_q && !smp_push_ready)
+  `ABX_ASSERT_NEVER(SourceLost, start_valid_i && !start_ready_o)
   `ABX_ASSERT_IMPLIES(
-      main_items_unsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
+      MainItemsUnsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
       !job_ctx_i[item_o.tag].sampled || job_ctx_i[item_o.tag].invalid || job_ctx_i[item_o.tag].fetch_error)
   `ABX_ASSERT_IMPLIES(
-      smp_items_sampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
+      SmpItemsSampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
       job_ctx_i[smp_item_o.tag].sampled && !job_ctx_i[smp_item_o.tag].invalid && !job_ctx_i[smp_item_o.tag].fetch_error)
   `ABX_ASSERT_IMPLIES(
-      sampled_node_whole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
+      SampledNodeWhole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
       smp_item_o.seg_first && smp_item_o.seg_last && smp_item_o.seg_pos == '0 && smp_item_o.seg_edges == smp_item_o.degree && smp_item_o.degree != '0 && smp_item_o.degree <= 32'(job_ctx_i[smp_item_o.tag].fanout) && (job_ctx_i[smp_item_o.tag].replace || smp_item_o.degree <= smp_item_o.graph_degree))
-  `ABX_ASSERT_IMPLIES(main_graph_degree, item_valid_o, item_o.graph_degree == item_o.degree)
+  `ABX_ASSERT_IMPLIES(MainGraphDegree, item_valid_o, item_o.graph_degree == item_o.degree)
   `ABX_ASSERT_IMPLIES(
-      ends_in_one_order,
+      EndsInOneOrder,
       item_valid_o && smp_item_valid_o && item_o.kind == ITEM_JOB_END && smp_item_o.kind == ITEM_JOB_END && main_ends_q == smp_ends_q,
       item_o.tag == smp_item_o.tag)
   `ABX_ASSERT_NEVER(
-      ends_apart,
+      EndsApart,
       4'(main_ends_q - smp_ends_q) > 4'(ItemDepth) && 4'(smp_ends_q - main_ends_q) > 4'(ItemDepth))
 
 endmodule

@@ -245,16 +245,16 @@ module abx_csr_walker_open
   );
 
   // checks
-  `ABX_ASSERT_HANDSHAKE(so_stable, so_valid_o, so_ready_i, so_o)
-  `ABX_ASSERT_NEVER(start_lost, start_valid_i && !start_ready_o)
-  `ABX_ASSERT_NEVER(sampled_job_reads, state_q != O_IDLE && state_q != O_SEND && job_q.sampled)
-  `ABX_ASSERT_IMPLIES(sampled_range_empty, so_load && job_q.sampled,
+  `ABX_ASSERT_HANDSHAKE(SoStable, so_valid_o, so_ready_i, so_o)
+  `ABX_ASSERT_NEVER(StartLost, start_valid_i && !start_ready_o)
+  `ABX_ASSERT_NEVER(SampledJobReads, state_q != O_IDLE && state_q != O_SEND && job_q.sampled)
+  `ABX_ASSERT_IMPLIES(SampledRangeEmpty, so_load && job_q.sampled,
                       so_d.edge_first == '0 && so_d.edge_end == '0 && !so_d.weighted)
   `ABX_ASSERT_NEVER(
-      pop_line_before_open,
+      PopLineBeforeOpen,
       cons_pop_i && (state_q == O_FINAL || state_q == O_FIRST) && requested && cons_ptr_i[BufIdxW-1:0] == slot)
   `ABX_ASSERT_NEVER(
-      line_beyond_window,
+      LineBeyondWindow,
       (state_q == O_FINAL || state_q == O_FIRST) && buf_ptr_t'(ptr_q - cons_ptr_i) > buf_ptr_t'(BufLines))
 
 endmodule

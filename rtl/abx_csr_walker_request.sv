@@ -355,11 +355,11 @@ module abx_csr_walker_request
   end
 
   // checks
-  `ABX_ASSERT_HANDSHAKE(req_stable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
-  `ABX_ASSERT_NEVER(count_lost, count_push_valid && !count_push_ready)
-  `ABX_ASSERT_IMPLIES(next_line_held, req_state_q == REQ_STREAM,
+  `ABX_ASSERT_HANDSHAKE(ReqStable, rp_req_valid_o, rp_req_ready_i, rp_req_o)
+  `ABX_ASSERT_NEVER(CountLost, count_push_valid && !count_push_ready)
+  `ABX_ASSERT_IMPLIES(NextLineHeld, req_state_q == REQ_STREAM,
                       req_next_q == req_line_q + line_addr_t'(1))
-  `ABX_ASSERT_NEVER(buffer_overrun, buf_ptr_t'(req_ptr_q - cons_ptr_i) > buf_ptr_t'(BufLines))
+  `ABX_ASSERT_NEVER(BufferOverrun, buf_ptr_t'(req_ptr_q - cons_ptr_i) > buf_ptr_t'(BufLines))
 `ifndef SYNTHESIS
   // pointer addresses of the started job as two plain adds on the live context
   job_ctx_t start_check_ctx;
@@ -385,6 +385,6 @@ module abx_csr_walker_request
       && start_sampled_q == start_check_sampled;
 `endif
 
-  `ABX_ASSERT_IMPLIES(start_lines_held, start_valid_q, start_check_lines && start_check_flags)
+  `ABX_ASSERT_IMPLIES(StartLinesHeld, start_valid_q, start_check_lines && start_check_flags)
 
 endmodule

@@ -977,10 +977,10 @@ module abx_top
 `endif
 
   // top-level checks
-  `ABX_ASSERT_NEVER(port1_used_when_absent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
-  `ABX_ASSERT_IMPLIES(port1_read_while_inactive, m_axi_feat1_arvalid_o, port1_active)
+  `ABX_ASSERT_NEVER(Port1UsedWhenAbsent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
+  `ABX_ASSERT_IMPLIES(Port1ReadWhileInactive, m_axi_feat1_arvalid_o, port1_active)
   `ABX_ASSERT_NEVER(
-      two_writers_one_bank,
+      TwoWritersOneBank,
       port_wr_valid[0] && port_wr_valid[1] && (port_wr[0].entry[2:0] == port_wr[1].entry[2:0]))
 
 endmodule
