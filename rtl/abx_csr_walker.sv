@@ -84,9 +84,8 @@ module abx_csr_walker
   logic [31:0] rc_count;
   logic [NumJobs-1:0][25:0] job_threshold;
 
-  // the abort is taken through a flop so that no output or pointer request
-  // waits on it. every unit keeps a tag's abort until the tag is freed, so
-  // acting a cycle later changes no outcome.
+  // the abort is taken a cycle late. every unit keeps a tag's abort until the tag
+  // is freed, so the delay changes no outcome.
   logic [NumJobs-1:0] job_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,7 +96,7 @@ module abx_csr_walker
     end
   end
 
-  // request side: the final pointer's line, then every line of the pointer range
+  // request side
   abx_csr_walker_request #(
       .BufLines     (BufLines),
       .JobQueueDepth(JobQueueDepth)
@@ -132,15 +131,14 @@ module abx_csr_walker
       .count_o           (rc_count)
   );
 
-  // lines past the first pointer's line up to the final pointer's line, as
-  // the line count of node_count and the carry of its low bits, added later
+  // carry of the line span
   function automatic logic span_carry_of(input job_ctx_t ctx);
     logic [4:0] words;
     words = 5'(ctx.node_count[3:0]) + 5'(first_word_of(ctx));
     return words[4];
   endfunction
 
-  // line buffer, filled out of order by line and in order by beat
+  // line buffer
   logic [BufLines-1:0][1:0][DescDataW-1:0] buf_data_q;
   logic [BufLines-1:0][1:0] buf_valid_q;
   logic [BufLines-1:0] buf_err_q;
@@ -177,8 +175,7 @@ module abx_csr_walker
     end
   end
 
-  // the opener sends each job's edge range as soon as its two pointer lines are in, while
-  // earlier jobs may still be walked
+  // range opener
   abx_csr_walker_open #(
       .BufLines     (BufLines),
       .JobQueueDepth(JobQueueDepth)
@@ -211,7 +208,7 @@ module abx_csr_walker
       .walk_sampled_o    (walk_sampled)
   );
 
-  // consumer: walks the pointers of one job at a time
+  // pointer walk
   typedef enum logic [2:0] {
     C_IDLE,
     C_FINAL,
@@ -275,7 +272,7 @@ module abx_csr_walker
   assign c_failed = (c_state_q == C_END || c_state_q == C_DRAIN || c_state_q == C_HOLD)
       && (c_err_q != ERR_NONE);
   assign c_abort = job_abort_q[c_tag_q];
-  // once the buffered stream lines are used up, the current line is the saved final one
+  // final line after the stream
   assign line_ready = c_fin_q || (&buf_valid_q[cons_slot]);
   assign line_err = !c_fin_q && buf_err_q[cons_slot];
   assign word_value = c_fin_q ? final_line_q[c_word_q]
@@ -294,7 +291,7 @@ module abx_csr_walker
 
   assign seg_rest = c_seg_q ? c_end_q - c_base_q : degree;
 
-  // the walk takes its job's threshold, in units of 64 edges
+  // threshold in 64-edge units
   logic [25:0] c_threshold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,13 +312,8 @@ module abx_csr_walker
 
   assign threshold = {c_threshold_q, 6'b0};
 
-  // a new node is split when its end pointer passes the previous one by more
-  // than the threshold, which keeps the degree subtract off the decision path.
-  // a hub keeps its end pointer and the start and bound of its next segment,
-  // so that no arithmetic follows the pointer window's read.
-  // a sampled node is never split: its job takes a zero threshold and its bound
-  // gets bit 32, which no pointer reaches. the carry enters the compare at its
-  // last level, so the OR there does not lengthen the decision.
+  // a sampled node is never split, because its job takes a zero threshold and its
+  // bound gets bit 32, which no pointer reaches.
   assign split_sum = 33'(c_prev_q) + 33'(threshold);
   assign split_bound = {split_sum[32] || c_sampled_q, split_sum[31:0]};
   assign split = c_seg_q ? 34'(c_end_q) > c_bound_q : 33'(word_value) > split_bound;
@@ -427,7 +419,7 @@ module abx_csr_walker
         if (c_abort) begin
           fail = ERR_ABORT;
         end else if (c_seg_q) begin
-          // the rest of a hub, one segment per cycle
+          // remaining hub segments
           emit = 1'b1;
         end else if (c_left_q == '0) begin
           c_state_d = C_END;
@@ -436,7 +428,7 @@ module abx_csr_walker
         end else if (line_ready && (word_value < c_prev_q || word_value > c_final_q)) begin
           fail = ERR_ROWPTR_BAD;
         end else if (line_ready && word_value == c_prev_q) begin
-          // degree-0 nodes join the open run
+          // extend the zero run
           c_zero_d = 1'b1;
           if (!c_zero_q) begin
             c_zero_node_d = c_node_q;
@@ -446,7 +438,7 @@ module abx_csr_walker
           end
           next_node = 1'b1;
         end else if (line_ready) begin
-          // an open run closes before the next node
+          // close the zero run
           emit = 1'b1;
           emit_kind = c_zero_q ? ITEM_ZERO : ITEM_NODE;
         end
@@ -458,7 +450,7 @@ module abx_csr_walker
       end
 
       C_DRAIN: begin
-        // lines requested but not walked are taken back once the request side is done
+        // return unwalked lines
         if (rc_pop_valid) begin
           if (c_lines_q == rc_count) begin
             rc_pop_ready = 1'b1;
@@ -514,7 +506,7 @@ module abx_csr_walker
           c_state_d   = C_DRAIN;
         end
         default: begin
-          // one segment of the current node, the whole node unless it is a hub
+          // current segment
           item_d.degree = degree;
           item_d.edge_base = c_seg_q ? c_base_q : c_prev_q;
           item_d.seg_pos = c_seg_pos_q;
@@ -553,7 +545,7 @@ module abx_csr_walker
       end
     end
 
-    // leaving a buffered line at its last word frees it
+    // free a finished line
     if (advance && last_word && !c_fin_q) begin
       cons_pop = 1'b1;
       c_lines_d = c_lines_q + 32'd1;
@@ -629,7 +621,7 @@ module abx_csr_walker
     end
   end
 
-  // slot pool, item stage, item queues and job sources
+  // slots, items and sources
   logic main_room;
   logic smp_room;
 

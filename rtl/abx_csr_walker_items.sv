@@ -52,7 +52,7 @@ module abx_csr_walker_items
   localparam int unsigned ItemDepth = 4;
   localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
 
-  // slot pool: slots retire in the order they were handed out, so the pool is a ring
+  // slot ring, retired in order
   localparam int unsigned SlotIdxW = $clog2(DestSlots);
   localparam int unsigned SlotCountW = $clog2(DestSlots + 1);
 
@@ -85,7 +85,7 @@ module abx_csr_walker_items
     end
   end
 
-  // the k-th slot freed in a cycle is the k-th oldest in use
+  // in-order free check
   logic [RetireWidth-1:0] free_out_of_order;
   always_comb begin
     logic [SlotIdxW-1:0] expect_slot;
@@ -99,8 +99,7 @@ module abx_csr_walker_items
     end
   end
 
-  // item stage: a sampled node takes its degree d' here, a cycle after the
-  // slot is handed out, so that the cap on the fanout follows no pointer read
+  // item stage
   logic stage_slot_q;
   slot_item_t stage_item_q;
   logic stage_sampled_q;
@@ -161,9 +160,8 @@ module abx_csr_walker_items
     end
   end
 
-  // one output queue per destination, a job end in both. the item ready comes
-  // from flops alone, counting the staged item, so three entries hold full rate.
-  // a fourth is kept because the queue's count check is constant at a depth of three.
+  // one queue per destination, a job end in both. three entries would hold full
+  // rate, but a fourth is kept because the count check is constant at a depth of three.
   logic [ItemCountW-1:0] main_count;
   logic [ItemCountW-1:0] smp_count;
   logic main_push_ready;
@@ -202,8 +200,7 @@ module abx_csr_walker_items
       .count_o     (smp_count)
   );
 
-  // the slot table entry of an item that took a slot leaves from flops as the
-  // staged item enters its queue, so it is written no later than the item leaves
+  // slot table write
   slot_info_t info_d;
 
   always_comb begin
@@ -233,7 +230,7 @@ module abx_csr_walker_items
     end
   end
 
-  // job ends taken by each side, to check that both see them in one order
+  // job end order check
   logic [3:0] main_ends_q;
   logic [3:0] smp_ends_q;
   logic main_end_take;
@@ -252,7 +249,7 @@ module abx_csr_walker_items
     end
   end
 
-  // job sources for gather issue, one per started job in start order
+  // gather issue job sources
   job_src_t src_push;
   logic [$clog2(NumJobs+1)-1:0] unused_src_count;
 

@@ -169,8 +169,7 @@ module abx_csr_walker_open
         end
       end
 
-      // a job that reads nothing, fails on its first two pointers or is sampled opens an
-      // empty range; the sampler reads a sampled job's edges itself
+      // send the range
       O_SEND: begin
         if (!so_busy && walk_push_ready) begin
           so_load  = 1'b1;
@@ -226,7 +225,7 @@ module abx_csr_walker_open
   assign so_valid_o = so_valid_q;
   assign so_o = so_q;
 
-  // jobs whose range is out, in order, for the walk
+  // opened jobs for the walk
   logic [$clog2(JobQueueDepth+1)-1:0] unused_walk_count;
 
   abx_fifo #(

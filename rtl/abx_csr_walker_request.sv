@@ -24,7 +24,7 @@ module abx_csr_walker_request
     input  logic      rp_req_ready_i,
     output desc_req_t rp_req_o,
 
-    // a job that failed in the walk reads no further pointers
+    // walk failures
     input logic     failed_i,
     input job_tag_t failed_tag_i,
 
@@ -43,7 +43,7 @@ module abx_csr_walker_request
     output logic     [3:0] start_final_word_o,
     output logic     [3:0] start_first_word_o,
 
-    // lines each job requested, in start order
+    // requested lines per job
     output logic        count_valid_o,
     input  logic        count_ready_i,
     output logic [31:0] count_o
@@ -82,8 +82,7 @@ module abx_csr_walker_request
   logic req_fire;
   logic reads_none;
 
-  // a start waits one cycle in a register, so that neither the context lookup nor the
-  // ready reaches back to the command processor
+  // registered start
   logic start_valid_q;
   job_tag_t start_tag_q;
   logic start_take;
@@ -106,7 +105,7 @@ module abx_csr_walker_request
     end
   end
 
-  // each job keeps the threshold of its start, in units of 64 edges
+  // per-job threshold, 64-edge units
   logic [NumJobs-1:0][25:0] job_threshold_q;
   logic [5:0] unused_split;
 
@@ -122,12 +121,8 @@ module abx_csr_walker_request
   assign job_threshold_o = job_threshold_q;
   assign unused_split = split_threshold_i[5:0];
 
-  // the started job's pointer lines are prepared as the start is accepted: the
-  // word offsets, the carries out of the low six bits and one carry-save step
-  // for the final line, so that the lines are two independent two-operand adds
-  // when the start is taken. the command processor writes a context in the cycle
-  // it raises the start and keeps it until the job completes, so the copy
-  // equals the live context.
+  // the copy of the context equals the live one, because the command processor
+  // writes it as it raises the start and keeps it until the job completes.
   localparam int unsigned LineAddrW = AddrW - 6;
   localparam int unsigned BlockW = LineAddrW / 3;
   localparam int unsigned TopW = LineAddrW - 2 * BlockW;
@@ -216,8 +211,7 @@ module abx_csr_walker_request
   assign buf_room = (buf_ptr_t'(req_ptr_q - cons_ptr_i) < buf_ptr_t'(BufLines));
   assign reads_none = !start_reads_q;
 
-  // the opener takes the start in the same cycle, and the request side is idle
-  // then, so the final pointer's line takes the next window line
+  // start to the opener
   assign start_valid_o = start_take;
   assign start_tag_o = start_tag_q;
   assign start_reads_o = !reads_none;
@@ -270,7 +264,7 @@ module abx_csr_walker_request
         if (req_drop) begin
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
-          // the final pointer's line also closes the stream, so it is read only once
+          // final line closes the stream
           req_count_d = req_count_q + 32'd1;
           req_line_d  = req_first_q;
           req_next_d  = req_first_q + line_addr_t'(1);
@@ -286,8 +280,7 @@ module abx_csr_walker_request
           req_state_d = REQ_IDLE;
         end else if (req_fire) begin
           req_count_d = req_count_q + 32'd1;
-          // the line after the current one is kept in a register, so that the end
-          // of the stream is an equality and not an increment
+          // registered next line
           req_line_d  = req_next_q;
           req_next_d  = req_next_q + line_addr_t'(1);
           if (req_next_q == req_last_q) begin
@@ -298,7 +291,7 @@ module abx_csr_walker_request
       default: req_state_d = REQ_IDLE;
     endcase
 
-    // the walk learns how many lines the job took when the request side lets go of it
+    // report the line count
     if (req_state_q != REQ_IDLE && req_state_d == REQ_IDLE) begin
       count_push_valid = 1'b1;
     end
@@ -306,7 +299,7 @@ module abx_csr_walker_request
 
   logic [$clog2(JobQueueDepth+1)-1:0] unused_count;
 
-  // a job without reads still reports a count of zero
+  // zero count without reads
   logic start_no_reads;
   assign start_no_reads = start_take && reads_none;
 
@@ -325,7 +318,7 @@ module abx_csr_walker_request
       .count_o     (unused_count)
   );
 
-  // req_count_d is the final count on the cycle the request side goes idle
+  // request state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_state_q <= REQ_IDLE;
@@ -361,7 +354,7 @@ module abx_csr_walker_request
                       req_next_q == req_line_q + line_addr_t'(1))
   `ABX_ASSERT_NEVER(BufferOverrun, buf_ptr_t'(req_ptr_q - cons_ptr_i) > buf_ptr_t'(BufLines))
 `ifndef SYNTHESIS
-  // pointer addresses of the started job as two plain adds on the live context
+  // reference pointer addresses
   job_ctx_t start_check_ctx;
   addr_t start_check_first;
   addr_t start_check_final;

@@ -62,7 +62,7 @@ module abx_degree_recip (
     end
   end
 
-  // d_n again, norm_d[k] read in stage k + 2
+  // normalized divisor delay line
   logic [31:0] norm_d[1:Latency-2];
 
   always_ff @(posedge clk_i) begin

@@ -37,9 +37,8 @@ module abx_index_streamer
 
   logic [PosW-1:0] distance;
 
-  // the abort is taken through a flop, because it fans out to every line of
-  // both windows. a tag keeps its abort until it is freed, so acting a cycle
-  // later changes no outcome.
+  // the abort is registered because it fans out to every line of both windows.
+  // a tag keeps its abort until it is freed, so the delay changes no outcome.
   logic [NumJobs-1:0] job_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,8 +73,7 @@ module abx_index_streamer
   assign so_weight_base = job_ctx_i[so_i.tag].weight_base;
   assign so_weighted = job_ctx_i[so_i.tag].op == OP_WSUM;
 
-  // edges of the first beat of a stream, which ends at the first line end of
-  // either stream, and at most a beat
+  // first beat edge count
   logic [Streams-1:0][3:0] so_word;
   logic [Streams-1:0][4:0] so_room;
   logic [2:0] so_cut;
@@ -317,7 +315,7 @@ module abx_index_streamer
     );
   end
 
-  // run-ahead distance, measured on the index stream
+  // run-ahead distance
   abx_index_streamer_distance u_distance (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -330,8 +328,7 @@ module abx_index_streamer
       .distance_o  (distance)
   );
 
-  // events, both streams summed; they leave a cycle late from flops because
-  // they come off the lookup and the counters sit across the block
+  // registered events of both streams
   events_t events;
   events_t events_q;
 

@@ -90,18 +90,15 @@ module abx_index_streamer_beat
   assign item_pos_upper = upper_up(item_i.seg_pos[31:3]);
   assign item_left_upper = upper_down(item_i.seg_edges[31:3]);
 
-  // a node or job end whose stream record is not open yet is taken into the
-  // generator and held there, so that the item ready depends on flops alone.
-  // the record is found by job order and a lap bit, not by tag, because a slot
-  // can still hold the record of the job four places back, which may have had
-  // the same tag.
+  // the record is found by job order and a lap bit, not by tag, because a slot can
+  // still hold the record of the job four places back, which may have had the same tag.
   assign item_match = rec_valid_i[bg_ptr_q] && rec_lap_i[bg_ptr_q] == bg_lap_q;
   assign item_ok = item_i.kind == ITEM_ZERO || item_match;
   assign wait_match = rec_valid_i[bg_rec_q] && rec_lap_i[bg_rec_q] == bg_rec_lap_q;
   assign bg_held = bg_wait_q && !wait_match;
   assign bg_stream = bg_stream_q || bg_wait_q;
 
-  // an item that finds the generator empty is beaten out in the cycle it arrives
+  // empty generator bypass
   assign src_valid = bg_valid_q ? !bg_held : item_valid_i && item_ok;
   assign src_kind = bg_valid_q ? bg_kind_q : item_i.kind;
   assign src_tag = bg_valid_q ? bg_tag_q : item_i.tag;
@@ -130,16 +127,15 @@ module abx_index_streamer_beat
   assign bg_done = src_kind != ITEM_NODE || (src_left[31:3] == '0 && src_left[2:0] <= bg_count);
   assign bg_emit = src_valid && beat_ready_i;
 
-  // the item's end edge is kept as two halves, the upper one formed for both
-  // carries, so that no 32-bit add follows the item port
+  // end edge in carry-select halves
   assign bg_end = {bg_end_high_q[bg_end_low_q[16]], bg_end_low_q[15:0]};
 
-  // the next node of the same job fills the lanes the current one leaves free
+  // join the next node
   assign bg_join = bg_valid_q && bg_kind_q == ITEM_NODE && bg_stream && bg_err_q == ERR_NONE
       && held_count < 3'(held_limit) && item_valid_i && item_i.kind == ITEM_NODE && item_match
       && item_i.err == ERR_NONE && item_i.edge_base == bg_end;
 
-  // the held item's beat, from flops alone
+  // held item's beat
   always_comb begin
     held_limit = (bg_fresh_q && bg_stream) ? 5'(rec_cut_i[bg_rec_q]) : 5'(EdgesPerBeat);
     if (bg_kind_q != ITEM_NODE) begin
@@ -164,9 +160,7 @@ module abx_index_streamer_beat
   assign item_ready_o = !bg_valid_q || (!bg_held && beat_ready_i && held_done);
   assign item_load = item_valid_i && item_ready_o;
 
-  // edges of the loaded item already sent, by a join or by the empty-generator
-  // path; an item not sent on arrival is loaded whole. both steps are formed
-  // ahead of the join and emit decisions, which only pick among them.
+  // edges already sent
   assign load_skip = bg_valid_q ? join_take : bg_count;
   assign load_stepped = bg_valid_q ? bg_join : bg_emit;
 

@@ -32,7 +32,7 @@ module abx_index_streamer_distance
   localparam int unsigned RttReset = 128;
   localparam int unsigned RateReset = 1024;
 
-  // inputs a cycle late, to keep the lookup stage off the accumulators
+  // registered inputs
   logic alloc_q;
   logic [PosW-1:0] alloc_pos_q;
   logic arrive_q;
@@ -58,7 +58,7 @@ module abx_index_streamer_distance
     end
   end
 
-  // round trip of one line at a time, from allocation to its second beat
+  // round-trip probe
   logic probe_q;
   logic [PosW-1:0] probe_pos_q;
   logic [RttW-1:0] probe_timer_q;
@@ -97,14 +97,14 @@ module abx_index_streamer_distance
     end
   end
 
-  // edges per window of 256 cycles without a demand stall
+  // edge rate per window
   logic [WindowW-1:0] window_q;
   logic [RateW-1:0] window_edges_q;
   logic [RateW+RateShift-1:0] rate_acc_q;
   logic [RateW-1:0] window_total;
   logic [RateW+RateShift-1:0] rate_kept;
 
-  // the beat's edge count arrives late, so it is added last
+  // add the late count last
   assign window_total = window_edges_q + RateW'(edges_q);
   assign rate_kept = rate_acc_q - (rate_acc_q >> RateShift) + (RateW + RateShift)'(window_edges_q);
 
@@ -124,7 +124,7 @@ module abx_index_streamer_distance
     end
   end
 
-  // distance = round trip times consumption rate, in lines
+  // run-ahead distance in lines
   logic [RttW-1:0] rtt_q;
   logic [RateW-1:0] rate_q;
   logic [ProductW-1:0] product_q;

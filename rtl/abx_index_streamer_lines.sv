@@ -21,7 +21,7 @@ module abx_index_streamer_lines
     output lines_t [Streams-1:0] lines_o
 );
 
-  // stage a: word offsets within each stream
+  // stage a: word offsets
   logic a_ready;
   logic a_valid_q;
   beat_t a_beat_q;
@@ -53,7 +53,7 @@ module abx_index_streamer_lines
     assign a_offset[s] = {1'b0, a_beat_q.edge_num - a_edge_first_q} + 33'(a_word_q[s]);
   end
 
-  // stage b: lines touched and line entry
+  // stage b: lines touched
   logic b_valid_q;
   beat_t b_beat_q;
   logic [Streams-1:0][32:0] b_offset_q;
@@ -66,8 +66,7 @@ module abx_index_streamer_lines
   logic [Streams-1:0] prev_valid_q;
   logic [Streams-1:0][LineNumW-1:0] prev_line_q;
 
-  // a spare entry takes the beat from stage a while stage c stalls, so that
-  // the ready into stage a and the generator is a flop and not the lookup
+  // spare entry for stalls
   assign b_ready = !b_spare_valid_q;
   assign b_take  = a_valid_q && b_ready;
   assign b_free  = !b_valid_q || lines_ready_i;

@@ -14,7 +14,7 @@ module abx_index_streamer_lookup
     input  beat_t                lines_beat_i,
     input  lines_t [Streams-1:0] lines_i,
 
-    // demand lookups and reads of the stream units
+    // stream unit lookups and reads
     output logic   [Streams-1:0]            dm_valid_o,
     output logic   [   RecW-1:0]            dm_rec_o,
     output lines_t [Streams-1:0]            dm_lines_o,
@@ -29,7 +29,7 @@ module abx_index_streamer_lookup
     input  logic   [Streams-1:0]            dm_settled_i,
     input  logic   [Streams-1:0][LineW-1:0] rd_data_i,
 
-    // consumption, for the run-ahead distance
+    // run-ahead consumption
     output logic       busy_o,
     output logic [2:0] edges_o,
     output logic       index_stall_o,
@@ -42,7 +42,7 @@ module abx_index_streamer_lookup
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
-  // stage c: demand lookup, wait for the lines, read
+  // stage c: demand lookup
   logic c_valid_q;
   beat_t c_beat_q;
   lines_t [Streams-1:0] c_lines_q;
@@ -82,7 +82,7 @@ module abx_index_streamer_lookup
   assign all_ok   = &stream_ok;
   assign out_room = 32'(out_count) + 32'(d_valid_q) < 32'(OutDepth);
 
-  // lane errors, so that the failing edge leads its own beat
+  // failing edge leads a beat
   always_comb begin
     lane_err = '0;
     lane_stream_err = '0;
@@ -129,7 +129,7 @@ module abx_index_streamer_lookup
   assign c_pos_upper = upper_up(c_beat_q.pos[31:3]);
   assign c_next_pos_upper = upper_up(c_beat_q.next_pos[31:3]);
 
-  // a beat cut at the split point ends its first slot
+  // split point cut
   always_comb begin
     fire_beat = c_beat_q;
     if (split) begin
@@ -186,7 +186,7 @@ module abx_index_streamer_lookup
     end
   end
 
-  // stage d: read data to edge lanes
+  // stage d: edge lanes
   beat_t d_beat_q;
   logic [Streams-1:0][3:0] d_word_q;
   logic [Streams-1:0] d_read_q;
@@ -202,8 +202,7 @@ module abx_index_streamer_lookup
       d_word_q  <= '0;
       d_read_q  <= '0;
     end else begin
-      // the fields load in every cycle and count only under the valid, which
-      // keeps them off the fire net
+      // unqualified field load
       d_valid_q <= c_fire;
       d_beat_q  <= fire_beat;
       d_read_q  <= need;
@@ -263,7 +262,7 @@ module abx_index_streamer_lookup
       .count_o     (out_count)
   );
 
-  // lookups and reads of the stream units
+  // stream unit ports
   assign lines_ready_o = c_ready;
   assign dm_valid_o = need;
   assign dm_rec_o = c_beat_q.rec;

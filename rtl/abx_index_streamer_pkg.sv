@@ -38,8 +38,7 @@ package abx_index_streamer_pkg;
     logic [LineNumW-1:0] target;
   } lines_t;
 
-  // counts of at most 7 are added to the low three bits late and pick one of
-  // two upper parts made ahead, so that no carry chain follows the beat count
+  // late beat count step
   function automatic logic [31:0] step_up(input logic [31:0] value, input logic [28:0] upper_next,
                                           input logic [2:0] step);
     logic [3:0] low;
@@ -54,10 +53,8 @@ package abx_index_streamer_pkg;
     return {low[3] ? upper_prev : value[31:3], low[2:0]};
   endfunction
 
-  // the upper parts are stepped by plain gates and not by an adder, so that
-  // synthesis does not share one adder behind the late load select. the carry
-  // into each bit is a prefix AND of five levels, since a written chain stays
-  // 29 gates deep.
+  // the upper parts are stepped by gates and not by an adder, because synthesis
+  // otherwise shares one adder behind the late load select.
   function automatic logic [28:0] ones_below(input logic [28:0] value);
     logic [28:0] prefix;
     prefix = value;

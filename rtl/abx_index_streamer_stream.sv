@@ -26,14 +26,14 @@ module abx_index_streamer_stream
     input logic [NumJobs-1:0] job_abort_i,
     input logic [   PosW-1:0] distance_i,
 
-    // line positions of the beat entering the lookup stage
+    // entering beat line positions
     input  logic                ld_valid_i,
     input  logic [    RecW-1:0] ld_rec_i,
     input  logic [LineNumW-1:0] ld_first_line_i,
     input  logic [LineNumW-1:0] ld_last_line_i,
     input  logic [LineNumW-1:0] ld_target_i,
 
-    // demand lookups of the beat in the lookup stage
+    // demand lookups
     input  logic                dm_valid_i,
     input  logic [    RecW-1:0] dm_rec_i,
     input  logic [LineNumW-1:0] dm_first_line_i,
@@ -114,8 +114,7 @@ module abx_index_streamer_stream
     end
   end
 
-  // first line address, word offset and span of the stream; the byte address
-  // is added in halves, the carry of the lower one taken in the next cycle
+  // first line, offset and span
   localparam int unsigned AddrHalfW = AddrW / 2;
 
   addr_t open_offset;
@@ -131,7 +130,7 @@ module abx_index_streamer_stream
   assign open_span = open_edge_end_q - open_edge_first_q;
   assign open_empty = !open_used_q || open_edge_end_q <= open_edge_first_q;
 
-  // the line count takes a second cycle, being two carry chains deep
+  // line count, second cycle
   logic settle_q;
   logic [RecW-1:0] settle_rec_q;
   job_tag_t settle_tag_q;
@@ -209,7 +208,7 @@ module abx_index_streamer_stream
   logic miss_pending_q;
   logic [LineNumW-1:0] demand_lines_q;
 
-  // ring positions of the beat in the lookup stage
+  // lookup beat ring positions
   logic [PosW-1:0] pos_first_q;
   logic [PosW-1:0] pos_last_q;
   logic [PosW-1:0] pos_target_q;
@@ -219,16 +218,15 @@ module abx_index_streamer_stream
   logic [PosW-1:0] hold_base;
   logic hold_ok;
 
-  // positions are added as the beat enters, so that no lookup waits on the
-  // base mux and adder; a beat that entered before its record started adds
-  // them again from the stage's own lines
+  // a beat that entered before its record started adds its positions again from
+  // the stage's own lines.
   assign ld_base = rec_base_q[ld_rec_i];
   assign ld_ok = rec_valid_q[ld_rec_i] && rec_started_q[ld_rec_i];
   assign hold_base = rec_base_q[dm_rec_i];
   assign hold_ok = rec_valid_q[dm_rec_i] && rec_started_q[dm_rec_i];
 
-  // the held positions are added by plain gates, so that synthesis cannot share
-  // the entry adders with them and put the adders behind the late load select
+  // the held positions are added by gates, so that synthesis cannot share the entry
+  // adders and put them behind the late load select.
   function automatic logic [PosW-1:0] pos_add(input logic [PosW-1:0] a, input logic [PosW-1:0] b);
     logic carry;
     carry = 1'b0;
@@ -277,9 +275,8 @@ module abx_index_streamer_stream
   assign dm_count = rec_count_q[demand_ptr_q];
 
   assign dm_ready_o = rec_valid_q[demand_ptr_q] && rec_started_q[demand_ptr_q] && pos_ok_q;
-  // a line looked up lies from 64 lines behind the allocation frontier to one
-  // past it, so the count is compared on a short difference and not on the
-  // whole line number
+  // a looked-up line lies from 64 lines behind the allocation frontier to one past
+  // it, so a short difference is compared.
   assign first_ahead = NearW'(dm_count) - NearW'(dm_first_line_i);
   assign last_ahead = NearW'(dm_count) - NearW'(dm_last_line_i);
   assign target_ahead = NearW'(dm_count) - NearW'(dm_target_i);
@@ -292,8 +289,7 @@ module abx_index_streamer_stream
   assign dm_err_first_o = err_q[pos_first_q];
   assign dm_err_second_o = err_q[pos_last_q];
 
-  // the target runs at most the run-ahead distance past the last line, so it is
-  // compared on the same short difference
+  // short target difference
   assign target_allocated = target_ahead != '0 && !target_ahead[NearW-1]
       && dm_target_i < demand_lines_q;
   assign classify_enter = dm_valid_i && dm_classify_i && dm_enter_i;
@@ -321,9 +317,7 @@ module abx_index_streamer_stream
   assign frontier = rec_count_q[alloc_ptr_q];
   assign alloc_stop = rec_empty_q[alloc_ptr_q] || rec_closed_q[alloc_ptr_q]
       || job_abort_i[rec_tag_q[alloc_ptr_q]];
-  // the frontier of a live record never passes its line count, and on the
-  // demand record it stays within the ring of the run-ahead limit, so both
-  // checks avoid a full-width compare
+  // short limit differences
   assign limit_ahead = NearW'(limit_q) - NearW'(frontier);
   assign fresh_ok = distance_i == '0
       || (frontier[LineNumW-1:PosW] == '0 && frontier[PosW-1:0] < distance_i);
@@ -351,7 +345,7 @@ module abx_index_streamer_stream
   assign release_pop = release_live && rec_done_q[release_ptr_q] && rec_closed_q[release_ptr_q]
       && release_count_q == rec_count_q[release_ptr_q];
 
-  // next demand position, used for the run-ahead limit
+  // next demand position
   logic entered_d;
   logic [LineNumW-1:0] demand_line_d;
   logic [LineNumW-1:0] limit_fresh;
@@ -359,8 +353,7 @@ module abx_index_streamer_stream
   logic [LineNumW-1:0] limit_held;
   logic [LineNumW-1:0] limit_d;
 
-  // each candidate limit is added from flops ahead of the late close and
-  // classify selects, so that no add sits behind the demand-line update
+  // limits added ahead
   assign limit_fresh = LineNumW'(distance_i) - LineNumW'(1);
   assign limit_entered = dm_last_line_i + LineNumW'(distance_i);
   assign limit_held = entered_q ? demand_line_q + LineNumW'(distance_i) : limit_fresh;
@@ -473,8 +466,7 @@ module abx_index_streamer_stream
 
   assign rec_pop_o = release_pop ? Recs'(1) << release_ptr_q : '0;
 
-  // line count of the demand record, kept beside the records so that the
-  // target check needs no record select
+  // demand record line count
   logic [RecW-1:0] demand_next;
 
   assign demand_next = demand_ptr_q + RecW'(1);
@@ -490,14 +482,13 @@ module abx_index_streamer_stream
     end
   end
 
-  // the read line reaches the release check a cycle late, to keep the wide
-  // load off the fire decision
+  // late release read
   always_ff @(posedge clk_i) begin
     read_line_q <= dm_first_line_i;
   end
 
-  // per-line state; a position is written by at most one of allocation,
-  // return and release in a cycle because they address different lines
+  // allocation, return and release never write one line in the same cycle,
+  // because they address different lines.
   for (genvar i = 0; i < IndexLines; i++) begin : g_line
     logic alloc_here;
     logic release_here;
@@ -537,7 +528,7 @@ module abx_index_streamer_stream
     end
   end
 
-  // lines in flight per record, so that a job end can wait for its own lines
+  // lines in flight per record
   logic [IndexLines-1:0][RecW-1:0] line_rec_q;
   logic [Recs-1:0] rec_flight_q;
   logic [Recs-1:0] rec_flight_d;
@@ -568,9 +559,8 @@ module abx_index_streamer_stream
     end
   end
 
-  // by the time a job end reaches the lookup its streams have taken every line
-  // up to the last or stopped, so only a pending miss can still allocate for
-  // its record; testing the miss keeps the allocation decision off the fire path
+  // by the time a job end reaches the lookup, only a pending miss can still
+  // allocate for its record, so testing the miss is enough.
   assign dm_settled_o = !rec_flight_q[dm_rec_i] && !(miss_pending_q && alloc_ptr_q == dm_rec_i);
 
   // requests
