@@ -75,7 +75,7 @@ module abx_neighbor_reorder
     end
   end
 
-  // allocation lanes land in distinct banks
+  // distinct allocation banks
   logic [Banks-1:0] alloc_hit;
   row_t [Banks-1:0] alloc_row;
   rob_meta_t [Banks-1:0] alloc_bank_meta;
@@ -105,8 +105,7 @@ module abx_neighbor_reorder
     end
   end
 
-  // port returns are registered at the border, so that the cache's ready
-  // comes from flops and no path runs from a port to an output
+  // registered port returns
   logic [1:0] port_valid_q;
   rob_write_t [1:0] port_wr_q;
 
@@ -127,8 +126,7 @@ module abx_neighbor_reorder
     end
   end
 
-  // write switch: cache bank b writes reorder bank b only, and a port write
-  // wins the bank
+  // write switch, ports first
   logic [1:0] port_active;
   logic [Banks-1:0] wr_en;
   row_t [Banks-1:0] wr_row;
@@ -198,8 +196,7 @@ module abx_neighbor_reorder
     assign alloc_marker = alloc_bank_meta[b].kind == ENT_MARKER;
     assign alloc_bytes  = alloc_marker ? '0 : alloc_bank_meta[b].byte_len;
 
-    // the bank's first entry at or after the head, held in flops so that no
-    // add of the head sits before the array reads
+    // bank front after the head
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cand_row_q <= '0;
@@ -258,20 +255,18 @@ module abx_neighbor_reorder
         .rd_data_o(rd_meta[b])
     );
 
-    // the read starts whenever the bank's entry is ready to leave, taken or
-    // not, so that the consumer's ready does not reach the macro enables.
-    // the entry is valid by then, so no write meets the read.
+    // the read starts whenever the bank's entry is ready, taken or not. the entry is
+    // valid by then, so no write meets the read.
     assign rd_en[b] = bank_ok[b];
 
-    // useful bytes per entry, flops so that the select needs no read
+    // useful bytes per entry
     always_ff @(posedge clk_i) begin
       if (alloc_hit[b]) begin
         bytes_q[alloc_row[b]] <= alloc_bytes;
       end
     end
 
-    // valid bits, formed with and without the take so that the take picks
-    // one at the flops
+    // valid bits for both takes
     logic [BankDepth-1:0] valid_set;
     logic [BankDepth-1:0] valid_taken;
 
@@ -300,11 +295,8 @@ module abx_neighbor_reorder
       end
     end
 
-    // the two rows that can be the candidate next cycle, with this cycle's
-    // writes passed through, each source compared on its own so that the
-    // write select is not in the way. a marker is not passed through,
-    // because the byte budget of the next cycle is formed now, before its
-    // bytes are in.
+    // the next candidate rows, with this cycle's writes passed through. a marker is not
+    // passed through, because the next byte budget is formed before its bytes are in.
     always_comb begin
       valid_here = valid_q[cand_row[b]]
           || cache_take[b] && row_of(cache_wr_i[b].entry) == cand_row[b];
@@ -350,7 +342,7 @@ module abx_neighbor_reorder
       .retired_count_o(retired_count_o)
   );
 
-  // read stage, slot table and output buffer
+  // read stage and output buffer
   abx_neighbor_reorder_retire #(
       .DestSlots(DestSlots)
   ) u_retire (
@@ -396,7 +388,7 @@ module abx_neighbor_reorder
   end
 
 `ifndef SYNTHESIS
-  // entry life cycle, for the checks only
+  // entry life cycle
   logic [RobEntries-1:0] allocated_q;
   logic [RobEntries-1:0] marker_q;
   logic [RobEntries-1:0] written_q;
@@ -454,8 +446,7 @@ module abx_neighbor_reorder
 `endif
 
 `ifndef SYNTHESIS
-  // allocation order carried to the retire port, for the checks only. the
-  // output buffer is followed from the take and the pop at the port.
+  // allocation order check
   logic [31:0] alloc_seq_q;
   logic [31:0] pop_seq_q;
   logic [31:0] entry_seq_q[RobEntries];
@@ -494,7 +485,7 @@ module abx_neighbor_reorder
     end
   end
 
-  // the oldest entry is ready once written, or at once for a marker
+  // head entry ready
   assign head_ready = allocated_q[head] && (written_q[head] || marker_q[head]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,7 +15,7 @@ module abx_neighbor_reorder_retire
     input  logic [      BankW-1:0] head_bank_i,
     output logic                   go_o,
 
-    // bank reads, a cycle after the take
+    // bank reads after the take
     input line_t     [Banks-1:0] rd_data_i,
     input rob_meta_t [Banks-1:0] rd_meta_i,
     input logic      [Banks-1:0] rd_err_i,
@@ -72,9 +72,8 @@ module abx_neighbor_reorder_retire
 
   assign first_slot = rd_meta_i[s1_head_q].slot;
 
-  // slot table writes, registered at the border because the walker's load
-  // enable arrives late and fans out to every row; an entry of the slot
-  // retires several cycles after its load in any case
+  // slot table writes are registered, because the walker's load enable arrives late.
+  // an entry retires several cycles after its slot loads in any case.
   logic slot_wr_valid_q;
   slot_t slot_wr_slot_q;
   slot_info_t slot_wr_info_q;
@@ -94,8 +93,7 @@ module abx_neighbor_reorder_retire
     end
   end
 
-  // slot table, banked by slot number because one beat spans at most eight
-  // consecutive slots
+  // slot table banked by slot
   for (genvar sb = 0; sb < Banks; sb++) begin : g_slot_bank
     slot_info_t rows_q[SlotRows];
     logic [BankW-1:0] read_lane;
@@ -122,7 +120,7 @@ module abx_neighbor_reorder_retire
   // slot numbers are wider than the table at small sizes
   assign unused_slot_bits = ^{slot_wr_slot_q, first_slot};
 
-  // two-beat output buffer, sized so that the read never waits on ready
+  // two-beat output buffer
   logic [1:0][RetireWidth-1:0] buf_valid_q;
   retire_t [1:0][RetireWidth-1:0] buf_lane_q;
   logic buf_wr_q;
@@ -130,8 +128,7 @@ module abx_neighbor_reorder_retire
   logic [1:0] buf_count_q;
   logic pop;
 
-  // the buffer has room for the next beat if it holds at most one beat with
-  // the one in flight, or two that a pop now makes room for
+  // buffer room
   logic room_early;
   logic room_on_pop;
 
@@ -167,8 +164,7 @@ module abx_neighbor_reorder_retire
   assign retire_valid_o = (buf_count_q != '0) ? buf_valid_q[buf_rd_q] : '0;
   assign retire_o = buf_lane_q[buf_rd_q];
 
-  // slots close in the cycle after their last entry leaves, from a flop,
-  // because the pop follows the consumer's ready
+  // registered slot frees
   logic  [RetireWidth-1:0] slot_free_valid_q;
   slot_t [RetireWidth-1:0] slot_free_q;
 

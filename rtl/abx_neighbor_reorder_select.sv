@@ -42,10 +42,7 @@ module abx_neighbor_reorder_select
   logic [IdxW:0] count_q;
   logic [LaneW3:0] take_count;
 
-  // byte budget, one cycle ahead. the bytes of the sixteen entries from the
-  // head are held in lane order, and for every count the select may take now
-  // the lanes of the next cycle that fit in one beat are formed from them,
-  // so that the count only picks one set.
+  // byte budget, one cycle ahead
   logic [3*Banks-1:0][BytesW-1:0] ahead_rows;
   logic [Banks:0][2*Banks-1:0][BytesW-1:0] ahead_shift;
   logic [2*Banks-1:0][BytesW-1:0] ahead_bytes_q;
@@ -71,7 +68,7 @@ module abx_neighbor_reorder_select
     end
   end
 
-  // window sums built from pairs and fours, so that no sum is a long chain
+  // pairwise window sums
   always_comb begin
     logic [2*Banks-2:0][BytesW:0] pair;
     logic [2*Banks-4:0][BytesW+1:0] four;
@@ -99,10 +96,7 @@ module abx_neighbor_reorder_select
     end
   end
 
-  // retire select, rotated by a one-hot copy of the head so that the select
-  // does not share the fan-out of the head's low bits. each next state is
-  // formed for the ready lanes and for no take, and go picks one at the
-  // flops, because go follows the consumer's ready.
+  // rotated retire select
   logic [Banks-1:0] head_onehot_q;
   logic [RetireWidth-1:0] lane_valid;
   logic [RetireWidth-1:0] lane_ok;
@@ -147,8 +141,7 @@ module abx_neighbor_reorder_select
   assign bank_take = go_i ? bank_ok : '0;
   assign take_count = go_i ? ok_count : '0;
 
-  // the lanes that are ready are always a run from lane 0, so the count is
-  // also found one-hot from the run's end, without the adder
+  // one-hot ready count
   always_comb begin
     ok_onehot[0] = !lane_ok[0];
     for (int n = 1; n < Banks; n++) begin
@@ -169,9 +162,8 @@ module abx_neighbor_reorder_select
 
   assign take_onehot = go_i ? ok_onehot : (Banks + 1)'(1);
 
-  // this cycle's allocations enter the byte window after the count's
-  // select, at their distance from the next head, because the allocation
-  // arrives late. lane j of the allocation is entry head + count_q + j.
+  // allocations arrive late and enter the byte window after the count's select.
+  // lane j of the allocation is entry head + count_q + j.
   logic [3*Banks-1:0] alloc_distance;
   logic [EdgesPerBeat-1:0][BytesW-1:0] alloc_lane_bytes;
   logic [2*Banks-1:0][BytesW-1:0] ahead_go;

@@ -36,7 +36,7 @@ module abx_norm_pack
     ENTRY_END
   } entry_kind_e;
 
-  // context fields read with the node, loaded as it is taken
+  // node context fields
   typedef struct packed {
     op_e op;
     in_fmt_e in_fmt;
@@ -59,7 +59,7 @@ module abx_norm_pack
     return fields;
   endfunction
 
-  // one entry is half a pool word, the lanes of one output row from elem on
+  // entry, half a pool word
   typedef struct packed {
     entry_kind_e kind;
     job_tag_t tag;
@@ -82,22 +82,20 @@ module abx_norm_pack
     logic [HalfLanes-1:0][LaneW-1:0] payload;
   } entry_t;
 
-  // job state, first failure in CSR order
+  // first failure, in CSR order
   logic [NumJobs-1:0] failed_q;
   err_e [NumJobs-1:0] fail_err_q;
   node_t [NumJobs-1:0] fail_node_q;
   edge_idx_t [NumJobs-1:0] fail_edge_q;
 
-  // jobs whose short rows may share an entry: whole row slots laid back to
-  // back in memory, one line holding two or four of them
+  // jobs with packed short rows
   logic [NumJobs-1:0] packed_q;
   logic [NumJobs-1:0] mean_q;
 
-  // the abort is taken a cycle late, so that no path runs from it to the pool
-  // read port
+  // registered abort
   logic [NumJobs-1:0] abort_q;
 
-  // contexts of the scaling and output stages, a cycle late
+  // late stage contexts
   job_ctx_t [NumJobs-1:0] ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,7 +119,7 @@ module abx_norm_pack
     end
   end
 
-  // node results in front of the reader
+  // node results at the reader
   logic head_valid;
   node_result_t [NodesPerBeat-1:0] head;
   logic [NodesPerBeat-1:0] head_join;
@@ -147,7 +145,7 @@ module abx_norm_pack
       .head_small_o  (head_small)
   );
 
-  // node being read, with the nodes that share its entry
+  // node being read
   logic cur_valid_q;
   node_result_t cur_q;
   logic [1:0] cur_extra_q;
@@ -186,8 +184,7 @@ module abx_norm_pack
   assign cur_table = cur_ctx_q.op == OP_MEAN && cur_short && cur_q.partials_used == 4'd1
       && cur_small_q;
 
-  // a chunk of more than 32 lanes is combined in two halves on consecutive
-  // cycles, a short row only in the half that holds its row slot
+  // two-half chunks
   assign cur_wide = !cur_short && cur_left > RowLenW'(HalfLanes);
   assign cur_half = cur_short && cur_q.lane_base[5];
   assign cur_entries = cur_row && cur_wide ? 2'd2 : 2'd1;
@@ -222,9 +219,7 @@ module abx_norm_pack
   assign start_entry = cur_valid_q && !blocked && cur_needs_entry && credit_ok;
   assign head_pop = head_valid && (!cur_valid_q || cur_done);
 
-  // the read address is kept in step with the partial and chunk counts, so
-  // that the port is driven from a register. partials of one chunk lie
-  // chunks words apart.
+  // registered read address
   logic [PoolAddrW-1:0] rd_addr_q;
   logic [PoolAddrW-1:0] chunk_addr_q;
 
@@ -266,8 +261,7 @@ module abx_norm_pack
     end
   end
 
-  // the node's context is copied as it is taken, so no path runs from the
-  // context to the pool read port
+  // context copy at take
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
       cur_ctx_q <= node_ctx_of(job_ctx_i[head[0].info.tag]);
@@ -287,8 +281,7 @@ module abx_norm_pack
     end
   end
 
-  // 8-lane units of the combined half that the entry keeps, in order, and
-  // the low degree bits of the row in each
+  // kept units and degrees
   logic [SlotUnits-1:0][2:0] cur_unit_degree;
 
   always_comb begin
@@ -381,7 +374,7 @@ module abx_norm_pack
     end
   end
 
-  // entries and their meta, formed with the last read of each half chunk
+  // entries and their meta
   logic entry_valid_q;
   entry_meta_t entry_meta_q;
   logic upper_entry_q;
@@ -432,7 +425,7 @@ module abx_norm_pack
       .result_o      (tree_out)
   );
 
-  // entries wait out the tree, one register and the scaling
+  // wait for tree and scaling
   localparam int unsigned ScaleLatency = 7;
   localparam int unsigned MetaLatency = CombineLatency + 1 + ScaleLatency;
 
@@ -464,8 +457,7 @@ module abx_norm_pack
   assign push_valid = meta_valid_q[MetaLatency-1];
   assign push_meta  = meta_q[MetaLatency-1];
 
-  // table entries with their row degrees, handed to the scaling two cycles
-  // ahead of their value so that the unit factors are ready with it
+  // table entries, two cycles ahead
   localparam int unsigned TableLead = CombineLatency - 2;
 
   logic [TableLead:0] table_valid_q;
@@ -483,11 +475,11 @@ module abx_norm_pack
     table_degree_q <= {table_degree_q[TableLead-1:0], entry_degree_q};
   end
 
-  // combined value, registered ahead of the scaling
+  // registered combined value
   logic [HalfLanes-1:0][LaneW-1:0] post_q;
   logic post_integer_q;
 
-  // short rows move down from their slots to lane 0, one after another
+  // short rows to lane 0
   always_ff @(posedge clk_i) begin
     for (int unit = 0; unit < SlotUnits; unit++) begin
       post_q[8*unit+:8] <= tree_out[8*tree_meta.unit_sel[unit]+:8];
@@ -495,8 +487,7 @@ module abx_norm_pack
     post_integer_q <= tree_out_kind[2];
   end
 
-  // scaling of each chunk, with the degree reciprocal of every mean node that
-  // the table does not cover
+  // chunk scaling
   logic recip_start;
 
   assign recip_start = read && cur_partial_q == '0 && cur_chunk_q == '0 && cur_ctx_q.op == OP_MEAN
@@ -629,12 +620,8 @@ module abx_norm_pack
 
   `ABX_ASSERT_IMPLIES(ReadAddressInStep, read, rd_addr_q == rd_addr_expected)
 
-  // the contexts of the later stages lag the input by one cycle, and the job
-  // scale of the scaling stage by two. a context is written before its job
-  // starts and holds until the job completes, and the first of these reads
-  // comes at least two cycles after the reader takes the job's first node,
-  // so it is enough that ctx_q matches the input from the cycle after that
-  // node is taken until the job's end leaves.
+  // a context holds from before its job starts until it completes, so ctx_q must
+  // match the input from the cycle after its first node is taken until its end leaves.
   logic [NumJobs-1:0] job_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

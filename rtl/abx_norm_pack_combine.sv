@@ -22,9 +22,7 @@ module abx_norm_pack_combine
     output logic [HalfLanes-1:0][LaneW-1:0] result_o
 );
 
-  // words read from the pool arrive the cycle after their read and are
-  // registered before level 0, because the pool data reaches this unit late
-  // in the cycle
+  // registered pool words
   logic read_valid_q;
   logic [2:0] read_index_q;
   logic read_last_q;
@@ -63,8 +61,8 @@ module abx_norm_pack_combine
     word_half_q  <= read_half_q;
   end
 
-  // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), absent partials
-  // adding the identity; each level combines half a word per cycle
+  // three pairing levels, ((S0+S1)+(S2+S3))+((S4+S5)+(S6+S7)), with absent
+  // partials adding the identity.
   logic [Levels:1] stage_valid;
   logic [Levels:1] stage_half;
   logic [Levels:1][2:0] stage_index;
@@ -72,8 +70,7 @@ module abx_norm_pack_combine
   logic [Levels:1][2:0] stage_kind;
   logic [Levels:1][HalfLanes-1:0][LaneW-1:0] stage_data;
 
-  // level 0 takes a whole word per cycle and keeps the upper half of a
-  // two-half pair for the next cycle
+  // level 0, whole words
   logic [1:0][HalfLanes-1:0][LaneW-1:0] word_halves;
   logic [1:0][HalfLanes-1:0][LaneW-1:0] held0_q;
   logic held0_valid_q;
@@ -113,8 +110,7 @@ module abx_norm_pack_combine
     end
   end
 
-  // operand selects of level 0, one hot and formed a cycle ahead from the
-  // values that the registers above take, to keep them off the adder inputs
+  // one-hot level 0 selects
   typedef struct packed {
     logic a_held_upper;
     logic a_held_lower;
@@ -194,9 +190,7 @@ module abx_norm_pack_combine
         end
       end
     end else begin : g_upper
-      // the result of the level below is registered here, with the operand
-      // selects formed from it a cycle ahead, to keep the lane output select
-      // and this one out of the same cycle as the integer adder
+      // registered level input
       logic in_valid_q;
       logic in_half_q;
       logic [2:0] in_index_q;

@@ -25,14 +25,12 @@ module abx_norm_pack_intake
   localparam int unsigned NodeCountW = $clog2(NodeQueueDepth + 1);
   localparam int unsigned TableDegrees = 8;
 
-  // mean nodes of degree 1 to 8 take their reciprocal from a table, which
-  // serves every row of an entry in the same cycle
+  // table degrees 1 to 8
   function automatic logic table_degree(input logic [31:0] degree);
     return degree != '0 && degree <= 32'(TableDegrees);
   endfunction
 
-  // a result that may share an entry with the one pushed before it is marked
-  // on the way in, so that the head takes only a chain of these marks
+  // entry sharing marks
   logic [NodesPerBeat-1:0] node_ready;
   logic [NodeTakeW-1:0] node_push_count;
   logic [NodeCountW-1:0] node_free;
@@ -83,7 +81,7 @@ module abx_norm_pack_intake
     end
   end
 
-  // node results in front of the reader
+  // node results at the reader
   logic [NodesPerBeat-1:0] head_valid;
   node_result_t [NodesPerBeat-1:0] head;
   logic [NodesPerBeat-1:0] head_link;
@@ -111,8 +109,7 @@ module abx_norm_pack_intake
       .count_o     (node_count)
   );
 
-  // consecutive nodes that end in the same half of one pool word with a
-  // single partial are read together, at most one half word of rows
+  // joined single-partial nodes
   logic [NodesPerBeat-1:0] head_join;
   logic [6:0] head_release;
 

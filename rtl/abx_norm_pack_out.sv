@@ -62,15 +62,14 @@ module abx_norm_pack_out
   assign ctx = job_ctx_i[entry_tag_i];
   assign elem_bytes = (ctx.out_fmt == OUT_BF16) ? 3'd2 : 3'd4;
 
-  // a chunk entry covers its own lanes, a zero entry one whole row at a time
+  // entry span in bytes
   assign span_bytes = (entry_kind_i == EntryChunk)
       ? RowBytesW'(entry_lanes_i) * RowBytesW'(elem_bytes)
       : RowBytesW'(ctx.row_len) * RowBytesW'(elem_bytes);
   assign left_bytes = span_bytes - offset_q;
 
-  // an entry of several rows is cut at line ends, so each piece holds whole
-  // rows of one line. Such rows are 16 or 32 bytes and start at a multiple
-  // of their size, so the line offset needs only the low node bits.
+  // rows that share an entry are 16 or 32 bytes and start at a multiple of their
+  // size, so the line offset needs only the low node bits.
   assign shared = entry_kind_i == EntryChunk && entry_extra_rows_i != '0;
   assign row_node_low = entry_node_i[1:0] + rows_done_q[1:0];
   assign line_off = ctx.out_base[5:0]
@@ -106,8 +105,7 @@ module abx_norm_pack_out
       rows_done_q <= '0;
       skip_q <= 1'b0;
     end else if (advance) begin
-      // a piece that does not end its entry fills its line, so the row
-      // count steps by the room alone, off the span compare
+      // row count by room
       rows_done_q <= entry_ready_o ? '0 : rows_done_q + room_rows;
       if (entry_ready_o) begin
         offset_q <= '0;
@@ -118,7 +116,7 @@ module abx_norm_pack_out
       end else begin
         offset_q <= offset_q + piece_bytes;
       end
-      // every row start sets or clears the skip, a zero row's too
+      // skip at every row start
       if (row_start) begin
         skip_q <= drop && entry_kind_i == EntryChunk && !entry_row_last_i;
       end else if (entry_kind_i == EntryChunk && entry_row_last_i && entry_ready_o) begin
@@ -131,8 +129,7 @@ module abx_norm_pack_out
   out_piece_t piece;
   node_t zero_node_q;
 
-  // node of the next row of a zero run, so that no adder sits in front of
-  // the piece register
+  // next zero-run node
   always_ff @(posedge clk_i) begin
     if (advance && span_end && !entry_ready_o) begin
       zero_node_q <= piece.node + node_t'(1);
@@ -146,9 +143,7 @@ module abx_norm_pack_out
     piece.nbytes = 7'(piece_bytes);
     piece.status = STATUS_OK;
     piece.err = ERR_NONE;
-    // zero and end entries carry a zero payload
-    // the unit index wraps at the entry size, so it is formed in its own
-    // 3-bit variable ahead of the part-select
+    // piece payload
     for (int unit = 0; unit < PieceUnits; unit++) begin
       logic [2:0] source;
       source = offset_q[6:4] + 3'(unit);

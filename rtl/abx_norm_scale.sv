@@ -79,7 +79,7 @@ module abx_norm_scale
     return scale;
   endfunction
 
-  // the context of a job in flight does not change, so a registered copy is exact
+  // registered job scales
   scale_t [NumJobs-1:0] job_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,7 +92,7 @@ module abx_norm_scale
     end
   end
 
-  // degree reciprocal of every mean node, in node order
+  // mean node reciprocals
   logic recip_valid;
   logic [31:0] recip_factor;
   logic [5:0] recip_shift;
@@ -109,8 +109,7 @@ module abx_norm_scale
       .shift_o (recip_shift)
   );
 
-  // the job scale is picked a cycle before the reciprocal is ready, to keep
-  // the select off the factor multiplier's input
+  // early job scale pick
   always_ff @(posedge clk_i) begin
     recip_tag_q   <= {recip_tag_q[RecipLatency-3:0], recip_tag_i};
     recip_scale_q <= job_scale_q[recip_tag_q[RecipLatency-2]];
@@ -161,8 +160,7 @@ module abx_norm_scale
   assign node_factor.exp = node_exp_q[FactorLatency-1];
   assign node_factor.factor = node_product;
 
-  // reciprocals of degrees 1 to 8, indexed by the low three degree bits, in
-  // the form that the reciprocal unit hands to the node factor
+  // degree 1 to 8 reciprocals
   typedef struct packed {
     logic [31:0] recip;
     logic [5:0]  shift;
@@ -194,8 +192,7 @@ module abx_norm_scale
 
   localparam small_table_t SmallRecips = small_table();
 
-  // unit factors of a table entry, one per 8-lane unit, started two cycles
-  // ahead of the value and ready the cycle after it, as the scalers take them
+  // unit factors, two cycles ahead
   localparam int unsigned UnitLead = 2;
 
   logic [UnitLead-1:0] unit_valid_q;
@@ -235,9 +232,8 @@ module abx_norm_scale
     );
   end
 
-  // the scalers take the factor one cycle after the value; a one-partial node
-  // reaches them two cycles after its factor is formed, so the factor is
-  // always at the queue head by then
+  // a one-partial node reaches the scalers two cycles after its factor is formed,
+  // so the factor is always at the queue head by then.
   logic use_mean_q;
   logic use_table_q;
   logic use_last_q;
@@ -305,7 +301,7 @@ module abx_norm_scale
     end
   end
 
-  // scaling and rounding to the output precision, INT32 output passing untouched
+  // scaling and rounding
   logic [HalfLanes-1:0][LaneW-1:0] scaled;
   logic [HalfLanes-1:0] scaled_valid;
   logic [HalfLanes-1:0][15:0] narrowed;
