@@ -89,7 +89,7 @@ package abx_pkg;
     ERR_ABORT       = 8'd10
   } err_e;
 
-  // descriptor check failures, one bit each, reported in the completion record
+  // descriptor check failure bits
   typedef enum int unsigned {
     BAD_ROW_LEN      = 0,
     BAD_OP           = 1,
@@ -110,7 +110,7 @@ package abx_pkg;
   } bad_bit_e;
   localparam int unsigned BadBits = 16;
 
-  // descriptor as it sits in memory, word 0 in the low bits
+  // descriptor, word 0 lowest
   typedef struct packed {
     logic [15:0]        rsvd15;
     logic [15:0]        out_base_hi;
@@ -148,8 +148,8 @@ package abx_pkg;
     logic [15:0]        job_id;
   } desc_t;
 
-  // extension slot of an extended descriptor; the mark (word 0 bit 31 and op 7)
-  // is one that no descriptor of interface version 1.0 can carry
+  // extension slot of an extended descriptor. its mark (word 0 bit 31 and op 7) is
+  // one that no descriptor of interface version 1.0 can carry.
   localparam int unsigned MaxFanout = 64;
   localparam logic [2:0] ExtMarkOp = 3'd7;
 
@@ -168,7 +168,7 @@ package abx_pkg;
     logic [15:0]  rsvd0a;
   } ext_desc_t;
 
-  // decoded job context, loaded at dispatch and read by tag
+  // decoded job context
   typedef struct packed {
     logic [15:0] job_id;
     logic [1:0] ring;
@@ -209,20 +209,20 @@ package abx_pkg;
     logic fetch_error;
   } job_ctx_t;
 
-  // walker to gather issue at each job start: which source carries the job's beats
+  // job beat source
   typedef struct packed {
     job_tag_t tag;
     logic sampled;
   } job_src_t;
 
-  // walker to index streamer: one node, segment, degree-0 run or job end
+  // walker items
   typedef enum logic [1:0] {
     ITEM_NODE    = 2'd0,
     ITEM_ZERO    = 2'd1,
     ITEM_JOB_END = 2'd2
   } item_kind_e;
 
-  // walker to index streamer at job start: the job's edge range
+  // job edge range
   typedef struct packed {
     job_tag_t tag;
     edge_idx_t edge_first;
@@ -247,7 +247,7 @@ package abx_pkg;
     err_e err;
   } slot_item_t;
 
-  // per-slot facts attached to the in-order stream at retire
+  // per-slot retire facts
   typedef struct packed {
     item_kind_e kind;
     job_tag_t tag;
@@ -259,11 +259,10 @@ package abx_pkg;
     err_e err;
   } slot_info_t;
 
-  // index streamer or sampler to gather issue: up to four edges of one job,
-  // lanes below split in slot and from split on in next_slot; lane_edge holds
-  // each lane's absolute edge number on beats of sampled jobs and is 0
-  // otherwise, and run the nodes of a degree-0 run on the sampler's ITEM_ZERO
-  // beats
+  // edge beats to gather issue. lanes below split are in slot and the rest in
+  // next_slot. lane_edge holds each lane's absolute edge number on beats of sampled
+  // jobs and is 0 otherwise, and run holds the nodes of a degree-0 run on the
+  // sampler's ITEM_ZERO beats.
   localparam int unsigned EdgesPerBeat = 4;
 
   typedef struct packed {
@@ -285,8 +284,8 @@ package abx_pkg;
     err_e err;
   } edge_beat_t;
 
-  // gather issue to writeback, in dispatch order: the picks of a SAMPLE job's
-  // nodes, its degree-0 runs and its end, and one place holder for every other job
+  // list records to writeback in dispatch order, with one place holder for every
+  // job that is not a SAMPLE job.
   localparam int unsigned ListPicks = 2;
 
   typedef enum logic [1:0] {
@@ -296,10 +295,10 @@ package abx_pkg;
     LIST_JOB   = 2'd3
   } list_kind_e;
 
-  // node is the node, the first node of a run or the failing node; pos is the
-  // position of the first pick within the node, so pos + picks is d' on the
-  // node's last record; err on a picks record fails the node, and on the end
-  // record it is the job's first error of gather issue or ERR_NONE
+  // node is the node, the first node of a run or the failing node. pos is the
+  // position of the first pick within the node, so pos + picks is d' on the node's
+  // last record. err on a picks record fails the node, and on the end record it is
+  // the job's first error of gather issue or ERR_NONE.
   typedef struct packed {
     list_kind_e kind;
     job_tag_t tag;
@@ -313,7 +312,7 @@ package abx_pkg;
     edge_idx_t err_edge;
   } list_rec_t;
 
-  // one reorder entry as allocated by gather issue
+  // reorder entry kinds
   typedef enum logic [1:0] {
     ENT_DATA   = 2'd0,
     ENT_MARKER = 2'd1
@@ -334,14 +333,14 @@ package abx_pkg;
     err_e err;
   } rob_meta_t;
 
-  // line request from gather issue to a feature port or the cache
+  // feature line request
   typedef struct packed {
     addr_t addr;
     rob_idx_t entry;
     job_tag_t tag;
   } line_req_t;
 
-  // feature-port destinations: a reorder entry, or an MSHR when the top bit is set
+  // feature-port destinations
   localparam int unsigned FeatClients = 2;
   localparam int unsigned FeatDestW = RobIdxW + 1;
   localparam int unsigned CacheLanes = 4;
@@ -358,14 +357,14 @@ package abx_pkg;
     logic err;
   } feat_rsp_t;
 
-  // a return written into the reorder buffer
+  // reorder buffer write
   typedef struct packed {
     rob_idx_t entry;
     line_t data;
     logic err;
   } rob_write_t;
 
-  // one retired entry with its slot facts
+  // retired entry
   localparam int unsigned RetireWidth = 8;
   localparam int unsigned RetireBytes = 128;
 
@@ -376,7 +375,7 @@ package abx_pkg;
     logic data_err;
   } retire_t;
 
-  // unpack to reduction: one 64-lane group
+  // 64-lane group to reduction
   typedef enum logic [1:0] {
     GRP_LONG   = 2'd0,
     GRP_SHORT  = 2'd1,
@@ -404,7 +403,7 @@ package abx_pkg;
     logic marker_tail;
   } lane_group_t;
 
-  // reduction to normalization: a finished node, its partials in the pool
+  // finished node to normalization
   typedef struct packed {
     slot_info_t info;
     logic [5:0] pool_base;
@@ -415,11 +414,10 @@ package abx_pkg;
     edge_idx_t err_edge;
   } node_result_t;
 
-  // results handed to normalization per cycle, enough for one half word of short rows
+  // node results per cycle
   localparam int unsigned NodesPerBeat = 4;
 
-  // normalization to writeback: up to one line of one output row, or whole
-  // rows that lie back to back in one line
+  // output pieces to writeback
   typedef enum logic [1:0] {
     OUT_ROW     = 2'd0,
     OUT_JOB_END = 2'd1
@@ -440,7 +438,7 @@ package abx_pkg;
     edge_idx_t err_edge;
   } out_piece_t;
 
-  // writeback to command processor: a completion record has landed
+  // completion record landed
   typedef struct packed {
     job_tag_t tag;
     logic record_ok;
@@ -472,7 +470,7 @@ package abx_pkg;
     logic err;
   } desc_rsp_t;
 
-  // counter events: each field is the number of events in the cycle
+  // per-cycle counter events
   typedef struct packed {
     logic active;
     logic [2:0] edges;

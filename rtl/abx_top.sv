@@ -445,7 +445,7 @@ module abx_top
       .events_o          (ev_gather)
   );
 
-  // descriptor port: descriptors, row pointers, column indices, weights, pick lines
+  // descriptor port
   addr_t [DescClients-1:0] desc_req_addr;
   logic [DescClients-1:0][DescDestW-1:0] desc_req_dest;
 
@@ -500,7 +500,7 @@ module abx_top
     desc_rsp_valid[desc_rsp_client] = desc_rsp_any;
   end
 
-  // feature ports: client 0 is gather issue, client 1 the cache
+  // feature ports
   for (genvar p = 0; p < 2; p++) begin : g_feat
     if (p < FEAT_PORTS) begin : g_port
       logic rsp_any;
@@ -619,7 +619,7 @@ module abx_top
   assign feat_rvalid[1] = m_axi_feat1_rvalid_i;
   assign m_axi_feat1_rready_o = feat_rready[1];
 
-  // feature cache, built only with a nonzero size
+  // optional feature cache
   if (CACHE_KB > 0) begin : g_cache
     abx_feature_cache #(
         .CacheKb   (CACHE_KB),
@@ -731,8 +731,7 @@ module abx_top
       .out_o               (out_piece)
   );
 
-  // events seen at the top: feature beats, and reads of bypassed jobs as gather issue hands
-  // them to a port
+  // events seen at the top
   always_comb begin
     ev_ports = '0;
     ev_ports.feat_beat0 = feat_beat[0];
@@ -793,15 +792,14 @@ module abx_top
       .m_axi_bready_o  (m_axi_out_bready_o)
   );
 
-  // cache-side and status signals that a build without the cache leaves idle
+  // idle signals without the cache
   logic unused_top;
   assign unused_top = ^{desc_idle, desc_beat, cache_req_valid, cache_req, fill_req_ready,
                         fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
                         feat_rsp_client, port1_drain};
 
 `ifndef SYNTHESIS
-  // AXI handshakes: once VALID is high, VALID and the payload hold until READY, on the
-  // block's own channels and on those driven by the interconnect and the memories
+  // AXI handshake checks
   localparam int unsigned AxAttrW = 25;  // len, size, burst, lock, cache, prot, qos
 
   abx_handshake_check #(
@@ -967,8 +965,8 @@ module abx_top
     ev_source[EventSources-1].cache_bypass = '0;
   end
 
-  // a pair that sets the same bit in one cycle would merge in the OR above. the
-  // top's own bypass count is left out, because the sum takes it beside the cache's.
+  // two units that set the same bit in one cycle would merge in the event OR. the
+  // top's own bypass count is left out, because it is added to the cache's.
   for (genvar a = 0; a < EventSources; a++) begin : g_event_source
     for (genvar b = a + 1; b < EventSources; b++) begin : g_event_pair
       `ABX_ASSERT_NEVER(EventFieldsShared, (ev_source[a] & ev_source[b]) != '0)

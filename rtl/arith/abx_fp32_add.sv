@@ -70,9 +70,7 @@ module abx_fp32_add (
   assign a_sig = {a_i[30:23] != '0, a_i[22:0]};
   assign b_sig = {b_i[30:23] != '0, b_i[22:0]};
 
-  // the shift comes from the exponents alone, so the alignment runs beside
-  // the magnitude compare rather than after it. both orders are aligned at
-  // once, and the exponent compare only picks one of them.
+  // both alignment orders at once
   assign a_exp_first = a_exp >= b_exp;
   assign a_lead = a_exp - b_exp;
   assign b_lead = b_exp - a_exp;
@@ -82,8 +80,7 @@ module abx_fp32_add (
   assign near_sig = a_exp_first ? a_sig : b_sig;
   assign aligned = a_exp_first ? {b_sig, 3'b000} >> a_shift : {a_sig, 3'b000} >> b_shift;
 
-  // the sticky bit is left to stage 2, as the trailing zeros of the shifted
-  // operand against the shift
+  // sticky from trailing zeros
   assign far_zeros = a_exp_first ? trailing_zeros(b_sig) : trailing_zeros(a_sig);
 
   logic s1_valid_q;
@@ -209,8 +206,7 @@ module abx_fp32_add (
     end
   end
 
-  // the output register can take a value from beside the adder instead, so that
-  // a caller with results of other latencies needs no mux behind it
+  // output register bypass
   logic s4_valid_q;
   logic [31:0] s4_sum_q;
 

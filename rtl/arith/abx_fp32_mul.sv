@@ -122,8 +122,7 @@ module abx_fp32_mul (
     s2_shift_q <= s1_shift_q;
   end
 
-  // stage 3: normalize or denormalize, pick the cut by the top product bit
-  // and form its round bit
+  // stage 3: normalize and cut
   logic [ProdW+63:0] right_wide;
   logic [ProdW-1:0] shifted;
   logic sticky;

@@ -52,7 +52,7 @@ module abx_fp32_scale (
     end
   end
 
-  // stage 1: classify, magnitude and the exponent of its bit 0
+  // stage 1: classify and magnitude
   logic x_nan;
   logic x_inf;
   logic x_zero;
@@ -105,7 +105,7 @@ module abx_fp32_scale (
     end
   end
 
-  // stage 2: normalize to bit 31, take the factor, exponent of product bit 0
+  // stage 2: normalize, take factor
   logic [4:0] zeros;
   logic [XW-1:0] norm_q;
   logic [FactorW-1:0] factor_q;

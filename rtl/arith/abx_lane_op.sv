@@ -11,7 +11,7 @@ module abx_lane_op (
     output logic [31:0] result_o
 );
 
-  // kind encoding, shared with the callers through the same literals
+  // kind encoding
   localparam logic [2:0] KindFpAdd = 3'd0;
   localparam logic [2:0] KindFpMax = 3'd1;
   localparam logic [2:0] KindFpMin = 3'd2;
@@ -27,7 +27,7 @@ module abx_lane_op (
   logic [Latency-1:0] is_add_q;
   logic [Latency-3:0][31:0] short_q;
 
-  // the one-stage results wait beside the adder and enter its output register
+  // one-stage results bypass
   abx_fp32_add u_add (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -51,9 +51,8 @@ module abx_lane_op (
       .result_o(compare_result)
   );
 
-  // integer lanes wrap around. sum and compare are split into halves, the
-  // upper sum formed for both carries, because synthesis builds each as one
-  // ripple chain when left whole and that chain nearly fills the cycle
+  // integer lanes wrap around. sum and compare are split into halves, the upper
+  // formed for both carries, because synthesis builds a whole one as a ripple chain.
   localparam int unsigned HalfW = 16;
 
   logic [HalfW:0] low_sum;

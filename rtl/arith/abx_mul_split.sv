@@ -7,9 +7,8 @@ module abx_mul_split #(
     parameter int unsigned PWidth = AWidth + BWidth,
     parameter bit Negate = 1'b0,
     parameter logic [PWidth-1:0] Offset = '0,
-    // final add as a carry-select of two halves, for products of up to about
-    // 48 bits; wider products keep the prefix adder, whose halves would be
-    // too long
+    // carry-select final add, for products up to about 48 bits. wider ones keep the
+    // prefix adder, whose halves would be too long.
     parameter bit CarrySelect = 1'b0
 ) (
     input  logic              clk_i,
@@ -18,7 +17,7 @@ module abx_mul_split #(
     output logic [PWidth-1:0] product_o
 );
 
-  // one row for each bit of a and one for the offset
+  // one row per bit, plus offset
   localparam int unsigned Rows = AWidth + 1;
 
   function automatic int unsigned rows_after(input int unsigned rounds);
@@ -43,9 +42,8 @@ module abx_mul_split #(
 
   localparam int unsigned Rounds = rounds_needed();
 
-  // stage 1: partial product rows, 3:2 compressed down to a sum and a carry
-  // word; a negated row is its complement plus one, the ones going into the
-  // offset row
+  // stage 1: 3:2 compression to a sum and a carry word. a negated row is its
+  // complement plus one, the ones going into the offset row.
   logic [Rows-1:0][PWidth-1:0] rows;
   logic [PWidth-1:0] level[Rounds+1][Rows]  /* verilator split_var */;
 
