@@ -13,7 +13,7 @@ module abx_index_streamer_stream
     input logic clk_i,
     input logic rst_ni,
 
-    // stream open, one record per job
+    // stream open per job
     input  logic                 open_valid_i,
     input  logic      [RecW-1:0] open_rec_i,
     input  job_tag_t             open_tag_i,

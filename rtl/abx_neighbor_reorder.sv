@@ -321,7 +321,7 @@ module abx_neighbor_reorder
     end
   end
 
-  // byte budget, retire select and pointers
+  // budget, select and pointers
   abx_neighbor_reorder_select #(
       .RobEntries(RobEntries)
   ) u_select (

@@ -169,7 +169,7 @@ module abx_top
   logic [RetireWidth-1:0] slot_free_valid;
   slot_t [RetireWidth-1:0] slot_free;
 
-  // index streamer and sampler to gather issue
+  // edge beats to gather issue
   logic edge_valid;
   logic edge_ready;
   edge_beat_t edge_beat;
@@ -180,7 +180,7 @@ module abx_top
   logic list_ready;
   list_rec_t list_rec;
 
-  // gather issue to reorder and ports
+  // gather issue outputs
   logic [EdgesPerBeat-1:0] alloc_valid;
   rob_meta_t [EdgesPerBeat-1:0] alloc_meta;
   logic [3:0] retired_count;

@@ -40,7 +40,7 @@ module abx_fp32_add (
     return count;
   endfunction
 
-  // stage 1: classify, order by magnitude, align
+  // stage 1: classify and align
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -110,7 +110,7 @@ module abx_fp32_add (
     s1_zeros_q <= far_zeros;
   end
 
-  // stage 2: sticky, add or subtract
+  // stage 2: add or subtract
   logic sticky;
   logic [ExtW-1:0] aligned_sticky;
   logic [ExtW-1:0] larger_ext;
@@ -141,7 +141,7 @@ module abx_fp32_add (
     s2_sum_q  <= raw_sum;
   end
 
-  // stage 3: normalize, never below the smallest exponent
+  // stage 3: normalize
   logic [ShiftW-1:0] zeros;
   logic [7:0] exp_floor;
   logic [ShiftW-1:0] norm_shift;
@@ -182,7 +182,7 @@ module abx_fp32_add (
     s3_norm_q <= norm;
   end
 
-  // stage 4: round to nearest even, pack
+  // stage 4: round and pack
   logic round_up;
   logic [SigW:0] rounded;
   logic [SigW-1:0] mant;

@@ -29,7 +29,7 @@ module abx_fp32_mul (
     return count;
   endfunction
 
-  // stage 1: classify, exponent and shift
+  // stage 1: classify and shift
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -102,7 +102,7 @@ module abx_fp32_mul (
       .product_o(s2_prod_q)
   );
 
-  // stage 2: carry the rest along
+  // stage 2: carry the rest
   logic s2_valid_q;
   logic s2_sign_q;
   logic s2_nan_q;
@@ -158,7 +158,7 @@ module abx_fp32_mul (
     s3_round_q <= shifted[ProdW-1] ? round_high : round_low;
   end
 
-  // stage 4: round to nearest even, pack
+  // stage 4: round and pack
   logic [SigW:0] rounded;
   logic [SigW-1:0] mant;
   logic [ExpW-2:0] round_exp;

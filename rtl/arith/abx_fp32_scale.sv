@@ -162,7 +162,7 @@ module abx_fp32_scale (
     top_exp_q[1] <= top_exp_q[0];
   end
 
-  // stage 5: cut at the result precision
+  // stage 5: precision cut
   logic [6:0] cut;
   logic signed [ExpW-1:0] top_exp;
   logic [PadW+ProdW-1:0] spread;
@@ -188,7 +188,7 @@ module abx_fp32_scale (
     kept_exp_q <= top_exp;
   end
 
-  // stage 6: round to nearest even
+  // stage 6: rounding
   logic [24:0] rounded_q;
   logic signed [ExpW-1:0] exponent_q;
 
@@ -197,7 +197,7 @@ module abx_fp32_scale (
     exponent_q <= kept_exp_q;
   end
 
-  // stage 7: carry out of the significand, pack, relu
+  // stage 7: pack and relu
   logic carry;
   logic [24:0] mant;
   logic signed [ExpW-1:0] final_exp;

@@ -17,7 +17,7 @@ module abx_mul_split #(
     output logic [PWidth-1:0] product_o
 );
 
-  // one row per bit, plus offset
+  // rows per bit, plus offset
   localparam int unsigned Rows = AWidth + 1;
 
   function automatic int unsigned rows_after(input int unsigned rounds);
