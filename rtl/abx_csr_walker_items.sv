@@ -52,7 +52,7 @@ module abx_csr_walker_items
   localparam int unsigned ItemDepth = 4;
   localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
 
-  // slot pool: slots retire in the order they were handed out, so the pool is a ring
+  // slot ring, retired in order
   localparam int unsigned SlotIdxW = $clog2(DestSlots);
   localparam int unsigned SlotCountW = $clog2(DestSlots + 1);
 
@@ -85,7 +85,7 @@ module abx_csr_walker_items
     end
   end
 
-  // the k-th slot freed in a cycle is the k-th oldest in use
+  // in-order free check
   logic [RetireWidth-1:0] free_out_of_order;
   always_comb begin
     logic [SlotIdxW-1:0] expect_slot;
@@ -99,8 +99,7 @@ module abx_csr_walker_items
     end
   end
 
-  // item stage: a sampled node takes its degree d' here, a cycle after the
-  // slot is handed out, so that the cap on the fanout follows no pointer read
+  // item stage
   logic stage_slot_q;
   slot_item_t stage_item_q;
   logic stage_sampled_q;
@@ -161,9 +160,8 @@ module abx_csr_walker_items
     end
   end
 
-  // one output queue per destination, a job end in both. the item ready comes
-  // from flops alone, counting the staged item, so three entries hold full rate.
-  // a fourth is kept because the queue's count check is constant at a depth of three.
+  // one queue per destination, a job end in both. three entries would hold full
+  // rate, but a fourth is kept because the count check is constant at a depth of three.
   logic [ItemCountW-1:0] main_count;
   logic [ItemCountW-1:0] smp_count;
   logic main_push_ready;
@@ -202,8 +200,7 @@ module abx_csr_walker_items
       .count_o     (smp_count)
   );
 
-  // the slot table entry of an item that took a slot leaves from flops as the
-  // staged item enters its queue, so it is written no later than the item leaves
+  // slot table write
   slot_info_t info_d;
 
   always_comb begin
@@ -233,7 +230,7 @@ module abx_csr_walker_items
     end
   end
 
-  // job ends taken by each side, to check that both see them in one order
+  // job end order check
   logic [3:0] main_ends_q;
   logic [3:0] smp_ends_q;
   logic main_end_take;
@@ -252,7 +249,7 @@ module abx_csr_walker_items
     end
   end
 
-  // job sources for gather issue, one per started job in start order
+  // gather issue job sources
   job_src_t src_push;
   logic [$clog2(NumJobs+1)-1:0] unused_src_count;
 
@@ -275,34 +272,34 @@ module abx_csr_walker_items
   );
 
   // checks
-  `ABX_ASSERT_NEVER(take_without_slot, slot_take_i && !slot_any_o)
-  `ABX_ASSERT_NEVER(take_without_item, slot_take_i && !item_valid_i)
-  `ABX_ASSERT_NEVER(free_more_than_used, slot_freed > slot_used_q)
-  `ABX_ASSERT_NEVER(free_out_of_order_slot, |free_out_of_order)
-  `ABX_ASSERT_HANDSHAKE(item_stable, item_valid_o, item_ready_i, item_o)
-  `ABX_ASSERT_HANDSHAKE(smp_item_stable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
-  `ABX_ASSERT_HANDSHAKE(src_stable, src_valid_o, src_ready_i, src_o)
-  `ABX_ASSERT_IMPLIES(item_slot_in_range, item_valid_o, 32'(item_o.slot) < DestSlots)
-  `ABX_ASSERT_IMPLIES(smp_item_slot_in_range, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
-  `ABX_ASSERT_NEVER(main_item_lost, stage_main_q && !main_push_ready)
-  `ABX_ASSERT_NEVER(smp_item_lost, stage_smp_q && !smp_push_ready)
-  `ABX_ASSERT_NEVER(source_lost, start_valid_i && !start_ready_o)
+  `ABX_ASSERT_NEVER(TakeWithoutSlot, slot_take_i && !slot_any_o)
+  `ABX_ASSERT_NEVER(TakeWithoutItem, slot_take_i && !item_valid_i)
+  `ABX_ASSERT_NEVER(FreeMoreThanUsed, slot_freed > slot_used_q)
+  `ABX_ASSERT_NEVER(FreeOutOfOrderSlot, |free_out_of_order)
+  `ABX_ASSERT_HANDSHAKE(ItemStable, item_valid_o, item_ready_i, item_o)
+  `ABX_ASSERT_HANDSHAKE(SmpItemStable, smp_item_valid_o, smp_item_ready_i, smp_item_o)
+  `ABX_ASSERT_HANDSHAKE(SrcStable, src_valid_o, src_ready_i, src_o)
+  `ABX_ASSERT_IMPLIES(ItemSlotInRange, item_valid_o, 32'(item_o.slot) < DestSlots)
+  `ABX_ASSERT_IMPLIES(SmpItemSlotInRange, smp_item_valid_o, 32'(smp_item_o.slot) < DestSlots)
+  `ABX_ASSERT_NEVER(MainItemLost, stage_main_q && !main_push_ready)
+  `ABX_ASSERT_NEVER(SmpItemLost, stage_smp_q && !smp_push_ready)
+  `ABX_ASSERT_NEVER(SourceLost, start_valid_i && !start_ready_o)
   `ABX_ASSERT_IMPLIES(
-      main_items_unsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
+      MainItemsUnsampled, item_valid_o && item_o.kind != ITEM_JOB_END,
       !job_ctx_i[item_o.tag].sampled || job_ctx_i[item_o.tag].invalid || job_ctx_i[item_o.tag].fetch_error)
   `ABX_ASSERT_IMPLIES(
-      smp_items_sampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
+      SmpItemsSampled, smp_item_valid_o && smp_item_o.kind != ITEM_JOB_END,
       job_ctx_i[smp_item_o.tag].sampled && !job_ctx_i[smp_item_o.tag].invalid && !job_ctx_i[smp_item_o.tag].fetch_error)
   `ABX_ASSERT_IMPLIES(
-      sampled_node_whole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
+      SampledNodeWhole, smp_item_valid_o && smp_item_o.kind == ITEM_NODE,
       smp_item_o.seg_first && smp_item_o.seg_last && smp_item_o.seg_pos == '0 && smp_item_o.seg_edges == smp_item_o.degree && smp_item_o.degree != '0 && smp_item_o.degree <= 32'(job_ctx_i[smp_item_o.tag].fanout) && (job_ctx_i[smp_item_o.tag].replace || smp_item_o.degree <= smp_item_o.graph_degree))
-  `ABX_ASSERT_IMPLIES(main_graph_degree, item_valid_o, item_o.graph_degree == item_o.degree)
+  `ABX_ASSERT_IMPLIES(MainGraphDegree, item_valid_o, item_o.graph_degree == item_o.degree)
   `ABX_ASSERT_IMPLIES(
-      ends_in_one_order,
+      EndsInOneOrder,
       item_valid_o && smp_item_valid_o && item_o.kind == ITEM_JOB_END && smp_item_o.kind == ITEM_JOB_END && main_ends_q == smp_ends_q,
       item_o.tag == smp_item_o.tag)
   `ABX_ASSERT_NEVER(
-      ends_apart,
+      EndsApart,
       4'(main_ends_q - smp_ends_q) > 4'(ItemDepth) && 4'(smp_ends_q - main_ends_q) > 4'(ItemDepth))
 
 endmodule

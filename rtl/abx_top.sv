@@ -169,7 +169,7 @@ module abx_top
   logic [RetireWidth-1:0] slot_free_valid;
   slot_t [RetireWidth-1:0] slot_free;
 
-  // index streamer and sampler to gather issue
+  // edge beats to gather issue
   logic edge_valid;
   logic edge_ready;
   edge_beat_t edge_beat;
@@ -180,7 +180,7 @@ module abx_top
   logic list_ready;
   list_rec_t list_rec;
 
-  // gather issue to reorder and ports
+  // gather issue outputs
   logic [EdgesPerBeat-1:0] alloc_valid;
   rob_meta_t [EdgesPerBeat-1:0] alloc_meta;
   logic [3:0] retired_count;
@@ -445,7 +445,7 @@ module abx_top
       .events_o          (ev_gather)
   );
 
-  // descriptor port: descriptors, row pointers, column indices, weights, pick lines
+  // descriptor port
   addr_t [DescClients-1:0] desc_req_addr;
   logic [DescClients-1:0][DescDestW-1:0] desc_req_dest;
 
@@ -500,7 +500,7 @@ module abx_top
     desc_rsp_valid[desc_rsp_client] = desc_rsp_any;
   end
 
-  // feature ports: client 0 is gather issue, client 1 the cache
+  // feature ports
   for (genvar p = 0; p < 2; p++) begin : g_feat
     if (p < FEAT_PORTS) begin : g_port
       logic rsp_any;
@@ -619,7 +619,7 @@ module abx_top
   assign feat_rvalid[1] = m_axi_feat1_rvalid_i;
   assign m_axi_feat1_rready_o = feat_rready[1];
 
-  // feature cache, built only with a nonzero size
+  // optional feature cache
   if (CACHE_KB > 0) begin : g_cache
     abx_feature_cache #(
         .CacheKb   (CACHE_KB),
@@ -731,8 +731,7 @@ module abx_top
       .out_o               (out_piece)
   );
 
-  // events seen at the top: feature beats, and reads of bypassed jobs as gather issue hands
-  // them to a port
+  // events seen at the top
   always_comb begin
     ev_ports = '0;
     ev_ports.feat_beat0 = feat_beat[0];
@@ -793,15 +792,14 @@ module abx_top
       .m_axi_bready_o  (m_axi_out_bready_o)
   );
 
-  // cache-side and status signals that a build without the cache leaves idle
+  // idle signals without the cache
   logic unused_top;
   assign unused_top = ^{desc_idle, desc_beat, cache_req_valid, cache_req, fill_req_ready,
                         fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
                         feat_rsp_client, port1_drain};
 
 `ifndef SYNTHESIS
-  // AXI handshakes: once VALID is high, VALID and the payload hold until READY, on the
-  // block's own channels and on those driven by the interconnect and the memories
+  // AXI handshake checks
   localparam int unsigned AxAttrW = 25;  // len, size, burst, lock, cache, prot, qos
 
   abx_handshake_check #(
@@ -955,13 +953,32 @@ module abx_top
       .ready_i  (s_axil_rready_i),
       .payload_i({s_axil_rdata_o, s_axil_rresp_o})
   );
+
+  // event fields of each unit
+  localparam int unsigned EventSources = 9;
+
+  events_t [EventSources-1:0] ev_source;
+
+  always_comb begin
+    ev_source = {ev_ports, ev_writeback, ev_reduce, ev_cache, ev_gather, ev_sampler, ev_streamer,
+                 ev_walker, ev_cmd};
+    ev_source[EventSources-1].cache_bypass = '0;
+  end
+
+  // two units that set the same bit in one cycle would merge in the event OR. the
+  // top's own bypass count is left out, because it is added to the cache's.
+  for (genvar a = 0; a < EventSources; a++) begin : g_event_source
+    for (genvar b = a + 1; b < EventSources; b++) begin : g_event_pair
+      `ABX_ASSERT_NEVER(EventFieldsShared, (ev_source[a] & ev_source[b]) != '0)
+    end
+  end
 `endif
 
   // top-level checks
-  `ABX_ASSERT_NEVER(port1_used_when_absent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
-  `ABX_ASSERT_IMPLIES(port1_read_while_inactive, m_axi_feat1_arvalid_o, port1_active)
+  `ABX_ASSERT_NEVER(Port1UsedWhenAbsent, FEAT_PORTS < 2 && m_axi_feat1_arvalid_o)
+  `ABX_ASSERT_IMPLIES(Port1ReadWhileInactive, m_axi_feat1_arvalid_o, port1_active)
   `ABX_ASSERT_NEVER(
-      two_writers_one_bank,
+      TwoWritersOneBank,
       port_wr_valid[0] && port_wr_valid[1] && (port_wr[0].entry[2:0] == port_wr[1].entry[2:0]))
 
 endmodule
