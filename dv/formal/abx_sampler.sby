@@ -1,21 +1,26 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 14
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc bmc3
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 # the generator is cut: the stand-in leaves its outputs undriven and the
-# script makes them free in every cycle
+# script makes them free in every cycle. the model stays at word level,
+# where the induction step takes a third of the time it takes on gates.
 [script]
-read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv abx_ram_1r1w.sv abx_fifo.sv abx_sampler_pkg.sv abx_sampler_gen_cut.sv abx_sampler_lookup.sv abx_sampler_beat.sv abx_sampler.sv abx_sampler_formal.sv --top abx_sampler_formal
+prove: read_slang -D SYNTHESIS -I prim abx_pkg.sv abx_ram_pkg.sv abx_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv abx_ram_1r1w.sv abx_fifo.sv abx_sampler_pkg.sv abx_sampler_gen_cut.sv abx_sampler_lookup.sv abx_sampler_beat.sv abx_sampler.sv abx_sampler_formal.sv --top abx_sampler_formal
+cover: read_slang -D SYNTHESIS -D FORMAL_COVER -I prim abx_pkg.sv abx_ram_pkg.sv abx_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv abx_ram_1r1w.sv abx_fifo.sv abx_sampler_pkg.sv abx_sampler_gen_cut.sv abx_sampler_lookup.sv abx_sampler_beat.sv abx_sampler.sv abx_sampler_formal.sv --top abx_sampler_formal
 prep -top abx_sampler_formal
 flatten
 setundef -undriven -anyseq
-memory_map
-opt -full
-techmap
-opt -fast
 opt_clean
 
 [files]

@@ -19,6 +19,9 @@ module abx_sampler_formal
     input desc_rsp_t rsp_i,
     input logic      edge_ready_i,
 
+    // aborts in any pattern
+    input logic [NumJobs-1:0] job_abort_i,
+
     // free choice of the tracked pick
     input logic pick_i,
     input logic pick_lane_i
@@ -27,6 +30,7 @@ module abx_sampler_formal
   localparam int unsigned CountW = 8;
 
   typedef logic [CountW-1:0] count_t;
+  typedef count_t [NumJobs-1:0] job_counts_t;
 
   // reset in the first cycle only
   logic init_q = 1'b1;
@@ -78,7 +82,7 @@ module abx_sampler_formal
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .job_ctx_i     (job_ctx),
-      .job_abort_i   ('0),
+      .job_abort_i   (job_abort_i),
       .item_valid_i  (1'b0),
       .item_ready_o  (unused_item_ready),
       .item_i        ('0),
@@ -133,30 +137,43 @@ module abx_sampler_formal
     end
   end
 
-  // picks in and out, and the tracked pick
+  // picks in and out per job, and the tracked pick. once a job is aborted
+  // its picks may be dropped anywhere, so its counts are no longer followed
+  // and a tracked pick of that job is let go.
   count_t picks_in;
   count_t picks_out;
-  count_t inflight_q;
+  job_tag_t in_tag;
+  job_tag_t out_tag;
+  logic [NumJobs-1:0] aborted_q;
+  job_counts_t inflight_q;
   logic picked_q;
   logic left_q;
-  count_t ahead_q;
+  job_counts_t ahead_q;
   edge_idx_t track_edge_q;
   logic [31:0] track_pos_q;
   job_tag_t track_tag_q;
   slot_t track_slot_q;
   logic pick_take;
+  logic tracking;
+  logic leaves;
   logic pop;
 
   assign picks_in = pair_valid && pair_ready && pair.kind == ITEM_NODE ? count_t'(pair.count) : '0;
+  assign in_tag = pair.tag;
   assign pop = edge_valid && edge_ready_i;
   assign picks_out = pop && edge_beat.kind == ITEM_NODE ? count_t'(edge_beat.count) : '0;
+  assign out_tag = edge_beat.tag;
   assign pick_take = rst_ni && !picked_q && pick_i && count_t'(pick_lane_i) < picks_in;
+  assign tracking = picked_q && !left_q && !aborted_q[track_tag_q];
+  assign leaves = tracking && picks_out != '0 && out_tag == track_tag_q
+      && ahead_q[track_tag_q] < picks_out;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pair_hold_q <= 1'b0;
       outstanding_q <= '0;
       got_q <= '0;
+      aborted_q <= '0;
       inflight_q <= '0;
       picked_q <= 1'b0;
       left_q <= 1'b0;
@@ -176,41 +193,302 @@ module abx_sampler_formal
         got_q[pk_req.dest] <= '0;
       end
 
-      inflight_q <= inflight_q + picks_in - picks_out;
+      aborted_q <= aborted_q | job_abort_i;
+      for (int j = 0; j < NumJobs; j++) begin
+        inflight_q[j] <= inflight_q[j] + (in_tag == job_tag_t'(j) ? picks_in : '0)
+            - (out_tag == job_tag_t'(j) ? picks_out : '0);
+      end
+
       if (pick_take) begin
         picked_q <= 1'b1;
-        ahead_q <= inflight_q - picks_out + count_t'(pick_lane_i);
+        for (int j = 0; j < NumJobs; j++) begin
+          ahead_q[j] <= inflight_q[j] - (out_tag == job_tag_t'(j) ? picks_out : '0)
+              + (in_tag == job_tag_t'(j) ? count_t'(pick_lane_i) : '0);
+        end
         track_edge_q <= pair.edge_base + pair.offset[pick_lane_i];
         track_pos_q <= 32'(pair.index) + 32'(pick_lane_i);
         track_tag_q <= pair.tag;
         track_slot_q <= pair.slot;
       end
-      if (picked_q && !left_q && picks_out != '0) begin
-        if (ahead_q < picks_out) begin
-          left_q <= 1'b1;
-        end else begin
-          ahead_q <= ahead_q - picks_out;
+      if (leaves) begin
+        left_q <= 1'b1;
+      end else if (tracking && !aborted_q[out_tag]) begin
+        ahead_q[out_tag] <= ahead_q[out_tag] - picks_out;
+      end
+    end
+  end
+
+  // proof obligations for jobs not aborted: no pick leaves that did not
+  // enter, none overtakes the tracked pick, and the tracked pick leaves after
+  // every older pick, in the lane that its order gives it, with its own edge,
+  // position, job and slot
+  always_comb begin
+    count_t lane;
+    if (rst_ni) begin
+      if (!aborted_q[out_tag]) begin
+        assert (picks_out <= inflight_q[out_tag]);
+      end
+      if (pop && edge_beat.kind == ITEM_NODE) begin
+        assert (edge_beat.count <= 3'd2);
+      end
+      if (leaves) begin
+        lane = ahead_q[track_tag_q];
+        assert (edge_beat.lane_edge[lane[0]] == track_edge_q);
+        assert (edge_beat.pos + 32'(lane) == track_pos_q);
+        assert (edge_beat.slot == track_slot_q);
+        for (int j = 0; j < NumJobs; j++) begin
+          if (job_tag_t'(j) != track_tag_q && !aborted_q[j]) begin
+            assert (ahead_q[j] == '0);
+          end
+        end
+      end else if (tracking && !aborted_q[out_tag]) begin
+        assert (ahead_q[out_tag] >= picks_out);
+      end
+    end
+  end
+
+  // induction aids: the picks held in the unit, oldest first. the output
+  // buffer comes first, then the beat stage, the pick queue from its head,
+  // and the lookup's stages b and a. a queue head whose first pick has left
+  // holds only its second.
+  localparam int unsigned OutDepth = 4;
+  localparam bit QueueInFlops = QueueEntries * $bits(queue_entry_t) <= abx_ram_pkg::FlopMaxBits;
+  localparam int unsigned QueueSlots = QueueInFlops ? QueueEntries : QueueEntries + 3;
+  localparam int unsigned Places = OutDepth + 1 + QueueSlots + 2;
+
+  typedef struct packed {
+    logic [2:0] count;
+    job_tag_t tag;
+    slot_t slot;
+    logic [31:0] pos;
+    edge_idx_t [1:0] edge_num;
+  } held_t;
+
+  function automatic held_t beat_picks(input logic valid, input edge_beat_t beat);
+    held_t held;
+    held = '0;
+    if (valid && beat.kind == ITEM_NODE) begin
+      held.count = beat.count;
+      held.tag = beat.tag;
+      held.slot = beat.slot;
+      held.pos = beat.pos;
+      held.edge_num = beat.lane_edge[1:0];
+    end
+    return held;
+  endfunction
+
+  function automatic held_t head_picks(input logic valid, input pick_head_t head);
+    held_t held;
+    held = '0;
+    if (valid && head.kind == ITEM_NODE) begin
+      held.count = 3'(head.count);
+      held.tag = head.tag;
+      held.slot = head.slot;
+      held.pos = 32'(head.index);
+      held.edge_num = head.edge_num;
+    end
+    return held;
+  endfunction
+
+  function automatic logic ring_ok(input int unsigned depth, input int unsigned count,
+                                   input int unsigned rd_ptr, input int unsigned wr_ptr);
+    int unsigned end_ptr;
+    end_ptr = rd_ptr + count;
+    if (end_ptr >= depth) begin
+      end_ptr = end_ptr - depth;
+    end
+    return count <= depth && rd_ptr < depth && wr_ptr == end_ptr;
+  endfunction
+
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [$clog2(OutDepth)-1:0] out_rd_ptr;
+  logic queue_ok;
+  logic [QueueSlots-1:0] queue_valid;
+  pick_head_t [QueueSlots-1:0] queue_slot;
+  logic half;
+  logic a_half;
+  pick_head_t a_head;
+  held_t [Places-1:0] held;
+  job_counts_t [Places-1:0] older;
+  job_counts_t total;
+
+  assign out_count = u_dut.u_beat.u_out_fifo.count_q;
+  assign out_rd_ptr = u_dut.u_beat.u_out_fifo.g_flops.rd_ptr_q;
+  assign half = u_dut.u_beat.half_q;
+  assign a_half = u_dut.u_lookup.a_half_q;
+  assign a_head = u_dut.u_lookup.a_q;
+
+  // pick queue entries from the head
+  if (QueueInFlops) begin : g_queue_flops
+    logic [$clog2(QueueEntries+1)-1:0] count;
+    logic [$clog2(QueueEntries)-1:0] rd_ptr;
+
+    assign count = u_dut.u_pick_queue.count_q;
+    assign rd_ptr = u_dut.u_pick_queue.g_flops.rd_ptr_q;
+    assign queue_ok = ring_ok(QueueEntries, 32'(count), 32'(rd_ptr),
+                              32'(u_dut.u_pick_queue.g_flops.wr_ptr_q));
+
+    always_comb begin
+      int unsigned slot;
+      for (int i = 0; i < QueueEntries; i++) begin
+        slot = (32'(rd_ptr) + i) % QueueEntries;
+        queue_valid[i] = i < 32'(count);
+        queue_slot[i] = queue_entry_t'(u_dut.u_pick_queue.g_flops.mem_q[slot]).head;
+      end
+    end
+  end else begin : g_queue_ram
+    // the head and the next entry sit in the output registers, then comes a
+    // word in flight from the RAM, then the RAM from its read pointer. the
+    // RAM is read through its macro models, which must be one row of two
+    // 64-word columns.
+    localparam abx_ram_pkg::ram_tiling_t Tiling =
+        abx_ram_pkg::tiling(abx_ram_pkg::RamReadWrite, QueueEntries, $bits(queue_entry_t));
+
+    if (Tiling.macro_depth != 64 || Tiling.macro_width != 64 || Tiling.rows != 1
+        || Tiling.columns != 2) begin : g_shape
+      $error("pick queue RAM is not one row of two 64x64 macros");
+    end
+
+    logic [$clog2(QueueEntries+1)-1:0] count;
+    logic [$clog2(QueueEntries+1)-1:0] ram_count;
+    logic [$clog2(QueueEntries)-1:0] rd_ptr;
+    logic [1:0] out_count;
+    logic in_flight;
+
+    assign count = u_dut.u_pick_queue.count_q;
+    assign ram_count = u_dut.u_pick_queue.g_ram.ram_count_q;
+    assign rd_ptr = u_dut.u_pick_queue.g_ram.rd_ptr_q;
+    assign out_count = u_dut.u_pick_queue.g_ram.out_count_q;
+    assign in_flight = u_dut.u_pick_queue.g_ram.in_flight_q;
+    assign queue_ok = 32'(count) == 32'(ram_count) + 32'(in_flight) + 32'(out_count)
+        && 32'(out_count) + 32'(in_flight) <= 2
+        && ring_ok(QueueEntries, 32'(ram_count), 32'(rd_ptr),
+                   32'(u_dut.u_pick_queue.g_ram.wr_ptr_q));
+
+    always_comb begin
+      int unsigned slot;
+      logic [127:0] word;
+      queue_valid[0] = out_count != '0;
+      queue_slot[0] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[0]).head;
+      queue_valid[1] = out_count == 2'd2;
+      queue_slot[1] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[1]).head;
+      queue_valid[2] = in_flight;
+      queue_slot[2] = queue_entry_t'(u_dut.u_pick_queue.g_ram.ram_rd_data).head;
+      for (int i = 0; i < QueueEntries; i++) begin
+        slot = (32'(rd_ptr) + i) % QueueEntries;
+        word[63:0] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro.u_model.mem[slot];
+        word[127:64] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[1].g_64x64.u_macro.u_model.mem[slot];
+        queue_valid[3+i] = i < 32'(ram_count);
+        queue_slot[3+i] = queue_entry_t'(word[$bits(queue_entry_t)-1:0]).head;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned slot;
+    for (int i = 0; i < OutDepth; i++) begin
+      slot = (32'(out_rd_ptr) + i) % OutDepth;
+      held[i] = beat_picks(i < 32'(out_count), edge_beat_t'(u_dut.u_beat.u_out_fifo.g_flops.mem_q[slot]));
+    end
+    held[OutDepth] = beat_picks(u_dut.u_beat.r_valid_q, u_dut.u_beat.r_beat_q);
+    for (int i = 0; i < QueueSlots; i++) begin
+      held[OutDepth+1+i] = head_picks(queue_valid[i], queue_slot[i]);
+    end
+    if (half) begin
+      held[OutDepth+1].count = 3'd1;
+      held[OutDepth+1].pos = held[OutDepth+1].pos + 32'd1;
+      held[OutDepth+1].edge_num[0] = held[OutDepth+1].edge_num[1];
+    end
+    held[Places-2] = head_picks(u_dut.u_lookup.b_valid_q, u_dut.u_lookup.b_q.head);
+    held[Places-1] = head_picks(u_dut.u_lookup.a_valid_q, a_head);
+
+    total = '0;
+    for (int s = 0; s < Places; s++) begin
+      older[s] = total;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (held[s].tag == job_tag_t'(j)) begin
+          total[j] = total[j] + count_t'(held[s].count);
         end
       end
     end
   end
 
-  // proof obligations: no pick leaves that did not enter, and the tracked
-  // pick leaves in the lane that its order gives it, with its own edge,
-  // position, job and slot
   always_comb begin
+    count_t lane;
     if (rst_ni) begin
-      assert (picks_out <= inflight_q);
-      if (pop && edge_beat.kind == ITEM_NODE) begin
-        assert (edge_beat.count <= 3'd2);
+      assert (ring_ok(OutDepth, 32'(out_count), 32'(out_rd_ptr),
+                      32'(u_dut.u_beat.u_out_fifo.g_flops.wr_ptr_q)));
+      assert (32'(out_count) + 32'(u_dut.u_beat.r_valid_q) <= OutDepth);
+      assert (queue_ok);
+      for (int s = 0; s < Places; s++) begin
+        assert (held[s].count <= 3'd2);
       end
-      if (picked_q && !left_q && picks_out != '0 && ahead_q < picks_out) begin
-        assert (edge_beat.lane_edge[ahead_q[0]] == track_edge_q);
-        assert (edge_beat.pos + 32'(ahead_q) == track_pos_q);
-        assert (edge_beat.tag == track_tag_q);
-        assert (edge_beat.slot == track_slot_q);
+      assert ((u_dut.job_abort_q & ~aborted_q) == '0);
+      for (int j = 0; j < NumJobs; j++) begin
+        if (!aborted_q[j]) begin
+          assert (inflight_q[j] + count_t'(a_half && a_head.tag == job_tag_t'(j)) == total[j]);
+        end
+      end
+
+      if (half) begin
+        assert (queue_valid[0] && queue_slot[0].kind == ITEM_NODE && queue_slot[0].count == 2'd2
+            && !queue_slot[0].weighted);
+      end
+
+      // the first pick of a weighted pair waits in stage a for the pair's
+      // second, and the pair is held until then
+      if (a_half) begin
+        assert (u_dut.u_lookup.a_valid_q && pair_hold_q);
+        assert (pair_held_q.kind == ITEM_NODE && pair_held_q.count == 2'd2
+            && weighted_q[pair_held_q.tag]);
+        assert (a_head.kind == ITEM_NODE && a_head.count == 2'd1);
+        assert (a_head.tag == pair_held_q.tag && a_head.slot == pair_held_q.slot
+            && a_head.index == pair_held_q.index
+            && a_head.edge_num[0] == pair_held_q.edge_base + pair_held_q.offset[0]);
+      end
+
+      // the tracked pick sits at its place in that order, behind exactly the
+      // picks it has ahead of it
+      if (tracking) begin
+        assert (ahead_q[track_tag_q] < total[track_tag_q]);
+        for (int s = 0; s < Places; s++) begin
+          if (held[s].tag == track_tag_q && older[s][track_tag_q] <= ahead_q[track_tag_q]
+              && ahead_q[track_tag_q] < older[s][track_tag_q] + count_t'(held[s].count)) begin
+            lane = ahead_q[track_tag_q] - older[s][track_tag_q];
+            assert (held[s].edge_num[lane[0]] == track_edge_q);
+            assert (held[s].pos + 32'(lane) == track_pos_q);
+            assert (held[s].slot == track_slot_q);
+            for (int j = 0; j < NumJobs; j++) begin
+              if (job_tag_t'(j) != track_tag_q && !aborted_q[j]) begin
+                assert (older[s][j] == ahead_q[j]);
+              end
+            end
+          end
+        end
       end
     end
   end
+
+`ifdef FORMAL_COVER
+  // the tracked pick leaving, once after the pick queue has wrapped and once
+  // beside an aborted job
+  logic [3:0] pushes_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pushes_q <= '0;
+    end else if (u_dut.push_valid && pushes_q != '1) begin
+      pushes_q <= pushes_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (leaves);
+      cover (leaves && 32'(pushes_q) > QueueEntries);
+      cover (leaves && (aborted_q & ~(NumJobs'(1) << track_tag_q)) != '0);
+    end
+  end
+`endif
 
 endmodule
