@@ -206,8 +206,8 @@ module abx_sampler_formal
               + (in_tag == job_tag_t'(j) ? count_t'(pick_lane_i) : '0);
         end
         track_edge_q <= pair.edge_base + pair.offset[pick_lane_i];
-        track_pos_q <= 32'(pair.index) + 32'(pick_lane_i);
-        track_tag_q <= pair.tag;
+        track_pos_q  <= 32'(pair.index) + 32'(pick_lane_i);
+        track_tag_q  <= pair.tag;
         track_slot_q <= pair.slot;
       end
       if (leaves) begin
@@ -321,19 +321,22 @@ module abx_sampler_formal
   // pick queue entries from the head
   if (QueueInFlops) begin : g_queue_flops
     logic [$clog2(QueueEntries+1)-1:0] count;
-    logic [$clog2(QueueEntries)-1:0] rd_ptr;
+    logic [  $clog2(QueueEntries)-1:0] rd_ptr;
 
     assign count = u_dut.u_pick_queue.count_q;
     assign rd_ptr = u_dut.u_pick_queue.g_flops.rd_ptr_q;
-    assign queue_ok = ring_ok(QueueEntries, 32'(count), 32'(rd_ptr),
-                              32'(u_dut.u_pick_queue.g_flops.wr_ptr_q));
+    assign queue_ok = ring_ok(
+        QueueEntries, 32'(count), 32'(rd_ptr), 32'(u_dut.u_pick_queue.g_flops.wr_ptr_q)
+    );
 
     always_comb begin
-      int unsigned slot;
+      int unsigned  slot;
+      queue_entry_t entry;
       for (int i = 0; i < QueueEntries; i++) begin
         slot = (32'(rd_ptr) + i) % QueueEntries;
+        entry = queue_entry_t'(u_dut.u_pick_queue.g_flops.mem_q[slot]);
         queue_valid[i] = i < 32'(count);
-        queue_slot[i] = queue_entry_t'(u_dut.u_pick_queue.g_flops.mem_q[slot]).head;
+        queue_slot[i] = entry.head;
       end
     end
   end else begin : g_queue_ram
@@ -341,8 +344,9 @@ module abx_sampler_formal
     // word in flight from the RAM, then the RAM from its read pointer. the
     // RAM is read through its macro models, which must be one row of two
     // 64-word columns.
-    localparam abx_ram_pkg::ram_tiling_t Tiling =
-        abx_ram_pkg::tiling(abx_ram_pkg::RamReadWrite, QueueEntries, $bits(queue_entry_t));
+    localparam abx_ram_pkg::ram_tiling_t Tiling = abx_ram_pkg::tiling(
+        abx_ram_pkg::RamReadWrite, QueueEntries, $bits(queue_entry_t)
+    );
 
     if (Tiling.macro_depth != 64 || Tiling.macro_width != 64 || Tiling.rows != 1
         || Tiling.columns != 2) begin : g_shape
@@ -362,24 +366,31 @@ module abx_sampler_formal
     assign in_flight = u_dut.u_pick_queue.g_ram.in_flight_q;
     assign queue_ok = 32'(count) == 32'(ram_count) + 32'(in_flight) + 32'(out_count)
         && 32'(out_count) + 32'(in_flight) <= 2
-        && ring_ok(QueueEntries, 32'(ram_count), 32'(rd_ptr),
-                   32'(u_dut.u_pick_queue.g_ram.wr_ptr_q));
+        && ring_ok(
+        QueueEntries, 32'(ram_count), 32'(rd_ptr), 32'(u_dut.u_pick_queue.g_ram.wr_ptr_q)
+    );
 
     always_comb begin
       int unsigned slot;
       logic [127:0] word;
+      queue_entry_t [2:0] front;
+      queue_entry_t entry;
+      front[0] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[0]);
+      front[1] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[1]);
+      front[2] = queue_entry_t'(u_dut.u_pick_queue.g_ram.ram_rd_data);
       queue_valid[0] = out_count != '0;
-      queue_slot[0] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[0]).head;
       queue_valid[1] = out_count == 2'd2;
-      queue_slot[1] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[1]).head;
       queue_valid[2] = in_flight;
-      queue_slot[2] = queue_entry_t'(u_dut.u_pick_queue.g_ram.ram_rd_data).head;
+      for (int i = 0; i < 3; i++) begin
+        queue_slot[i] = front[i].head;
+      end
       for (int i = 0; i < QueueEntries; i++) begin
         slot = (32'(rd_ptr) + i) % QueueEntries;
         word[63:0] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro.u_model.mem[slot];
         word[127:64] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[1].g_64x64.u_macro.u_model.mem[slot];
+        entry = queue_entry_t'(word[$bits(queue_entry_t)-1:0]);
         queue_valid[3+i] = i < 32'(ram_count);
-        queue_slot[3+i] = queue_entry_t'(word[$bits(queue_entry_t)-1:0]).head;
+        queue_slot[3+i] = entry.head;
       end
     end
   end
@@ -388,7 +399,8 @@ module abx_sampler_formal
     int unsigned slot;
     for (int i = 0; i < OutDepth; i++) begin
       slot = (32'(out_rd_ptr) + i) % OutDepth;
-      held[i] = beat_picks(i < 32'(out_count), edge_beat_t'(u_dut.u_beat.u_out_fifo.g_flops.mem_q[slot]));
+      held[i] =
+          beat_picks(i < 32'(out_count), edge_beat_t'(u_dut.u_beat.u_out_fifo.g_flops.mem_q[slot]));
     end
     held[OutDepth] = beat_picks(u_dut.u_beat.r_valid_q, u_dut.u_beat.r_beat_q);
     for (int i = 0; i < QueueSlots; i++) begin
@@ -416,8 +428,9 @@ module abx_sampler_formal
   always_comb begin
     count_t lane;
     if (rst_ni) begin
-      assert (ring_ok(OutDepth, 32'(out_count), 32'(out_rd_ptr),
-                      32'(u_dut.u_beat.u_out_fifo.g_flops.wr_ptr_q)));
+      assert (ring_ok(
+          OutDepth, 32'(out_count), 32'(out_rd_ptr), 32'(u_dut.u_beat.u_out_fifo.g_flops.wr_ptr_q)
+      ));
       assert (32'(out_count) + 32'(u_dut.u_beat.r_valid_q) <= OutDepth);
       assert (queue_ok);
       for (int s = 0; s < Places; s++) begin
