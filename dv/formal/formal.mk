@@ -7,7 +7,7 @@ FORMAL_JOBS ?= 4
 
 FORMAL_RUNS := neighbor_reorder neighbor_reorder_facts feature_cache_bank \
                feature_cache_bank_data rd_mgr_feature rd_mgr_descriptor \
-               rd_mgr_five_clients sampler_gen sampler_picks
+               rd_mgr_five_clients sampler_gen sampler_picks pick_queue
 FORMAL_COVER_RUNS := neighbor_reorder_cover feature_cache_bank_cover sampler_picks_cover
 
 formal_job_rd_mgr_feature := dv/formal/abx_axi_rd_mgr.sby feature
@@ -16,6 +16,7 @@ formal_job_rd_mgr_five_clients := dv/formal/abx_axi_rd_mgr.sby five_clients
 formal_job_sampler_gen := dv/formal/abx_sampler_gen.sby
 formal_job_sampler_picks := dv/formal/abx_sampler.sby prove
 formal_job_sampler_picks_cover := dv/formal/abx_sampler.sby cover
+formal_job_pick_queue := dv/formal/abx_fifo.sby
 formal_job_neighbor_reorder := dv/formal/abx_neighbor_reorder.sby prove
 formal_job_neighbor_reorder_facts := dv/formal/abx_neighbor_reorder.sby facts
 formal_job_neighbor_reorder_cover := dv/formal/abx_neighbor_reorder.sby cover
