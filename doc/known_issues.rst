@@ -153,16 +153,21 @@ Checks not run
        runs of the cache-less build). Each was fixed in the RTL, and the
        runs of release 1.1 meet 400 MHz in both timings in both builds (see
        the README).
-   * - sampler pick path proof depth
+   * - sampler pick path proof scope
      - The proof that every pick leaves the sampler once and in order
-       (``make formal``, run ``sampler_picks``) is bounded at 14
-       cycles, which covers the first few picks after reset but no wrap of
-       the pick queue. It runs with no abort. With the depth raised, the
-       search of the 14th cycle alone took about 70 seconds and that of the
-       15th had not finished after 11 minutes, with abc bmc3 and with
-       smtbmc yices, so the depth stays at 14. The checker
-       ``abx_sampler_sva`` checks the same in every simulation of the
-       sampler, aborts included.
+       (``make formal``, run ``sampler_picks``) is unbounded by k-induction
+       with aborts, but at 4 lines and a 4-entry pick queue, which is built
+       in flops. The run ``pick_queue`` proves the built 256-entry queue, a
+       RAM behind two output registers, on its own. That queue can hold
+       entries while it shows no head, which the queue in flops never does,
+       so no proof covers the pick path with that timing. The pick path
+       proof shows that no pick leaves out of order, twice or in another
+       pick's place, and not that every pick leaves in the end. It follows a
+       job only until its first abort, so a job tag used again after an
+       abort is not covered, and it does not look at the index and weight
+       words in the lanes. The checker ``abx_sampler_sva`` checks the order
+       in every simulation of the sampler, and its unit tests check the
+       words.
    * - netlist runs beyond four tests
      - ``make netlist`` runs the reset check from unknown values, the
        register reset values, an FP32 sum and a sampled FP32 sum at fanout 4
@@ -413,7 +418,8 @@ Weaknesses
        stopped after 20 to 40 minutes each. On the RTL with registered unit
        boundaries the reorder's search was stopped after 68 minutes at step
        11 of 16 with no cover reached, and the bank's after an hour with 3
-       of 4 covers reached (eviction still open).
+       of 4 covers reached (eviction still open). The pick path's cover
+       task alone finishes, in about 20 seconds.
    * - coverage of the reduction
      - 83% of the reduction tree's branches and 91% of the reduction's are
        hit, because Verilator counts no hits in their identity-value

@@ -796,14 +796,17 @@ SymbiYosys also takes for each solver it starts, so no more than four solvers
 run at once. The target prints each run's status and wall time. One run of
 ``make formal FORMAL_JOBS=3`` on a shared machine of 8 cores, at a load
 average of about 10 to 15, took 3 minutes 49 seconds, and 4 minutes 58
-seconds of processor time in all. The wall times in the table below are from
-that run. An earlier run of the target without ``rd_mgr_five_clients``, at
+seconds of processor time in all, with the earlier 14-cycle run of the pick
+path. The wall times in the table below are from that run, except those of
+``sampler_picks`` and ``pick_queue``. An earlier run of the target without ``rd_mgr_five_clients``, at
 four job slots and a load average of about 40, took 13 minutes 34 seconds
 and 5 minutes 3 seconds of processor time. ``make ci`` gives the target one
 job slot per run and was not timed with the nine runs.
 
 ``make formal-cover`` runs the cover tasks, which search for the cycle at
-which each harness first wraps its queues and tables. It is not part of
+which each harness first wraps its queues and tables. The pick path's cover
+task (``sampler_picks_cover``, 20 seconds) searches for the tracked pick
+leaving. It is not part of
 ``make formal`` or of ``make ci``.
 
 Each harness instantiates one unit and drives its inputs freely, under only
@@ -887,10 +890,18 @@ Runs
      - 58 s
    * - ``sampler_picks``
      - ``abx_sampler``
-     - 4 lines, 4-entry pick queue, 2-entry miss queues, generator cut
-     - abc bmc3
-     - 14 cycles
-     - 112 s
+     - 4 lines, 4-entry pick queue, 2-entry miss queues, generator cut,
+       aborts free
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - 55 s
+   * - ``pick_queue``
+     - ``abx_fifo``
+     - the sampler's pick queue as built: 256 entries of 119 bits in a RAM
+       of four 128x64 macros, fixed head
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - 2 s
 
 The generator's run is unbounded. Its harness replaces the Threefry
 pipeline by one register and leaves the two words of every block free, so
@@ -899,11 +910,36 @@ on the words, and range and distinctness follow from the multiply's bound
 ``floor(u * m / 2^32) < m``, which the proof covers for every u. The
 harness keeps its own copy of the node sequencer and of the picks that have
 reached the Floyd stage, and states that the generator's sequencer and pick
-set agree with them. The pick path run is bounded, because the induction would need
-invariants on the pick queue's contents. A pick needs about ten cycles from
-the lookup to a beat lane, since its line is read first, so the run covers
-the first few picks after reset and no wrap of the pick queue. Its wall time
-was taken with the generator's run beside it.
+set agree with them.
+
+The pick path run is unbounded. Its harness lists every pick held in the
+unit, oldest first: the output buffer, the beat stage, the pick queue from
+its head (a head whose first pick has left holds only its second), and the
+lookup's stages b and a. It states that each holds at most two picks, that
+the queues' pointers agree with their counts, that the output buffer and
+the beat stage together never hold more than four beats, and that a split
+weighted pair waits in stage a only while the generator holds the pair. For
+every job not yet aborted, the picks listed equal the picks that entered
+less those that left, and the tracked pick sits in that list behind exactly
+as many picks of each such job as the harness counts ahead of it. With
+these the induction closes at k = 1. Once a job is aborted its picks may be
+dropped anywhere, so the harness stops following that job's counts and lets
+a tracked pick of it go. The wall times of this run and of ``pick_queue``
+are from ``make formal FORMAL_RUNS="sampler_picks pick_queue"
+FORMAL_JOBS=1``, on a machine shared with other work, and the other runs
+were not made again. The 14-cycle bounded run that ``sampler_picks``
+replaces took 112 seconds. Without the invariants, abc pdr had not
+converged on the earlier harness after 15 minutes.
+
+At 4 entries the pick queue is built in flops, while the sampler's own
+256-entry queue is a RAM behind two output registers. The run
+``pick_queue`` proves that form alone at its full size. One entry is
+tracked from its push, and the invariants place it in an output register,
+in the RAM read in flight or in the macro models, at the place that the
+entries ahead of it give. The RAM form can hold entries while it shows no
+head (a word in flight from the RAM), which the form in flops never does, so
+the pick path with that timing is covered by the sampler's checker in
+simulation and not by the two proofs.
 
 The read manager's runs are unbounded. The harness states invariants that
 hold in every reachable state: every ID lies in exactly one place (never
@@ -965,6 +1001,15 @@ known issues list.
      - feature cache bank
      - after 24
      - no
+   * - the tracked pick leaving after more than 4 pushes into the 4-entry
+       pick queue
+     - pick path
+     - 10
+     - yes (unbounded)
+   * - the tracked pick leaving after another job was aborted
+     - pick path
+     - 10
+     - yes (unbounded)
 
 Properties
 ----------
@@ -1054,11 +1099,17 @@ Properties
        picks of a node are equal
      - ``sampler_gen``
      - ``PickInRange``, ``PickDistinct``
-   * - every pick that enters the lookup leaves once, in entry order, as a
-       beat lane with its own edge, position, job and slot, and no pick
-       leaves that did not enter
+   * - for every job not aborted, no pick leaves that did not enter, and
+       every pick that enters the lookup leaves at most once, in entry order,
+       as a beat lane with its own edge, position, job and slot, with no
+       later pick ahead of it and no older pick left behind it
      - ``sampler_picks``
      - ``PickOrder``, ``PickLost``
+   * - the pick queue offers room exactly while it holds fewer than 256
+       entries, never pops while empty, and pops every entry once, in push
+       order and unchanged
+     - ``pick_queue``
+     - ``Overflow``, ``Underflow``, ``CountsAgree`` (RTL), ``PickOrder``
 
 The read manager's invariants are aids to the induction on the unit's
 internal state and run only in the proof.
@@ -1108,7 +1159,9 @@ The harnesses keep these rules of the neighbouring units:
        an even position, and stay within the fanout of 64. Edge bases and
        offsets are below 64 and the index and weight bases below 4096, so
        picks share lines often. Each line returns its two beats once, after
-       its request. No job is aborted.
+       its request. Aborts of every job come in any pattern.
+   * - pick queue
+     - Pushes, their data and pops are free.
 
 Planted faults
 --------------
@@ -1161,6 +1214,32 @@ fault, and failed:
      - the last beat of a read is not answered
      - every beat is answered in the next cycle, in the induction step and
        in a bmc run at cycle 6
+   * - ``sampler_picks``
+     - the second beat of a split pair takes its lane's edge from the
+       pair's first pick
+     - the induction step fails on the tracked pick's place in the list
+   * - ``sampler_picks``
+     - the beat former never keeps the second pick of a split pair
+     - the induction step fails on the count of picks held for a job not
+       aborted
+   * - ``sampler_picks``
+     - the lookup drops the picks of every job while any job is aborted
+     - the induction step fails on the count of picks held for a job not
+       aborted
+   * - ``pick_queue``
+     - the second output register takes the push instead of the word
+       returning from the RAM
+     - the induction step fails on the tracked entry's place, and a bmc run
+       fails it at cycle 6
+   * - ``pick_queue``
+     - a push goes past the RAM while the RAM holds entries
+     - the induction step fails on the tracked entry's place, and a bmc
+       run fails the output registers' bound at cycle 5
+   * - ``pick_queue``
+     - a pop with both output registers full leaves the popped head in
+       place
+     - the induction step fails on the tracked entry's place, and a bmc run
+       fails it at cycle 3
 
 ``make ci`` runs the steps formal, mutants, lint, elab, test, coverage and
 coverage-target. Each step records its exit code, log, wall time and

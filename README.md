@@ -322,9 +322,9 @@ cycles a second over the whole run and the cache-less one at about 2.1.
 The following were not run on this release, each for the reason given in
 [doc/known_issues.rst](doc/known_issues.rst):
 
-- the proof that every pick leaves the sampler once and in order beyond
-  14 cycles from reset and with aborts (it is bounded there, and the
-  simulation checker covers the rest);
+- a proof of the sampler's pick order with its built 256-entry pick queue
+  in place (the order is proved with a 4-entry queue and the built queue
+  on its own, and the simulation checker covers the two together);
 - the top-level tests other than the four of `make netlist` on a netlist,
   because a netlist simulates at about 1.5 to 2.1 cycles a second, and any
   netlist run that passes features through the cache;
@@ -370,7 +370,7 @@ step's result, wall time and processor time, and fails if any step fails:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/builds.mk`), waivers in `rtl/lint_waivers.vlt` and the Makefile, each with its reason |
 | `make elab` | the synthesis tool's lint of the whole design: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs, at two clients and at the descriptor port's five) and of the sampler's picks without replacement (unbounded), and bounded proofs of the reorder buffer, the cache bank and the sampler's pick order, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps |
+| `make formal` | SymbiYosys proofs of the read manager (unbounded, 8 IDs, at two clients and at the descriptor port's five) and of the sampler's picks without replacement, its pick order and its pick queue (all unbounded, the pick order with aborts), and bounded proofs of the reorder buffer and the cache bank, described in doc/verification.rst; `make formal-cover`, outside CI, searches for the cycle at which each bounded harness wraps and the sampler's tracked pick leaves |
 | `make mutants` | the mutation table: every row must be killed by its test, proved equivalent by eqy, waived (at most two) or recorded as unproved and listed in the known issues; in `make ci` it takes the proofs from the table and makes the unmutated runs of its tests for the test step |
 | `make test` | every cocotb test of `dv/tests*.mk` on the simulators its entry names, and the model's pytest suite, closing with a `N passed, N failed` line; tests listed in `dv/known_failures.txt` are reported apart while they fail with their listed message |
 | `make coverage` | line, branch and cover point hits of the Verilator runs of `make test`, merged and printed per file of `rtl/`; exclusions and their reasons in `dv/coverage/exclusions.txt` |
