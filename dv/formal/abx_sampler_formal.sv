@@ -333,7 +333,10 @@ module abx_sampler_formal
       int unsigned  slot;
       queue_entry_t entry;
       for (int i = 0; i < QueueEntries; i++) begin
-        slot = (32'(rd_ptr) + i) % QueueEntries;
+        slot = 32'(rd_ptr) + i;
+        if (slot >= QueueEntries) begin
+          slot = slot - QueueEntries;
+        end
         entry = queue_entry_t'(u_dut.u_pick_queue.g_flops.mem_q[slot]);
         queue_valid[i] = i < 32'(count);
         queue_slot[i] = entry.head;
@@ -385,7 +388,10 @@ module abx_sampler_formal
         queue_slot[i] = front[i].head;
       end
       for (int i = 0; i < QueueEntries; i++) begin
-        slot = (32'(rd_ptr) + i) % QueueEntries;
+        slot = 32'(rd_ptr) + i;
+        if (slot >= QueueEntries) begin
+          slot = slot - QueueEntries;
+        end
         word[63:0] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro.u_model.mem[slot];
         word[127:64] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[1].g_64x64.u_macro.u_model.mem[slot];
         entry = queue_entry_t'(word[$bits(queue_entry_t)-1:0]);
