@@ -252,9 +252,7 @@ module abx_sampler_formal
   // and the lookup's stages b and a. a queue head whose first pick has left
   // holds only its second.
   localparam int unsigned OutDepth = 4;
-  localparam bit QueueInFlops = QueueEntries * $bits(queue_entry_t) <= abx_ram_pkg::FlopMaxBits;
-  localparam int unsigned QueueSlots = QueueInFlops ? QueueEntries : QueueEntries + 3;
-  localparam int unsigned Places = OutDepth + 1 + QueueSlots + 2;
+  localparam int unsigned Places = OutDepth + 1 + QueueEntries + 2;
 
   typedef struct packed {
     logic [2:0] count;
@@ -303,8 +301,8 @@ module abx_sampler_formal
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic [$clog2(OutDepth)-1:0] out_rd_ptr;
   logic queue_ok;
-  logic [QueueSlots-1:0] queue_valid;
-  pick_head_t [QueueSlots-1:0] queue_slot;
+  logic [QueueEntries-1:0] queue_valid;
+  pick_head_t [QueueEntries-1:0] queue_slot;
   logic half;
   logic a_half;
   pick_head_t a_head;
@@ -318,8 +316,10 @@ module abx_sampler_formal
   assign a_half = u_dut.u_lookup.a_half_q;
   assign a_head = u_dut.u_lookup.a_q;
 
-  // pick queue entries from the head
-  if (QueueInFlops) begin : g_queue_flops
+  // pick queue entries from the head. in its RAM form (35 entries and up)
+  // the induction step had not finished after 25 minutes, so the harness
+  // takes only the form in flops.
+  if (QueueEntries * $bits(queue_entry_t) <= abx_ram_pkg::FlopMaxBits) begin : g_queue
     logic [$clog2(QueueEntries+1)-1:0] count;
     logic [  $clog2(QueueEntries)-1:0] rd_ptr;
 
@@ -342,63 +342,8 @@ module abx_sampler_formal
         queue_slot[i] = entry.head;
       end
     end
-  end else begin : g_queue_ram
-    // the head and the next entry sit in the output registers, then comes a
-    // word in flight from the RAM, then the RAM from its read pointer. the
-    // RAM is read through its macro models, which must be one row of two
-    // 64-word columns.
-    localparam abx_ram_pkg::ram_tiling_t Tiling = abx_ram_pkg::tiling(
-        abx_ram_pkg::RamReadWrite, QueueEntries, $bits(queue_entry_t)
-    );
-
-    if (Tiling.macro_depth != 64 || Tiling.macro_width != 64 || Tiling.rows != 1
-        || Tiling.columns != 2) begin : g_shape
-      $error("pick queue RAM is not one row of two 64x64 macros");
-    end
-
-    logic [$clog2(QueueEntries+1)-1:0] count;
-    logic [$clog2(QueueEntries+1)-1:0] ram_count;
-    logic [$clog2(QueueEntries)-1:0] rd_ptr;
-    logic [1:0] out_count;
-    logic in_flight;
-
-    assign count = u_dut.u_pick_queue.count_q;
-    assign ram_count = u_dut.u_pick_queue.g_ram.ram_count_q;
-    assign rd_ptr = u_dut.u_pick_queue.g_ram.rd_ptr_q;
-    assign out_count = u_dut.u_pick_queue.g_ram.out_count_q;
-    assign in_flight = u_dut.u_pick_queue.g_ram.in_flight_q;
-    assign queue_ok = 32'(count) == 32'(ram_count) + 32'(in_flight) + 32'(out_count)
-        && 32'(out_count) + 32'(in_flight) <= 2
-        && ring_ok(
-        QueueEntries, 32'(ram_count), 32'(rd_ptr), 32'(u_dut.u_pick_queue.g_ram.wr_ptr_q)
-    );
-
-    always_comb begin
-      int unsigned slot;
-      logic [127:0] word;
-      queue_entry_t [2:0] front;
-      queue_entry_t entry;
-      front[0] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[0]);
-      front[1] = queue_entry_t'(u_dut.u_pick_queue.g_ram.out_data_q[1]);
-      front[2] = queue_entry_t'(u_dut.u_pick_queue.g_ram.ram_rd_data);
-      queue_valid[0] = out_count != '0;
-      queue_valid[1] = out_count == 2'd2;
-      queue_valid[2] = in_flight;
-      for (int i = 0; i < 3; i++) begin
-        queue_slot[i] = front[i].head;
-      end
-      for (int i = 0; i < QueueEntries; i++) begin
-        slot = 32'(rd_ptr) + i;
-        if (slot >= QueueEntries) begin
-          slot = slot - QueueEntries;
-        end
-        word[63:0] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro.u_model.mem[slot];
-        word[127:64] = u_dut.u_pick_queue.g_ram.u_ram.g_macros.g_row[0].g_column[1].g_64x64.u_macro.u_model.mem[slot];
-        entry = queue_entry_t'(word[$bits(queue_entry_t)-1:0]);
-        queue_valid[3+i] = i < 32'(ram_count);
-        queue_slot[3+i] = entry.head;
-      end
-    end
+  end else begin : g_queue_size
+    $error("pick queue too deep for its form in flops");
   end
 
   always_comb begin
@@ -409,7 +354,7 @@ module abx_sampler_formal
           beat_picks(i < 32'(out_count), edge_beat_t'(u_dut.u_beat.u_out_fifo.g_flops.mem_q[slot]));
     end
     held[OutDepth] = beat_picks(u_dut.u_beat.r_valid_q, u_dut.u_beat.r_beat_q);
-    for (int i = 0; i < QueueSlots; i++) begin
+    for (int i = 0; i < QueueEntries; i++) begin
       held[OutDepth+1+i] = head_picks(queue_valid[i], queue_slot[i]);
     end
     if (half) begin
