@@ -160,7 +160,9 @@ Checks not run
        in flops. The run ``pick_queue`` proves the built 256-entry queue, a
        RAM behind two output registers, on its own. That queue can hold
        entries while it shows no head, which the queue in flops never does,
-       so no proof covers the pick path with that timing. The pick path
+       so no proof covers the pick path with that timing. With a 35-entry
+       queue, the smallest built as a RAM, the induction step of the pick
+       path harness had not finished after 25 minutes. The pick path
        proof shows that no pick leaves out of order, twice or in another
        pick's place, and not that every pick leaves in the end. It follows a
        job only until its first abort, so a job tag used again after an

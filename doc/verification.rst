@@ -894,7 +894,7 @@ Runs
        aborts free
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - 55 s
+     - 42 s
    * - ``pick_queue``
      - ``abx_fifo``
      - the sampler's pick queue as built: 256 entries of 119 bits in a RAM
@@ -939,7 +939,10 @@ in the RAM read in flight or in the macro models, at the place that the
 entries ahead of it give. The RAM form can hold entries while it shows no
 head (a word in flight from the RAM), which the form in flops never does, so
 the pick path with that timing is covered by the sampler's checker in
-simulation and not by the two proofs.
+simulation and not by the two proofs. With a 35-entry queue, the smallest
+that is built as a RAM, the induction step of the pick path harness had not
+finished after 25 minutes with bitwuzla or with yices, so the harness takes
+only the queue in flops.
 
 The read manager's runs are unbounded. The harness states invariants that
 hold in every reachable state: every ID lies in exactly one place (never
