@@ -137,120 +137,10 @@ module abx_sampler_formal
     end
   end
 
-  // picks in and out per job, and the tracked pick. once a job is aborted
-  // its picks may be dropped anywhere, so its counts are no longer followed
-  // and a tracked pick of that job is let go.
-  count_t picks_in;
-  count_t picks_out;
-  job_tag_t in_tag;
-  job_tag_t out_tag;
-  logic [NumJobs-1:0] aborted_q;
-  job_counts_t inflight_q;
-  logic picked_q;
-  logic left_q;
-  job_counts_t ahead_q;
-  edge_idx_t track_edge_q;
-  logic [31:0] track_pos_q;
-  job_tag_t track_tag_q;
-  slot_t track_slot_q;
-  logic pick_take;
-  logic tracking;
-  logic leaves;
-  logic pop;
-
-  assign picks_in = pair_valid && pair_ready && pair.kind == ITEM_NODE ? count_t'(pair.count) : '0;
-  assign in_tag = pair.tag;
-  assign pop = edge_valid && edge_ready_i;
-  assign picks_out = pop && edge_beat.kind == ITEM_NODE ? count_t'(edge_beat.count) : '0;
-  assign out_tag = edge_beat.tag;
-  assign pick_take = rst_ni && !picked_q && pick_i && count_t'(pick_lane_i) < picks_in;
-  assign tracking = picked_q && !left_q && !aborted_q[track_tag_q];
-  assign leaves = tracking && picks_out != '0 && out_tag == track_tag_q
-      && ahead_q[track_tag_q] < picks_out;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pair_hold_q <= 1'b0;
-      outstanding_q <= '0;
-      got_q <= '0;
-      aborted_q <= '0;
-      inflight_q <= '0;
-      picked_q <= 1'b0;
-      left_q <= 1'b0;
-      ahead_q <= '0;
-    end else begin
-      pair_hold_q <= pair_valid && !pair_ready;
-      pair_held_q <= pair;
-
-      if (pk_rsp_valid_i) begin
-        got_q[rsp_dest][rsp_i.beat] <= 1'b1;
-        if (got_q[rsp_dest][!rsp_i.beat]) begin
-          outstanding_q[rsp_dest] <= 1'b0;
-        end
-      end
-      if (pk_req_valid && pk_req_ready_i) begin
-        outstanding_q[pk_req.dest] <= 1'b1;
-        got_q[pk_req.dest] <= '0;
-      end
-
-      aborted_q <= aborted_q | job_abort_i;
-      for (int j = 0; j < NumJobs; j++) begin
-        inflight_q[j] <= inflight_q[j] + (in_tag == job_tag_t'(j) ? picks_in : '0)
-            - (out_tag == job_tag_t'(j) ? picks_out : '0);
-      end
-
-      if (pick_take) begin
-        picked_q <= 1'b1;
-        for (int j = 0; j < NumJobs; j++) begin
-          ahead_q[j] <= inflight_q[j] - (out_tag == job_tag_t'(j) ? picks_out : '0)
-              + (in_tag == job_tag_t'(j) ? count_t'(pick_lane_i) : '0);
-        end
-        track_edge_q <= pair.edge_base + pair.offset[pick_lane_i];
-        track_pos_q  <= 32'(pair.index) + 32'(pick_lane_i);
-        track_tag_q  <= pair.tag;
-        track_slot_q <= pair.slot;
-      end
-      if (leaves) begin
-        left_q <= 1'b1;
-      end else if (tracking && !aborted_q[out_tag]) begin
-        ahead_q[out_tag] <= ahead_q[out_tag] - picks_out;
-      end
-    end
-  end
-
-  // proof obligations for jobs not aborted: no pick leaves that did not
-  // enter, none overtakes the tracked pick, and the tracked pick leaves after
-  // every older pick, in the lane that its order gives it, with its own edge,
-  // position, job and slot
-  always_comb begin
-    count_t lane;
-    if (rst_ni) begin
-      if (!aborted_q[out_tag]) begin
-        assert (picks_out <= inflight_q[out_tag]);
-      end
-      if (pop && edge_beat.kind == ITEM_NODE) begin
-        assert (edge_beat.count <= 3'd2);
-      end
-      if (leaves) begin
-        lane = ahead_q[track_tag_q];
-        assert (edge_beat.lane_edge[lane[0]] == track_edge_q);
-        assert (edge_beat.pos + 32'(lane) == track_pos_q);
-        assert (edge_beat.slot == track_slot_q);
-        for (int j = 0; j < NumJobs; j++) begin
-          if (job_tag_t'(j) != track_tag_q && !aborted_q[j]) begin
-            assert (ahead_q[j] == '0);
-          end
-        end
-      end else if (tracking && !aborted_q[out_tag]) begin
-        assert (ahead_q[out_tag] >= picks_out);
-      end
-    end
-  end
-
-  // induction aids: the picks held in the unit, oldest first. the output
-  // buffer comes first, then the beat stage, the pick queue from its head,
-  // and the lookup's stages b and a. a queue head whose first pick has left
-  // holds only its second.
+  // the picks held in the unit, oldest first. the output buffer comes
+  // first, then the beat stage, the pick queue from its head, and the
+  // lookup's stages b and a. a queue head whose first pick has left holds
+  // only its second.
   localparam int unsigned OutDepth = 4;
   localparam int unsigned Places = OutDepth + 1 + QueueEntries + 2;
 
@@ -376,6 +266,132 @@ module abx_sampler_formal
     end
   end
 
+  // picks in and out per job, and the tracked pick. once a job is aborted
+  // its picks may be dropped anywhere, so its counts are no longer followed
+  // and a tracked pick of that job is let go. the job is followed again
+  // once its abort is gone and the unit holds none of its picks.
+  count_t picks_in;
+  count_t picks_out;
+  job_tag_t in_tag;
+  job_tag_t out_tag;
+  logic [NumJobs-1:0] aborted_q;
+  logic [NumJobs-1:0] rejoin;
+  job_counts_t inflight_q;
+  job_counts_t inflight;
+  logic picked_q;
+  logic left_q;
+  job_counts_t ahead_q;
+  edge_idx_t track_edge_q;
+  logic [31:0] track_pos_q;
+  job_tag_t track_tag_q;
+  slot_t track_slot_q;
+  logic pick_take;
+  logic tracking;
+  logic leaves;
+  logic pop;
+
+  assign picks_in = pair_valid && pair_ready && pair.kind == ITEM_NODE ? count_t'(pair.count) : '0;
+  assign in_tag = pair.tag;
+  assign pop = edge_valid && edge_ready_i;
+  assign picks_out = pop && edge_beat.kind == ITEM_NODE ? count_t'(edge_beat.count) : '0;
+  assign out_tag = edge_beat.tag;
+  assign pick_take = rst_ni && !picked_q && pick_i && count_t'(pick_lane_i) < picks_in;
+  assign tracking = picked_q && !left_q && !aborted_q[track_tag_q];
+
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      rejoin[j]   = aborted_q[j] && !job_abort_i[j] && !u_dut.job_abort_q[j] && total[j] == '0;
+      inflight[j] = rejoin[j] ? '0 : inflight_q[j];
+    end
+  end
+  assign leaves = tracking && picks_out != '0 && out_tag == track_tag_q
+      && ahead_q[track_tag_q] < picks_out;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pair_hold_q <= 1'b0;
+      outstanding_q <= '0;
+      got_q <= '0;
+      aborted_q <= '0;
+      inflight_q <= '0;
+      picked_q <= 1'b0;
+      left_q <= 1'b0;
+      ahead_q <= '0;
+    end else begin
+      pair_hold_q <= pair_valid && !pair_ready;
+      pair_held_q <= pair;
+
+      if (pk_rsp_valid_i) begin
+        got_q[rsp_dest][rsp_i.beat] <= 1'b1;
+        if (got_q[rsp_dest][!rsp_i.beat]) begin
+          outstanding_q[rsp_dest] <= 1'b0;
+        end
+      end
+      if (pk_req_valid && pk_req_ready_i) begin
+        outstanding_q[pk_req.dest] <= 1'b1;
+        got_q[pk_req.dest] <= '0;
+      end
+
+      aborted_q <= aborted_q & ~rejoin | job_abort_i;
+      for (int j = 0; j < NumJobs; j++) begin
+        inflight_q[j] <= inflight[j] + (in_tag == job_tag_t'(j) ? picks_in : '0)
+            - (out_tag == job_tag_t'(j) ? picks_out : '0);
+      end
+
+      if (pick_take) begin
+        picked_q <= 1'b1;
+        for (int j = 0; j < NumJobs; j++) begin
+          ahead_q[j] <= inflight[j] - (out_tag == job_tag_t'(j) ? picks_out : '0)
+              + (in_tag == job_tag_t'(j) ? count_t'(pick_lane_i) : '0);
+        end
+        track_edge_q <= pair.edge_base + pair.offset[pick_lane_i];
+        track_pos_q  <= 32'(pair.index) + 32'(pick_lane_i);
+        track_tag_q  <= pair.tag;
+        track_slot_q <= pair.slot;
+      end
+      if (leaves || picked_q && aborted_q[track_tag_q]) begin
+        left_q <= 1'b1;
+      end else if (tracking && !aborted_q[out_tag]) begin
+        ahead_q[out_tag] <= ahead_q[out_tag] - picks_out;
+      end
+      for (int j = 0; j < NumJobs; j++) begin
+        if (rejoin[j] && !pick_take) begin
+          ahead_q[j] <= '0;
+        end
+      end
+    end
+  end
+
+  // proof obligations for jobs not aborted: no pick leaves that did not
+  // enter, none overtakes the tracked pick, and the tracked pick leaves after
+  // every older pick, in the lane that its order gives it, with its own edge,
+  // position, job and slot
+  always_comb begin
+    count_t lane;
+    if (rst_ni) begin
+      if (!aborted_q[out_tag]) begin
+        assert (picks_out <= inflight_q[out_tag]);
+      end
+      if (pop && edge_beat.kind == ITEM_NODE) begin
+        assert (edge_beat.count <= 3'd2);
+      end
+      if (leaves) begin
+        lane = ahead_q[track_tag_q];
+        assert (edge_beat.lane_edge[lane[0]] == track_edge_q);
+        assert (edge_beat.pos + 32'(lane) == track_pos_q);
+        assert (edge_beat.slot == track_slot_q);
+        for (int j = 0; j < NumJobs; j++) begin
+          if (job_tag_t'(j) != track_tag_q && !aborted_q[j]) begin
+            assert (ahead_q[j] == '0);
+          end
+        end
+      end else if (tracking && !aborted_q[out_tag]) begin
+        assert (ahead_q[out_tag] >= picks_out);
+      end
+    end
+  end
+
+  // induction aids
   always_comb begin
     count_t lane;
     if (rst_ni) begin
@@ -434,15 +450,20 @@ module abx_sampler_formal
   end
 
 `ifdef FORMAL_COVER
-  // the tracked pick leaving, once after the pick queue has wrapped and once
-  // beside an aborted job
+  // the tracked pick leaving, once after the pick queue has wrapped, once
+  // beside an aborted job and once in a job followed again after its abort
   logic [3:0] pushes_q;
+  logic [NumJobs-1:0] rejoined_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pushes_q <= '0;
-    end else if (u_dut.push_valid && pushes_q != '1) begin
-      pushes_q <= pushes_q + 1'b1;
+      pushes_q   <= '0;
+      rejoined_q <= '0;
+    end else begin
+      if (u_dut.push_valid && pushes_q != '1) begin
+        pushes_q <= pushes_q + 1'b1;
+      end
+      rejoined_q <= rejoined_q | rejoin;
     end
   end
 
@@ -451,6 +472,7 @@ module abx_sampler_formal
       cover (leaves);
       cover (leaves && 32'(pushes_q) > QueueEntries);
       cover (leaves && (aborted_q & ~(NumJobs'(1) << track_tag_q)) != '0);
+      cover (leaves && rejoined_q[track_tag_q]);
     end
   end
 `endif
