@@ -164,10 +164,9 @@ Checks not run
        queue, the smallest built as a RAM, the induction step of the pick
        path harness had not finished after 25 minutes. The pick path
        proof shows that no pick leaves out of order, twice or in another
-       pick's place, and not that every pick leaves in the end. It follows a
-       job only until its first abort, so a job tag used again after an
-       abort is not covered, and it does not look at the index and weight
-       words in the lanes. The checker ``abx_sampler_sva`` checks the order
+       pick's place, and not that every pick leaves in the end. Picks of a
+       job that is aborted while they are in the unit are not followed, and
+       the proof does not look at the index and weight words in the lanes. The checker ``abx_sampler_sva`` checks the order
        in every simulation of the sampler, and its unit tests check the
        words.
    * - netlist runs beyond four tests
@@ -421,7 +420,7 @@ Weaknesses
        boundaries the reorder's search was stopped after 68 minutes at step
        11 of 16 with no cover reached, and the bank's after an hour with 3
        of 4 covers reached (eviction still open). The pick path's cover
-       task alone finishes, in about 20 seconds.
+       task alone finishes, in about 45 seconds.
    * - coverage of the reduction
      - 83% of the reduction tree's branches and 91% of the reduction's are
        hit, because Verilator counts no hits in their identity-value

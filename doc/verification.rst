@@ -798,16 +798,16 @@ run at once. The target prints each run's status and wall time. One run of
 average of about 10 to 15, took 3 minutes 49 seconds, and 4 minutes 58
 seconds of processor time in all, with the earlier 14-cycle run of the pick
 path. The wall times in the table below are from that run, except those of
-``sampler_picks`` and ``pick_queue``. An earlier run of the target without ``rd_mgr_five_clients``, at
-four job slots and a load average of about 40, took 13 minutes 34 seconds
-and 5 minutes 3 seconds of processor time. ``make ci`` gives the target one
-job slot per run and was not timed with the nine runs.
+``sampler_picks`` and ``pick_queue``. An earlier run of the target without
+``rd_mgr_five_clients``, at four job slots and a load average of about 40,
+took 13 minutes 34 seconds and 5 minutes 3 seconds of processor time.
+``make ci`` gives the target one job slot per run and was not timed with the
+nine runs.
 
 ``make formal-cover`` runs the cover tasks, which search for the cycle at
 which each harness first wraps its queues and tables. The pick path's cover
-task (``sampler_picks_cover``, 20 seconds) searches for the tracked pick
-leaving. It is not part of
-``make formal`` or of ``make ci``.
+task (``sampler_picks_cover``, about 45 seconds) searches for the tracked
+pick leaving. It is not part of ``make formal`` or of ``make ci``.
 
 Each harness instantiates one unit and drives its inputs freely, under only
 the rules that the unit's neighbours keep. One request, reorder entry, line
@@ -894,14 +894,14 @@ Runs
        aborts free
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - 42 s
+     - 46 s
    * - ``pick_queue``
      - ``abx_fifo``
      - the sampler's pick queue as built: 256 entries of 119 bits in a RAM
        of four 128x64 macros, fixed head
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - 2 s
+     - 3 s
 
 The generator's run is unbounded. Its harness replaces the Threefry
 pipeline by one register and leaves the two words of every block free, so
@@ -924,7 +924,9 @@ less those that left, and the tracked pick sits in that list behind exactly
 as many picks of each such job as the harness counts ahead of it. With
 these the induction closes at k = 1. Once a job is aborted its picks may be
 dropped anywhere, so the harness stops following that job's counts and lets
-a tracked pick of it go. The wall times of this run and of ``pick_queue``
+a tracked pick of it go. It follows the job again once the abort is gone and
+the unit holds none of the job's picks, so a job tag used again after an
+abort is in the proof. The wall times of this run and of ``pick_queue``
 are from ``make formal FORMAL_RUNS="sampler_picks pick_queue"
 FORMAL_JOBS=1``, on a machine shared with other work, and the other runs
 were not made again. The 14-cycle bounded run that ``sampler_picks``
@@ -1010,6 +1012,10 @@ known issues list.
      - 10
      - yes (unbounded)
    * - the tracked pick leaving after another job was aborted
+     - pick path
+     - 10
+     - yes (unbounded)
+   * - the tracked pick leaving in a job followed again after its abort
      - pick path
      - 10
      - yes (unbounded)
@@ -1102,10 +1108,10 @@ Properties
        picks of a node are equal
      - ``sampler_gen``
      - ``PickInRange``, ``PickDistinct``
-   * - for every job not aborted, no pick leaves that did not enter, and
-       every pick that enters the lookup leaves at most once, in entry order,
-       as a beat lane with its own edge, position, job and slot, with no
-       later pick ahead of it and no older pick left behind it
+   * - for every job while it is not aborted, no pick leaves that did not
+       enter, and every pick that enters the lookup leaves at most once, in
+       entry order, as a beat lane with its own edge, position, job and
+       slot, with no later pick ahead of it and no older pick left behind it
      - ``sampler_picks``
      - ``PickOrder``, ``PickLost``
    * - the pick queue offers room exactly while it holds fewer than 256
