@@ -166,9 +166,9 @@ Checks not run
        proof shows that no pick leaves out of order, twice or in another
        pick's place, and not that every pick leaves in the end. Picks of a
        job that is aborted while they are in the unit are not followed, and
-       the proof does not look at the index and weight words in the lanes. The checker ``abx_sampler_sva`` checks the order
-       in every simulation of the sampler, and its unit tests check the
-       words.
+       the proof does not look at the index and weight words in the lanes.
+       The checker ``abx_sampler_sva`` checks the order in every simulation
+       of the sampler, and its unit tests check the words.
    * - netlist runs beyond four tests
      - ``make netlist`` runs the reset check from unknown values, the
        register reset values, an FP32 sum and a sampled FP32 sum at fanout 4
