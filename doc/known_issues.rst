@@ -589,6 +589,53 @@ Weaknesses
    * - reset check on Verilator
      - ``top_reset_x`` on Verilator starts from random flop values, not
        unknown ones, so it checks only the idle levels out of reset.
+   * - review of the sampling RTL: path margins
+     - A read of the sampling units' RTL before release 1.1 (no run) named
+       three paths with little margin, which met 400 MHz in the release's
+       synthesis. Gather issue's walk runs from its cursor through the
+       four-lane issue chain to the pop of its beat queue in one cycle, beside
+       a 42-bit address add into the port queue; a registered next beat and a
+       precomputed upper-line increment would shorten it. The sampler's
+       job-end test ANDs 128 tag compares for each of the four tags into the
+       pick queue head's go signal once per cycle, although it is needed once
+       per job; a pending-line counter per tag would replace it. The line
+       store's lookup compares the job tag as well as the line, which looks
+       redundant because every job end clears the store's live bits, but
+       was not proved so.
+   * - review of the sampling RTL: area
+     - The same read found logic wider than its rate. The Threefry key words
+       of the four jobs (1,024 flops and 20 adders) are formed every cycle
+       from seeds that change once per job. About 3,100 flops of block
+       metadata travel through all 32 generator stages, where a fixed-latency
+       RAM queue would do. The walker's opener reads two words per job
+       through a second full read multiplexer of the 8,192-bit pointer
+       window. Dispatch takes a job at most every seven cycles, which no
+       target needs faster. None was changed, because each would need the
+       release's synthesis and layouts again.
+   * - review of the sampling RTL: dead logic and naming
+     - The walker's event output is tied to zero yet still wired into the
+       top's event sum, one multiplexer in gather issue selects between the
+       constants 1 and 0, two package constants are unused, and the
+       reorder's entry kind takes two bits for two values. Some registers
+       lack the ``_q`` suffix (the Threefry pipeline, the degree reciprocal's
+       delay line, registered outputs), a few shared types are declared
+       outside the packages or packed by concatenation in writeback, and
+       some assertion-only state in the walker and the reorder stands
+       outside the simulation-only guards (synthesis removes it). The top
+       holds 724 lines of logic, nearly all ports and instance connections;
+       the walker holds 584 and writeback 550.
+   * - review of the sampling RTL: checks not added
+     - The two BF16 converters have no clock or reset, so they carry only
+       immediate checks on known inputs and no assertion macro. The event
+       check at the top (``EventFieldsShared``) compares values, so two
+       units that set different bits of one count field in the same cycle
+       would pass it.
+   * - mutant outcomes by simulator
+     - CI applies the mutation table on the simulator. On Verilator the
+       testbench also kills m040 (listed as unproved) and m042 (proved
+       equivalent), whose extra loop pass writes outside its array, which
+       Verilator and the simulator treat differently. The table records the
+       simulator's outcome.
    * - CI time
      - A clean ``.ci/run`` of release 1.0 took 15 min 55 s on an idle
        8-core machine, within the aim of half an hour, using 7,341 s of
