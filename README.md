@@ -186,6 +186,12 @@ endpoint. The default build's worst path with ideal clocks runs from the
 reduction core's skid buffer to its issue stage, and the cache-less build's
 from gather issue's walk to a port queue.
 
+The synthesis, layout and netlist figures come from the RTL of commit
+`0fbb58e`. Later commits change only comments, whitespace and assertions in
+`rtl/`: every changed file, preprocessed by Verilator with `SYNTHESIS`
+defined (`verilator -E -P -DSYNTHESIS +incdir+rtl/prim`), gives the same
+tokens as at `0fbb58e`. None of these runs was made again.
+
 Runs of nearly the same RTL differ by some tens of ps. The runs before the
 last sampler fix missed with ideal clocks by 18.6 ps (default) and 6.3 ps
 (cache-less) on the key selection of the sampler's Threefry injection
