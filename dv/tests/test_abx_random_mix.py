@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles
 from abx_model import bursts_of, pick_identities, predicted_counters
 from abx_model.check import U32, bf16_reference, csr, int_sum_reference, reduceat_maxmin
 from abx_model.desc import (ERR_ABORT, ERR_DESC_FETCH, IN_BF16, IN_FP32, IN_INT8, LINE,
-                            OP_MAX, OP_MEAN, OP_MIN, OP_WSUM, OUT_BF16, OUT_FP32,
+                            OP_MAX, OP_MEAN, OP_MIN, OP_SAMPLE, OP_WSUM, OUT_BF16, OUT_FP32,
                             OUT_INT32, STATUS_ABORTED, STATUS_INVALID, STATUS_OK)
 from abx_tb import Latency, TestFailure, bring_up, seed_from_env
 from abx_tb.env import (FILL, REG_ABORT, REG_CTRL, REG_ERR_EDGE, REG_ERR_INFO, REG_ERR_NODE,
@@ -566,7 +566,32 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     log(dut, f"batch {number}: {env.cycles.now} cycles, counters "
         f"{ {k: v for k, v in got.items() if v} }")
     failing = sum(1 for j in jobs if j.record.status != STATUS_OK)
-    return problems, len(jobs), nodes, edges, failing, len(aborted), [k for k in kinds.values() if k]
+    sampled = [(j.desc.replace, j.desc.fanout) for j in jobs
+               if j.desc.op == OP_SAMPLE and kinds[id(j)] is None and j not in aborted
+               and j.result.record.status == STATUS_OK]
+    return (problems, len(jobs), nodes, edges, failing, len(aborted),
+            [k for k in kinds.values() if k], sampled)
+
+
+def sample_shortfall(sampled, least):
+    """What the valid SAMPLE jobs of a run lack against the number required. Two or more
+    must also hold both modes and two fanouts."""
+    missing = []
+    if len(sampled) < least:
+        missing.append(f"{len(sampled)} valid SAMPLE jobs, {least} required")
+    if least >= 2:
+        modes = {replace for replace, _ in sampled}
+        if modes != {0, 1}:
+            missing.append("SAMPLE jobs " + ("of one mode only" if modes else "of neither mode"))
+        if len({fanout for _, fanout in sampled}) < 2:
+            missing.append("SAMPLE jobs of fewer than two fanouts")
+    return missing
+
+
+def sample_tally(sampled):
+    by_mode = [sorted(fanout for replace, fanout in sampled if replace == mode) for mode in (0, 1)]
+    return (f"{len(sampled)}, without replacement K {by_mode[0] or 'none'}, "
+            f"with replacement K {by_mode[1] or 'none'}")
 
 
 def aborted_problems(env, job, abort_cycle, kind):
@@ -644,6 +669,11 @@ async def test_random_mix(dut):
     fault_odds = float(os.environ.get("ABX_RANDOM_FAULTS", "0"))
     # share of extended jobs, half of them or more sampled; 0 gives the draws without extension
     ext_odds = float(os.environ.get("ABX_RANDOM_EXT", "0.45"))
+    # odds of a SAMPLE job after each job, one seventh of ext_odds unless given
+    sample_odds = os.environ.get("ABX_RANDOM_SAMPLE")
+    sample_odds = float(sample_odds) if sample_odds else None
+    # valid SAMPLE jobs that the run must post
+    sample_least = int(os.environ.get("ABX_RANDOM_SAMPLE_MIN", "0"))
     fault_rng = np.random.default_rng([seed, 0x66])
     rng = np.random.default_rng([seed, 0x61])
     low = int(rng.integers(1, 30))
@@ -662,22 +692,26 @@ async def test_random_mix(dut):
         f"{high} cycles, write latency 1 to {write_high}, pause odds {pause:.2f} on every channel, "
         f"ring priorities {priorities}, CACHE_KB {cache_kb}, FEAT_PORTS {ports}, DEST_SLOTS "
         f"{int(dut.DEST_SLOTS.value)}, FEAT_OUTSTANDING {int(dut.FEAT_OUTSTANDING.value)}"
-        f"{f', fault batch odds {fault_odds}' if fault_odds else ''}, extended job odds {ext_odds}")
+        f"{f', fault batch odds {fault_odds}' if fault_odds else ''}, extended job odds {ext_odds}"
+        f"{f', SAMPLE job odds {sample_odds}' if sample_odds is not None else ''}"
+        f"{f', at least {sample_least} valid SAMPLE jobs' if sample_least else ''}")
 
-    gen = RandomJobs(env, rng, ext_odds=ext_odds)
+    gen = RandomJobs(env, rng, ext_odds=ext_odds, sample_odds=sample_odds)
     coverage = Coverage()
     problems = []
     totals = [0, 0, 0, 0, 0]
     fault_kinds = []
+    sampled = []
     for number in range(batches):
         faults = None
         if fault_odds and fault_rng.random() < fault_odds:
             faults = Faults(env, gen, fault_rng)
-        found, *counts, kinds = await run_batch(env, gen, rng, count, cache_kb, ports, coverage,
-                                                number, only, faults, priorities)
+        found, *counts, kinds, valid = await run_batch(env, gen, rng, count, cache_kb, ports,
+                                                       coverage, number, only, faults, priorities)
         problems += [f"batch {number}: {p}" for p in found]
         totals = [a + b for a, b in zip(totals, counts)]
         fault_kinds += kinds
+        sampled += valid
 
     log(dut, f"random mix seed {seed}: {totals[0]} jobs, {totals[1]} nodes, {totals[2]} edges, "
         f"{env.cycles.now} cycles, {len(problems)} problems"
@@ -686,6 +720,8 @@ async def test_random_mix(dut):
         log(dut, f"drawn {line}")
     if fault_odds:
         log(dut, f"drawn faults: {tally(fault_kinds)}")
+    log(dut, f"drawn valid SAMPLE jobs: {sample_tally(sampled)}")
+    problems = [f"stimulus: {text}" for text in sample_shortfall(sampled, sample_least)] + problems
     for problem in problems:
         log(dut, f"problem: {problem}")
     if problems:

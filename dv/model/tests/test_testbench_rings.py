@@ -196,6 +196,26 @@ def test_sample_jobs_leave_the_other_draws_alone():
         is None
 
 
+def test_sample_odds_leave_the_other_draws_alone():
+    plain = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]))
+    mixed = RandomJobs(Env(dut=None, seed=9), np.random.default_rng([9, 0x61]), sample_odds=0.5)
+    extra = 0
+    for _ in range(80):
+        assert fields_of(plain.draw()[0]) == fields_of(mixed.draw()[0])
+        extra += mixed.sample_job() is not None
+    assert 25 <= extra <= 55
+
+
+def test_sample_shortfall_names_what_a_run_lacks():
+    import test_abx_random_mix as mix
+    assert mix.sample_shortfall([(0, 1), (1, 64), (0, 64)], 3) == []
+    assert mix.sample_shortfall([], 0) == []
+    assert mix.sample_shortfall([(1, 5)], 1) == []
+    assert len(mix.sample_shortfall([(0, 1), (0, 64)], 3)) == 2
+    assert len(mix.sample_shortfall([(0, 7), (1, 7), (1, 7)], 3)) == 1
+    assert len(mix.sample_shortfall([], 2)) == 3
+
+
 def test_sample_jobs_against_the_random_mix_checks():
     mix = pytest.importorskip("test_abx_random_mix")
     env = Env(dut=None, seed=4)

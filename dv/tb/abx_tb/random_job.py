@@ -80,17 +80,19 @@ class RandomJobs:
     a generator of their own, spawned from rng without drawing from it, so every other field
     is drawn as by a generator without extensions. ext_odds 0 draws no extended job.
 
-    SAMPLE jobs (op 5) come from sample_job, which draws them, about one in eight extended
-    descriptors, with a third generator spawned the same way. They are extra jobs that take
-    no draw from the other two, so the jobs drawn by draw are those of a run without them."""
+    SAMPLE jobs (op 5) come from sample_job, which draws one after a job with odds
+    sample_odds (one seventh of ext_odds unless given), with a third generator spawned the
+    same way. They are extra jobs that take no draw from the other two, so the jobs drawn by
+    draw are those of a run without them."""
 
     def __init__(self, env, rng, line_budget=1500, table_bytes=384 << 10, out_bytes=160 << 10,
-                 out_region=6 << 20, ext_odds=0.45):
+                 out_region=6 << 20, ext_odds=0.45, sample_odds=None):
         self.env = env
         self.rng = rng
         self.ext_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
         self.sample_rng = np.random.default_rng(rng.bit_generator.seed_seq.spawn(1)[0])
         self.ext_odds = ext_odds
+        self.sample_odds = ext_odds / 7 if sample_odds is None else sample_odds
         self.line_budget = line_budget
         self.table_bytes = table_bytes
         self.out_bytes = out_bytes
@@ -201,7 +203,7 @@ class RandomJobs:
         """A SAMPLE job, R = K and INT32 rows, or None when none is due. Now and then it is
         made to fail its check (info["invalid"] names the change)."""
         rng = self.sample_rng
-        if not self.ext_odds or rng.random() >= self.ext_odds / 7:
+        if not self.ext_odds or rng.random() >= self.sample_odds:
             return None
         main, self.rng = self.rng, rng
         try:
