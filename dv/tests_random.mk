@@ -26,13 +26,15 @@ $(call random_run,top_random_mix_cache32,5,3,-GCACHE_KB=32,$(SIM_MAIN))
 # with runs of degree-0 nodes, on Verilator in CI
 $(call random_run,top_random_mix_four,1,2,,ci-verilator,4,1)
 # one batch of two jobs from Verilator start seeds that failed at time 0 while the reset
-# had no edge of its own: 1007 with outputs high in reset, 1006 in the s_axil_b hold checker
+# had no edge of its own: 1007 with outputs high in reset, 1006 in the s_axil_b hold checker.
+# Both keep the jobs they were registered with, which hold no SAMPLE job, and require none.
 $(call random_run,top_random_mix_start1006,1006,0,,verilator,2,1)
 $(call random_run,top_random_mix_start1007,1007,0,,verilator,2,1)
 build/test/top_random_mix_start1006/verilator: SEED := 1006
 build/test/top_random_mix_start1007/verilator: SEED := 1007
 # soak seed 3015 cut short: batches 0 and 1 in full, whose abort of ring 3 cuts the INT8
-# mean job 30544 after 112 of its 144 rows, then the FP32 mean job 30550 alone
+# mean job 30544 after 112 of its 144 rows, then the FP32 mean job 30550 alone. Its two
+# valid SAMPLE jobs come from the soak's draws and are not required.
 $(call random_run,top_random_mix_abort_mean,3015,0,,verilator,8,3)
 build/test/top_random_mix_abort_mean/verilator: SEED := 3015
 build/test/top_random_mix_abort_mean/verilator: export ABX_RANDOM_FAULTS := 0.5
