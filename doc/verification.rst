@@ -262,9 +262,9 @@ check, and the test fails if any bit of the mask is set.
        value between, with or without replacement (capped by the job's
        edge budget), and random seeds with the ends 0 and all ones
    * - SAMPLE jobs
-     - after each job, with odds of one seventh of the extended share, an
-       extra SAMPLE job with R = K (1, 64 or any value between), INT32
-       output, either mode, any feature format and about 2,048 picks at
+     - after each job, with odds ``ABX_RANDOM_SAMPLE`` (one seventh of the
+       extended share unless given), an extra SAMPLE job with R = K (1, 64
+       or any value between), INT32 output, either mode, any feature format and about 2,048 picks at
        most. In 15% of them one field is changed so that the check fails
        (FP32 or BF16 output, sample 0, op 6, ext 0 or R = K - 1). They come
        from a generator of their own, so the other jobs of a seed are drawn
@@ -325,6 +325,129 @@ failing record and the error and fetch_err bits of IRQ_STATUS. It requires
 only the reads of the jobs that completed OK, and it checks PF_A + PF_B
 against the index and weight line reads seen, each line read at most once,
 in place of PF_N and PF_DELTA.
+
+``ABX_RANDOM_SAMPLE_MIN`` (0 unless given) is the number of valid SAMPLE
+jobs that a run must post. A SAMPLE job counts when its descriptor passes
+the check, no fault was drawn for it, the model's record has status OK and
+no abort cut it. From 2 on, the counted jobs must also hold both modes and at
+least two fanouts. A run that falls short fails with a problem starting with
+``stimulus:``, and every run logs its counted jobs by mode and fanout on the
+line starting with ``drawn valid SAMPLE jobs``.
+
+Each entry of ``dv/tests_random.mk`` gives this number, and make stops at an
+entry that gives none. An entry above 0 also sets ``ABX_RANDOM_SAMPLE`` to
+``RANDOM_SAMPLE_ODDS`` (0.5). Its other jobs keep their draws, because SAMPLE
+jobs come from a generator of their own. The soak cases
+(``top_random_mix_start1006``, ``_start1007`` and ``_abort_mean``) give 0 and
+keep the generator's own odds, so that they post the jobs they were
+registered with. The soak keeps these odds too and requires no SAMPLE job.
+
+The table gives the counted SAMPLE jobs of each CI run with the generator's
+own odds and with odds 0.5, as fanouts without replacement and then with
+replacement, and the cycles that the run simulated, which are the same on
+both simulators.
+Every run passed with the odds of 0.5 on the simulator (``make
+test-NAME SIM=$(SIM_MAIN)``) and the runs of the default build also on
+Verilator (``make test-NAME SIM=verilator``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 17 28 13 13
+
+   * - Run
+     - Required
+     - Own odds
+     - Odds 0.5
+     - Cycles, own odds
+     - Cycles, odds 0.5
+   * - ``top_random_mix``
+     - 3
+     - 2 (6, 34; none)
+     - 3 (1, 64; 41)
+     - 12,983
+     - 14,916
+   * - ``_seed2``
+     - 3
+     - 0
+     - 9 (47, 50; 32, 36, 41, 50, 64, 64, 64)
+     - 18,168
+     - 21,946
+   * - ``_slots16``
+     - 3
+     - 0
+     - 5 (25; 1, 38, 49, 63)
+     - 16,978
+     - 17,814
+   * - ``_slots128``
+     - 3
+     - 2 (38, 64; none)
+     - 7 (3, 38, 47, 62, 64; 3, 32)
+     - 9,450
+     - 11,349
+   * - ``_out32``
+     - 3
+     - 0
+     - 6 (64; 6, 25, 34, 56, 63)
+     - 11,835
+     - 14,191
+   * - ``_out256``
+     - 3
+     - 0
+     - 3 (34; 18, 19)
+     - 10,659
+     - 12,850
+   * - ``_one_port``
+     - 3
+     - 0
+     - 7 (6, 21, 64; 1, 1, 8, 64)
+     - 14,842
+     - 17,569
+   * - ``_nocache``
+     - 3
+     - 1 (64; none)
+     - 5 (1, 1, 10, 43; 47)
+     - 11,678
+     - 13,313
+   * - ``_cache32``
+     - 3
+     - 3 (8, 33; 1)
+     - 8 (1, 3, 24, 42, 46, 64; 1, 12)
+     - 17,584
+     - 17,852
+   * - ``_four``
+     - 2
+     - 0
+     - 2 (1; 41)
+     - 5,963
+     - 6,915
+   * - ``_start1006``
+     - 0
+     - 0
+     - 0 (odds unchanged)
+     - 2,651
+     - 2,651
+   * - ``_start1007``
+     - 0
+     - 0
+     - 0 (odds unchanged)
+     - 1,702
+     - 1,702
+   * - ``_abort_mean``
+     - 0
+     - 2 (44, 64; none)
+     - 2 (odds unchanged)
+     - 14,975
+     - 14,975
+
+SAMPLE jobs that fail their check are also drawn and not counted: one in
+``top_random_mix`` with either odds, and with odds 0.5 one in ``_out256`` and
+``_nocache`` and two in ``_one_port``. With odds 0.5 a run simulates 2 to 21%
+more cycles. Measured side by side on the simulator, two runs at a time at
+load averages of 7 to 10, the runs took 19 to 49 s of processor time with
+the generator's own odds and 22 to 56 s with odds 0.5. Most took 0 to 9 s
+more, and ``_cache32``, which took 14 s more there, took 45 s both ways when
+repeated. On Verilator the runs of the default build took 7 to 24 s and 8 to
+28 s.
 
 Sampler testbench
 -----------------
@@ -576,9 +699,11 @@ Each requirement on SAMPLE jobs maps to the tests and runs below.
    * - SAMPLE jobs among every other kind of job, on all four rings
      - ``test_sample_mix``
      - ``top_sample_jobs_long_part3``
-   * - SAMPLE jobs from the random job generator
+   * - SAMPLE jobs from the random job generator, at least three valid
+       ones of both modes and two fanouts in a run of two batches
      - ``test_random_mix``
-     - ``top_random_mix`` and the mixes named in Test plan
+     - ``top_random_mix`` and every other random mix of CI but the three
+       soak cases (see Random job mixes)
    * - mutants on the lines that SAMPLE jobs added
      - rows m053 to m060 of ``dv/mutants/mutants.csv``
      - ``make mutants`` (``unit_gather_issue``, ``unit_writeback``,
@@ -1706,14 +1831,14 @@ Operations and formats
        ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and on
        Verilator ``top_random_mix_four`` (seed 1 as one batch of 4 jobs,
        whose third is a mean over 767-element rows with runs of degree-0
-       nodes).
-       ``top_random_mix``, ``_slots128``, ``_nocache`` and ``_cache32``
-       draw SAMPLE jobs (one of them failing its check in
-       ``top_random_mix``). ``top_random_mix_start1006`` and ``_start1007``
+       nodes). Each of these must post three valid SAMPLE jobs of both
+       modes and two fanouts, and ``top_random_mix_four`` two (see Random
+       job mixes). ``top_random_mix_start1006`` and ``_start1007``
        run one batch of two jobs on Verilator from the start seeds 1006 and
        1007, which failed at time 0 while the reset had no edge of its own
        (see Soak runs). ``top_random_mix_abort_mean`` replays part of soak
-       seed 3015 on Verilator and fails (see Known Issues)
+       seed 3015 on Verilator (see Known Issues). These three soak cases
+       require no SAMPLE job
      - the drawn values tallied on ``drawn`` lines (see Random job mixes)
      - written
    * - cache invalidate, fence, fill errors
