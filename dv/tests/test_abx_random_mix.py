@@ -568,14 +568,14 @@ async def run_batch(env, gen, rng, count, cache_kb, ports, coverage, number, onl
     failing = sum(1 for j in jobs if j.record.status != STATUS_OK)
     sampled = [(j.desc.replace, j.desc.fanout) for j in jobs
                if j.desc.op == OP_SAMPLE and kinds[id(j)] is None and j not in aborted
-               and j.result.record.status == STATUS_OK]
+               and j.result.record.status == STATUS_OK and infos[id(j)]["picks"]]
     return (problems, len(jobs), nodes, edges, failing, len(aborted),
             [k for k in kinds.values() if k], sampled)
 
 
 def sample_shortfall(sampled, least):
-    """What the valid SAMPLE jobs of a run lack against the number required. Two or more
-    must also hold both modes and two fanouts."""
+    """What the valid SAMPLE jobs with picks of a run lack against the number required. Two
+    or more must also hold both modes and two fanouts."""
     missing = []
     if len(sampled) < least:
         missing.append(f"{len(sampled)} valid SAMPLE jobs, {least} required")
@@ -672,7 +672,7 @@ async def test_random_mix(dut):
     # odds of a SAMPLE job after each job, one seventh of ext_odds unless given
     sample_odds = os.environ.get("ABX_RANDOM_SAMPLE")
     sample_odds = float(sample_odds) if sample_odds else None
-    # valid SAMPLE jobs that the run must post
+    # valid SAMPLE jobs with picks that the run must post
     sample_least = int(os.environ.get("ABX_RANDOM_SAMPLE_MIN", "0"))
     fault_rng = np.random.default_rng([seed, 0x66])
     rng = np.random.default_rng([seed, 0x61])
