@@ -2,8 +2,9 @@
 # the parameter ends on the simulator
 # $(call random_run,NAME,SEED,SAMPLE JOBS,PARAMETERS,SIMULATORS[,JOBS PER BATCH,BATCHES])
 # A run with SAMPLE JOBS above 0 draws a SAMPLE job after each job with odds
-# RANDOM_SAMPLE_ODDS and fails unless it posts that many valid SAMPLE jobs, of both modes and
-# two fanouts from 2 on. A run with 0 keeps the generator's own odds and requires none.
+# RANDOM_SAMPLE_ODDS and fails unless it posts that many valid SAMPLE jobs with picks, of
+# both modes and two fanouts from 2 on. A run with 0 keeps the generator's own odds and
+# requires none.
 RANDOM_SAMPLE_ODDS := 0.5
 random_run = $(if $(3),,$(error $(1) gives no number of SAMPLE jobs))$(eval $(call \
   cocotb_test,$(1),abx_tb_top,rtl/abx_top.f dv/tb/abx_tb.f,test_abx_random_mix,dv/tests dv/tb dv/model,$(4),$(5)))$(foreach \
@@ -33,8 +34,8 @@ $(call random_run,top_random_mix_start1007,1007,0,,verilator,2,1)
 build/test/top_random_mix_start1006/verilator: SEED := 1006
 build/test/top_random_mix_start1007/verilator: SEED := 1007
 # soak seed 3015 cut short: batches 0 and 1 in full, whose abort of ring 3 cuts the INT8
-# mean job 30544 after 112 of its 144 rows, then the FP32 mean job 30550 alone. Its two
-# valid SAMPLE jobs come from the soak's draws and are not required.
+# mean job 30544 after 112 of its 144 rows, then the FP32 mean job 30550 alone. Its
+# SAMPLE jobs come from the soak's draws and are not required.
 $(call random_run,top_random_mix_abort_mean,3015,0,,verilator,8,3)
 build/test/top_random_mix_abort_mean/verilator: SEED := 3015
 build/test/top_random_mix_abort_mean/verilator: export ABX_RANDOM_FAULTS := 0.5
