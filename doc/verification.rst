@@ -328,11 +328,12 @@ in place of PF_N and PF_DELTA.
 
 ``ABX_RANDOM_SAMPLE_MIN`` (0 unless given) is the number of valid SAMPLE
 jobs that a run must post. A SAMPLE job counts when its descriptor passes
-the check, no fault was drawn for it, the model's record has status OK and
-no abort cut it. From 2 on, the counted jobs must also hold both modes and at
-least two fanouts. A run that falls short fails with a problem starting with
-``stimulus:``, and every run logs its counted jobs by mode and fanout on the
-line starting with ``drawn valid SAMPLE jobs``.
+the check, it forms at least one pick, no fault was drawn for it, the
+model's record has status OK and no abort cut it. From 2 on, the counted
+jobs must also hold both modes and at least two fanouts. A run that falls
+short fails with a problem starting with ``stimulus:``, and every run logs
+its counted jobs by mode and fanout on the line starting with ``drawn valid
+SAMPLE jobs``.
 
 Each entry of ``dv/tests_random.mk`` gives this number, and make stops at an
 entry that gives none. An entry above 0 also sets ``ABX_RANDOM_SAMPLE`` to
@@ -347,8 +348,12 @@ own odds and with odds 0.5, as fanouts without replacement and then with
 replacement, and the cycles that the run simulated, which are the same on
 both simulators.
 Every run passed with the odds of 0.5 on the simulator (``make
-test-NAME SIM=$(SIM_MAIN)``) and the runs of the default build also on
-Verilator (``make test-NAME SIM=verilator``).
+test-NAME SIM=$(SIM_MAIN)``) and on Verilator, the runs of the default build
+with ``make test-NAME SIM=verilator`` and the others, whose entries name the
+simulator alone, with the same cycles through ``make soak`` (``SOAK_BUILDS``
+set to the build, ``SOAK_SEEDS`` to the run's seed, ``SOAK_BATCHES=2
+SOAK_BATCH_JOBS=6 SOAK_FAULTS=0 SOAK_START_SEED=1``, and
+``ABX_RANDOM_SAMPLE=0.5 ABX_RANDOM_SAMPLE_MIN=3`` in the environment).
 
 .. list-table::
    :header-rows: 1
@@ -369,7 +374,7 @@ Verilator (``make test-NAME SIM=verilator``).
    * - ``_seed2``
      - 3
      - 0
-     - 9 (47, 50; 32, 36, 41, 50, 64, 64, 64)
+     - 7 (47, 50; 32, 36, 41, 50, 64)
      - 18,168
      - 21,946
    * - ``_slots16``
@@ -381,13 +386,13 @@ Verilator (``make test-NAME SIM=verilator``).
    * - ``_slots128``
      - 3
      - 2 (38, 64; none)
-     - 7 (3, 38, 47, 62, 64; 3, 32)
+     - 6 (38, 47, 62, 64; 3, 32)
      - 9,450
      - 11,349
    * - ``_out32``
      - 3
      - 0
-     - 6 (64; 6, 25, 34, 56, 63)
+     - 5 (64; 6, 25, 56, 63)
      - 11,835
      - 14,191
    * - ``_out256``
@@ -399,7 +404,7 @@ Verilator (``make test-NAME SIM=verilator``).
    * - ``_one_port``
      - 3
      - 0
-     - 7 (6, 21, 64; 1, 1, 8, 64)
+     - 6 (6, 21, 64; 1, 8, 64)
      - 14,842
      - 17,569
    * - ``_nocache``
@@ -411,7 +416,7 @@ Verilator (``make test-NAME SIM=verilator``).
    * - ``_cache32``
      - 3
      - 3 (8, 33; 1)
-     - 8 (1, 3, 24, 42, 46, 64; 1, 12)
+     - 6 (1, 3, 24, 42, 46; 1)
      - 17,584
      - 17,852
    * - ``_four``
@@ -434,14 +439,17 @@ Verilator (``make test-NAME SIM=verilator``).
      - 1,702
    * - ``_abort_mean``
      - 0
-     - 2 (44, 64; none)
-     - 2 (odds unchanged)
+     - 1 (64; none)
+     - 1 (odds unchanged)
      - 14,975
      - 14,975
 
 SAMPLE jobs that fail their check are also drawn and not counted: one in
 ``top_random_mix`` with either odds, and with odds 0.5 one in ``_out256`` and
-``_nocache`` and two in ``_one_port``. With odds 0.5 a run simulates 2 to 21%
+``_nocache`` and two in ``_one_port``. So are valid SAMPLE jobs without a
+pick, with odds 0.5 two in ``_seed2`` and ``_cache32`` and one in
+``_slots128``, ``_out32`` and ``_one_port``, and with its own odds one in
+``_abort_mean``. With odds 0.5 a run simulates 2 to 21%
 more cycles. Measured side by side on the simulator, two runs at a time at
 load averages of 7 to 10, the runs took 19 to 49 s of processor time with
 the generator's own odds and 22 to 56 s with odds 0.5. Most took 0 to 9 s
@@ -700,7 +708,8 @@ Each requirement on SAMPLE jobs maps to the tests and runs below.
      - ``test_sample_mix``
      - ``top_sample_jobs_long_part3``
    * - SAMPLE jobs from the random job generator, at least three valid
-       ones of both modes and two fanouts in a run of two batches
+       ones with picks, of both modes and two fanouts, in a run of two
+       batches
      - ``test_random_mix``
      - ``top_random_mix`` and every other random mix of CI but the three
        soak cases (see Random job mixes)
@@ -1831,9 +1840,9 @@ Operations and formats
        ``_one_port`` (3), ``_nocache`` (4) and ``_cache32`` (5), and on
        Verilator ``top_random_mix_four`` (seed 1 as one batch of 4 jobs,
        whose third is a mean over 767-element rows with runs of degree-0
-       nodes). Each of these must post three valid SAMPLE jobs of both
-       modes and two fanouts, and ``top_random_mix_four`` two (see Random
-       job mixes). ``top_random_mix_start1006`` and ``_start1007``
+       nodes). Each of these must post three valid SAMPLE jobs with picks,
+       of both modes and two fanouts, and ``top_random_mix_four`` two (see
+       Random job mixes). ``top_random_mix_start1006`` and ``_start1007``
        run one batch of two jobs on Verilator from the start seeds 1006 and
        1007, which failed at time 0 while the reset had no edge of its own
        (see Soak runs). ``top_random_mix_abort_mean`` replays part of soak
