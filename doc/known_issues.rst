@@ -12,12 +12,13 @@ Failing runs
 No run is known to fail from a fault of the design. The runs that wrote
 mean rows wrong after an abort cut an INT8 mean job (``make
 test-top_random_mix_abort_mean``, and ``make soak`` with seeds 3015 and 3026
-of the default build and 3201 of ``cache32``) pass since normalization takes
-an abort only as a node starts, and ``mean_after_int8_mean_abort`` of ``make
-test-unit_norm`` covers the case. A mean node cut after its first chunk had
-left its degree reciprocal queued, so every later mean node took the factor
-of the node before it. The same seed on the 128-slot build, where the
-fault fired ``FactorsOutnumberEntries``, was not run again.
+of the default build and 3201 of ``cache32`` and ``slots128``) pass since
+normalization takes an abort only as a node starts, and
+``mean_after_int8_mean_abort`` of ``make test-unit_norm`` covers the case. A
+mean node cut after its first chunk had left its degree reciprocal queued, so
+every later mean node took the factor of the node before it. On the 128-slot
+build, where the fault had fired ``FactorsOutnumberEntries``, seed 3201 now
+runs its 51 jobs to the end in 65,877 cycles.
 
 The two soak runs that lost the tail of a zero row while a job of another
 ring was aborted (``make soak SOAK_BUILDS=nocache SOAK_SEEDS=1009`` and

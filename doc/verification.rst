@@ -785,6 +785,46 @@ Issues), two of them through normalization's assertion
      - fails in 23,797 cycles. ``FactorsOutnumberEntries`` fires and the
        BF16 mean job 26615 writes two rows at half their value
 
+The runs below were made on the release RTL (``0fbb58e``) with seeds from
+5001, none of them used before, and the start seed following each seed. Each
+invocation had ``SOAK_BUILD=no`` after ``make soak-builds`` and a
+``SOAK_DIR`` of its own. All 257 runs pass, and none hung or fired an
+assertion. The 256 runs of seeds 5001 to 5032, 32 on each of the eight
+builds, ran 13,112 jobs in 10,573,700 cycles and 15,180 run-seconds, with 48
+to 54 jobs and 25,427 to 75,355 cycles a run. They posted 4,288 sampled
+aggregation jobs and 760 SAMPLE jobs (2,720 with replacement and 2,328
+without, K = 1 in 896, K = 64 in 616), and seed 5020 drew no SAMPLE job. In
+the fault batches 2,770 jobs ended with a status other than OK, 617 of them
+cut by an abort. On ``out256`` every seed took exactly the cycles of the
+default build, so the default limit of 192 reads outstanding never held a
+read back in this mix and that end adds nothing to the default build here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make soak SOAK_BUILDS=slots128 SOAK_SEEDS=3201``
+     - passes, 51 jobs in 65,877 cycles and 230 s. ``FactorsOutnumberEntries``
+       no longer fires after the abort of batch 2
+   * - ``make soak SOAK_BUILDS=slots128 SOAK_SEEDS=5001-5004 SOAK_JOBS=1``
+     - all 4 pass, 206 jobs in 178,074 cycles
+   * - ``make soak SOAK_BUILDS="default nocache" SOAK_SEEDS=5001-5004
+       SOAK_JOBS=1``
+     - all 8 pass, 412 jobs in 364,642 cycles
+   * - ``make soak SOAK_BUILDS="slots16 out32 out256" SOAK_SEEDS=5001-5004
+       SOAK_JOBS=1``
+     - all 12 pass, 618 jobs in 586,004 cycles
+   * - ``make soak SOAK_BUILDS="one_port cache32" SOAK_SEEDS=5001-5004
+       SOAK_JOBS=2``
+     - all 8 pass, 412 jobs in 390,635 cycles
+   * - ``make soak SOAK_BUILDS="default nocache slots16 slots128 out32 out256
+       one_port cache32" SOAK_SEEDS=5005-5006 SOAK_JOBS=2``, then the same
+       with ``SOAK_JOBS=3`` for each pair of seeds from 5007-5008 to
+       5031-5032
+     - all 224 pass, 11,464 jobs in 9,054,345 cycles and 11,577 run-seconds
+
 Formal proofs
 =============
 
