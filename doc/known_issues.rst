@@ -115,7 +115,7 @@ Targets not met
 Every target of the specification is met on the RTL of release 1.1: both
 builds meet 400 MHz on the layout estimate and with ideal clocks
 (``make synth``), every unit passes every layout criterion (``make pnr``),
-and a clean ``.ci/run`` took 19 min 43 s against the half-hour aim.
+and a clean ``.ci/run`` took 24 min 48 s against the half-hour aim.
 
 Checks not run
 ==============
@@ -222,7 +222,7 @@ Weaknesses
    * - CI run time
      - CI is bound by processor time, and the machine's speed varies by
        about half between runs. A clean ``.ci/run`` of release 1.1 took
-       19 min 43 s and 7,864 s of processor time, while one of the RTL with
+       24 min 48 s and 8,433 s of processor time, while one of the RTL with
        SAMPLE jobs took 51 min 47 s and 23,438 s before twenty-three long
        runs of the default build moved to Verilator alone. Those runs took
        2,048 s on the simulator and 689 s on Verilator when measured one by

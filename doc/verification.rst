@@ -1574,7 +1574,7 @@ take about 1,360 s off a clean run, whose processor time was 23,438 s before
 it. The machine was faster than in the earlier measurements of Known Issues.
 The simulator run of ``top_ops_part1`` took 50 s of processor time beside
 these runs against 88 to 134 s there, so in a run as slow as the 23,438 s
-one the saving may be up to 2.6 times larger (about 3,500 s). The clean
+one the saving may be up to 2.6 times larger (about 3,500 s). The first clean
 ``.ci/run`` of release 1.1, with twenty-three runs on Verilator alone, took
 19 min 43 s and 7,864 s of processor time, 4,110 s of it in 128 runs on the
 simulator, on a machine as fast as in these measurements (see Known Issues,
@@ -1756,10 +1756,9 @@ label and a bin by its covergroup, coverpoint and bin.
        write, abort) in a completion record
 
 The bin ``sample`` of ``cg_job.cp_op`` and its three crosses with the
-feature formats came after the coverage run of release 1.1, whose 82
-points do not include them. All four are hit in the
-Verilator runs of ``top_sample_jobs`` and ``top_sample_jobs_long_part3``,
-and ``make coverage`` has not been run with them.
+feature formats were added after the first coverage run of release 1.1.
+The clean ``.ci/run`` of main's final commit counts all 86 points and
+bins hit, these four included.
 
 Test plan
 =========

@@ -167,8 +167,8 @@ and that no read is left outstanding. Reset under traffic on all four rings
 runs in `make test-top_rings`.
 
 Coverage of `rtl/` from the Verilator runs of the clean `.ci/run` of
-release 1.1: 98.9% of lines (6,196 of 6,268) and 97.8% of branches (1,897
-of 1,940), and all 82 cover points and covergroup bins hit
+release 1.1: 98.9% of lines (6,205 of 6,277) and 97.8% of branches (1,897
+of 1,940), and all 86 cover points and covergroup bins hit
 (`make coverage`). The sampler's own files reach 384 of 387 lines and 148
 of 148 branches.
 
@@ -413,18 +413,20 @@ objects once the build is linked (`VERILATOR_PRUNE=1`), because they
 otherwise take about 4 GB in a run.
 
 A clean `.ci/run` of release 1.1's RTL and tests with an empty HOME, on 8
-cores, passed every step and 1,854 tests and checks in 19 min 43 s with
-7,864 s of processor time (4,110 s in 128 runs on the simulator, 1,502 s in
-106 Verilator runs and 1,271 s in 36 Verilator builds). A layout, an
-equivalence proof and two unit syntheses ran beside it on the same machine.
-Earlier runs varied with the machine's speed, as the table shows.
+cores, passed every step and 1,857 tests and checks in 24 min 48 s with
+8,433 s of processor time (4,582 s in 128 runs on the simulator, 1,580 s in
+106 Verilator runs and 1,303 s in 36 Verilator builds). A soak of three
+Verilator runs at a time shared the machine for its first 17 minutes. Its
+`build/` folder peaked at 2.3 GB (read every 20 s). Earlier runs varied
+with the machine's speed, as the table shows.
 
 | Run | Wall time | Processor time | Of it on the simulator |
 |---|---|---|---|
 | release 1.0, idle machine | 15 min 55 s | 7,341 s | 4,874 s in 126 runs |
 | release 1.0, machine loaded with other work | 46 min 36 s | 20,583 s | 14,046 s in 126 runs |
 | SAMPLE jobs, before the move to Verilator | 51 min 47 s | 23,438 s | 16,274 s in 151 runs |
-| release 1.1 | 19 min 43 s | 7,864 s | 4,110 s in 128 runs |
+| release 1.1, before the last tests and assertions | 19 min 43 s | 7,864 s | 4,110 s in 128 runs |
+| release 1.1 | 24 min 48 s | 8,433 s | 4,582 s in 128 runs |
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
