@@ -1757,7 +1757,7 @@ label and a bin by its covergroup, coverpoint and bin.
 
 The bin ``sample`` of ``cg_job.cp_op`` and its three crosses with the
 feature formats were added after the first coverage run of release 1.1.
-The clean ``.ci/run`` of main's final commit counts all 86 points and
+The clean ``.ci/run`` of release 1.1's final RTL and tests counts all 86 points and
 bins hit, these four included.
 
 Test plan
