@@ -1757,8 +1757,8 @@ label and a bin by its covergroup, coverpoint and bin.
 
 The bin ``sample`` of ``cg_job.cp_op`` and its three crosses with the
 feature formats were added after the first coverage run of release 1.1.
-The clean ``.ci/run`` of release 1.1's final RTL and tests counts all 86 points and
-bins hit, these four included.
+The clean ``.ci/run`` of release 1.1's final RTL and tests counts all 86
+points and bins hit, these four included.
 
 Test plan
 =========
