@@ -63,6 +63,9 @@ module abx_cmd_check
   logic [ProdW-1:0] need_q;
   logic [RoomW-1:0] room_q;
   logic rows_zero_q;
+  logic [AddrW:0] table_end_q;
+  logic feat_checked;
+  logic out_checked;
   job_ctx_t ctx_q;
   job_ctx_t ctx_d;
   logic [3:0] rows_per_group;
@@ -100,6 +103,9 @@ module abx_cmd_check
   assign sample_ext = has_ext && ext_sample_i;
   assign sample_op = desc.op == 3'(OP_SAMPLE);
 
+  assign feat_checked = desc.in_fmt != 2'd3;
+  assign out_checked = desc.out_fmt != 2'd3;
+
   assign int8_job = desc.in_fmt == 2'(IN_INT8);
   assign int32_ok = int8_job && (desc.op == 3'(OP_SUM) || desc.op == 3'(OP_WSUM)
       || desc.op == 3'(OP_MAX) || desc.op == 3'(OP_MIN));
@@ -123,6 +129,15 @@ module abx_cmd_check
     bad_early[BAD_WFRAC] = desc.wfrac != '0 && !(int8_job && desc.op == 3'(OP_WSUM));
     bad_early[BAD_RESERVED] = desc.rsvd0a != '0 || desc.rsvd0c || desc.rsvd5 != '0
         || desc.rsvd11 != '0 || desc.rsvd15 != '0;
+
+    // element sizes of format 3 are undefined
+    if (!feat_checked) begin
+      bad_early[BAD_FEAT_STRIDE] = 1'b0;
+    end
+    if (!out_checked) begin
+      bad_early[BAD_OUT_STRIDE] = 1'b0;
+      bad_early[BAD_OUT_ALIGN]  = 1'b0;
+    end
 
     // extension checks
     bad_early[BAD_FANOUT] = sample_ext && (ext_fanout_i == '0 || ext_fanout_i > 7'(MaxFanout));
@@ -152,6 +167,7 @@ module abx_cmd_check
       need_q      <= '0;
       room_q      <= '0;
       rows_zero_q <= 1'b0;
+      table_end_q <= '0;
       ctx_q       <= '0;
     end else begin
       s0_valid_q <= in_valid_i;
@@ -185,6 +201,8 @@ module abx_cmd_check
       if (s2_valid_q) begin
         need_q <= ProdW'(prod_lo_q) + (ProdW'(prod_hi_q) << 8) + ProdW'(row_bytes);
         room_q <= (RoomW'(desc.feat_lines) << 6) + RoomW'(desc.feat_stride);
+        table_end_q <= (AddrW + 1)'({desc.feat_base_hi, desc.feat_base_lo})
+            + ((AddrW + 1)'(desc.feat_lines) << 6);
       end
 
       // stage 4 context
@@ -230,7 +248,8 @@ module abx_cmd_check
       ctx_d.out_stride = desc.out_stride;
       ctx_d.out_row_bytes = out_row_bytes;
       ctx_d.bad = bad_q;
-      ctx_d.bad[BAD_FEAT_FIT] = rows_zero_q || need_q > ProdW'(room_q);
+      ctx_d.bad[BAD_FEAT_FIT] = feat_checked && (rows_zero_q || need_q > ProdW'(room_q)
+          || table_end_q > (AddrW + 1)'(1) << AddrW);
       ctx_d.invalid = ctx_d.bad != '0;
       if (has_ext) begin
         ctx_d.sampled = ext_sample_i && !ctx_d.invalid;

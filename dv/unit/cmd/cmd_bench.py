@@ -270,14 +270,18 @@ def expected_bad(d, ext=None):
         bad |= 1 << BAD["OUT_FMT"]
     if d["feat_base"] % 64:
         bad |= 1 << BAD["FEAT_ALIGN"]
-    if d["feat_rows"] < 1 or (d["feat_rows"] - 1) * d["feat_stride"] + row_bytes > d["feat_lines"] * 64:
-        bad |= 1 << BAD["FEAT_FIT"]
-    if d["feat_stride"] % elem or d["feat_stride"] < row_bytes:
-        bad |= 1 << BAD["FEAT_STRIDE"]
-    if d["out_stride"] % oelem or d["out_stride"] < out_row_bytes:
-        bad |= 1 << BAD["OUT_STRIDE"]
-    if d["out_base"] % oelem:
-        bad |= 1 << BAD["OUT_ALIGN"]
+    if d["in_fmt"] != 3:
+        if (d["feat_rows"] < 1
+                or (d["feat_rows"] - 1) * d["feat_stride"] + row_bytes > d["feat_lines"] * 64
+                or d["feat_base"] + 64 * d["feat_lines"] > 1 << 48):
+            bad |= 1 << BAD["FEAT_FIT"]
+        if d["feat_stride"] % elem or d["feat_stride"] < row_bytes:
+            bad |= 1 << BAD["FEAT_STRIDE"]
+    if d["out_fmt"] != 3:
+        if d["out_stride"] % oelem or d["out_stride"] < out_row_bytes:
+            bad |= 1 << BAD["OUT_STRIDE"]
+        if d["out_base"] % oelem:
+            bad |= 1 << BAD["OUT_ALIGN"]
     if d["rowptr_base"] % 4 or d["col_base"] % 4 or (d["op"] == 1 and d["weight_base"] % 4):
         bad |= 1 << BAD["STREAM_ALIGN"]
     if d["wfrac"] and not (d["in_fmt"] == 2 and d["op"] == 1):

@@ -219,6 +219,14 @@ async def descriptor_check_faults(dut):
         dict(wfrac=3), dict(rsvd=1), dict(in_fmt=2, op=1, wfrac=3, out_fmt=2),
         dict(feat_rows=0xFFFF_FFFF, feat_stride=0xFFFF, feat_lines=0xFFFF_FFFF),
         dict(feat_rows=2, feat_stride=0x8000, feat_lines=(0x8000 + 400) // 64 + 1),
+        dict(node_count=0, feat_rows=1, feat_base=0xFFFF_FFFF_FFC0, feat_lines=2),
+        dict(node_count=0, feat_base=0xFFFF_FFFF_0000, feat_lines=0x800),
+        dict(node_count=0, feat_base=0xFFFF_0000_0000, feat_lines=0x10000),
+        dict(node_count=0, feat_base=0x8000_0000_0000, feat_lines=0x8000_0000),
+        dict(feat_rows=1, feat_base=0xFFFF_FFFF_FE00, feat_lines=8),
+        dict(in_fmt=3, feat_rows=0), dict(in_fmt=3, feat_lines=1), dict(in_fmt=3, feat_stride=3),
+        dict(out_fmt=3, out_stride=3), dict(out_fmt=3, out_base=0x5000_0001),
+        dict(out_fmt=3, out_stride=3, out_base=0x5000_0001),
     ]
     descs = [default_desc(job_id=i, **f) for i, f in enumerate(faults)]
     await setup_rings(bench, 6, {1: (0x7_0000, 5, 2, descs)})
