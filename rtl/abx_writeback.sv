@@ -595,7 +595,7 @@ module abx_writeback
   assign {resp_record, resp_tag, resp_rows, resp_mid, resp_node} = resp_data;
   assign m_axi_bready_o = live_q;
   assign b_take = m_axi_bvalid_i && m_axi_bready_o;
-  assign b_ok = !m_axi_bresp_i[1];
+  assign b_ok = m_axi_bresp_i == 2'b00;
 
   // only the first row of a burst can have begun in an earlier burst, and
   // carry_ok holds whether those earlier bursts were all OKAY
@@ -630,9 +630,9 @@ module abx_writeback
 
   assign events_o = events_q;
 
-  // aligned base, EXOKAY as OKAY
+  // aligned base
   logic unused_inputs;
-  assign unused_inputs = ^{m_axi_bid_i, m_axi_bresp_i[0], cpl_base_i[5:0]};
+  assign unused_inputs = ^{m_axi_bid_i, cpl_base_i[5:0]};
 
   // list against job ends
   `ABX_ASSERT_HANDSHAKE(ListInHeld, list_valid_i, list_ready_o, list_i)
