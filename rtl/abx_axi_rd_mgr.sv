@@ -56,9 +56,9 @@ module abx_axi_rd_mgr
   localparam int unsigned TableW = ClientW + DestW;
   localparam int unsigned ArW = IdW + AddrW;
 
-  // normal non-cacheable bufferable, unprivileged non-secure data access
+  // normal non-cacheable bufferable, unprivileged secure data access
   localparam logic [3:0] ArCache = 4'b0011;
-  localparam logic [2:0] ArProt = 3'b010;
+  localparam logic [2:0] ArProt = 3'b000;
   localparam logic [3:0] ArQos = 4'd0;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;

@@ -491,7 +491,7 @@ module abx_writeback
   assign m_axi_awsize_o = 3'd6;
   assign m_axi_awburst_o = 2'b01;
   assign m_axi_awlock_o = 1'b0;
-  assign m_axi_awcache_o = 4'b0010;
+  assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o = 3'b000;
   assign m_axi_awqos_o = 4'd0;
   assign m_axi_awvalid_o = aw_valid_q;
