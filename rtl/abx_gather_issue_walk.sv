@@ -445,23 +445,23 @@ module abx_gather_issue_walk
   `ABX_ASSERT_NEVER(FreeOverflow, 32'(free_q) + 32'(retired_count_i) > 32'(RobEntries))
 
 `ifndef SYNTHESIS
-  // feature table bounds
-  addr_t table_end;
+  // feature table bounds, one bit wider because a table can end at 2^48
+  logic [AddrW:0] table_end;
 
-  assign table_end = job_ctx_i[s_head_q.tag].feat_base
-      + AddrW'(job_ctx_i[s_head_q.tag].feat_rows - 32'd1)
-      * AddrW'(job_ctx_i[s_head_q.tag].feat_stride) + AddrW'(s_row_bytes);
+  assign table_end = (AddrW + 1)'(job_ctx_i[s_head_q.tag].feat_base)
+      + (AddrW + 1)'(job_ctx_i[s_head_q.tag].feat_rows - 32'd1)
+      * (AddrW + 1)'(job_ctx_i[s_head_q.tag].feat_stride) + (AddrW + 1)'(s_row_bytes);
 
   for (genvar p = 0; p < 2; p++) begin : g_table
     `ABX_ASSERT_IMPLIES(ReadInsideTable, port_push[p],
                         port_push_data[p].addr >= job_ctx_i[s_head_q.tag].feat_base
-                        && port_push_data[p].addr < table_end)
+                        && (AddrW + 1)'(port_push_data[p].addr) < table_end)
   end
 
   for (genvar c = 0; c < CacheLanes; c++) begin : g_cache_table
     `ABX_ASSERT_IMPLIES(CacheReadInsideTable, cache_push[c],
                         cache_push_data[c].addr >= job_ctx_i[s_head_q.tag].feat_base
-                        && cache_push_data[c].addr < table_end)
+                        && (AddrW + 1)'(cache_push_data[c].addr) < table_end)
   end
 `endif
 
