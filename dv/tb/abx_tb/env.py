@@ -91,15 +91,15 @@ class Silent:
 
 class Env:
     def __init__(self, dut, seed=1, latency=None, pause=0.15, lite_pause=0.1, cycle_budget=200_000,
-                 write_latency=None):
+                 write_latency=None, mem_base=MEM_BASE):
         self.dut = dut
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.prng = random.Random(seed)
         self.errors = []
-        self.memory = Memory(MEM_SIZE, MEM_BASE)
-        self.alloc = Allocator(MEM_BASE + 0x40000, MEM_SIZE - 0x40000)
-        self.ring_alloc = Allocator(MEM_BASE, 0x40000)
+        self.memory = Memory(MEM_SIZE, mem_base)
+        self.alloc = Allocator(mem_base + 0x40000, MEM_SIZE - 0x40000)
+        self.ring_alloc = Allocator(mem_base, 0x40000)
         self.cycle_budget = cycle_budget
         self.tables = []
         self.streams = []

@@ -8,7 +8,20 @@ from cocotbext.axi.axi_channels import (AxiARBus, AxiARSink, AxiAWBus, AxiAWSink
                                         AxiRTransaction, AxiWBus, AxiWSink)
 
 OKAY = 0
+EXOKAY = 1
 SLVERR = 2
+
+READ_ATTRIBUTES = ("arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arqos")
+WRITE_ATTRIBUTES = ("awid", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos")
+
+
+def attributes(transaction, names):
+    """Field values of an AR or AW as sampled, a field with X or Z bits as its text."""
+    values = []
+    for name in names:
+        value = getattr(transaction, name)
+        values.append(int(value) if value.is_resolvable else str(value))
+    return tuple(values)
 
 
 def pauses(probability, seed, burst=4):
@@ -62,6 +75,8 @@ class ReadMemory:
         self.ar_count = 0
         self.r_bursts = 0
         self.addresses = Counter()
+        self.attributes = Counter()
+        self.ids = Counter()
         self.history = []
         self.errors = []
         self.clock = clock
@@ -98,6 +113,8 @@ class ReadMemory:
             size = 1 << int(ar.arsize)
             self.ar_count += 1
             self.addresses[addr] += 1
+            self.attributes[attributes(ar, READ_ATTRIBUTES)] += 1
+            self.ids[int(ar.arid)] += 1
             self.history.append((self.cycles.now, addr, int(ar.arid)))
             if int(ar.arburst) != 1:
                 self.errors.append(f"{self.name}: burst type {int(ar.arburst)} at {addr:#x}")
@@ -150,8 +167,9 @@ class ReadMemory:
 
 
 class WriteMemory:
-    """AXI4 write subordinate: strobed writes into the shared image, SLVERR on fault lines,
-    B responses after a random latency; every burst is logged for the monitors."""
+    """AXI4 write subordinate: strobed writes into the shared image, an error response
+    (fault_resp, SLVERR unless set) on fault lines, B responses after a random latency;
+    every burst is logged for the monitors."""
 
     def __init__(self, dut, prefix, clock, reset, memory, cycles, latency, seed=0,
                  aw_pause=0.0, w_pause=0.0, b_pause=0.0):
@@ -166,7 +184,9 @@ class WriteMemory:
         self.w.set_pause_generator(pauses(w_pause, seed * 7 + 4))
         self.b.set_pause_generator(pauses(b_pause, seed * 7 + 5))
         self.width = len(self.w.bus.wdata) // 8
+        self.fault_resp = SLVERR
         self.log = []
+        self.attributes = Counter()
         self.written = Counter()
         self.pending_b = deque()
         self.answered = deque()
@@ -204,6 +224,7 @@ class WriteMemory:
             addr = int(aw.awaddr)
             beats = int(aw.awlen) + 1
             size = 1 << int(aw.awsize)
+            self.attributes[attributes(aw, WRITE_ATTRIBUTES)] += 1
             if size != self.width or addr % self.width or beats > 16 or int(aw.awid) != 0:
                 self.errors.append(f"{self.name}: burst at {addr:#x} breaks the port rules "
                                    f"(AWID {int(aw.awid)}, {beats} beats of {size} bytes)")
@@ -228,7 +249,7 @@ class WriteMemory:
                 for i in range(self.width):
                     if strobe >> i & 1:
                         self.written[a + i] += 1
-            entry = {"id": int(aw.awid), "addr": addr, "lines": lines, "resp": SLVERR if fails else OKAY,
+            entry = {"id": int(aw.awid), "addr": addr, "lines": lines, "resp": self.fault_resp if fails else OKAY,
                      "seq": seq}
             self.log.append(entry)
             self.pending_b.append((self.cycles.now + self.latency.draw(), entry))
