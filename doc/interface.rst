@@ -54,7 +54,9 @@ The block has one clock domain and one reset. AXI requires the interconnect
 and the memories to be reset with the block whenever a transfer is
 outstanding. A reset of the block alone is allowed only while STATUS.idle is
 1 and no register access is pending, because a response that arrives after
-the reset for a request made before it would be taken for a new one.
+the reset for a request made before it would be taken for a new one. While
+STATUS.idle is 1 the block has no read or write outstanding on any manager
+port.
 
 
 Ports
@@ -116,8 +118,9 @@ Clock, reset and interrupt
      - 1
      - level interrupt, high while any bit of IRQ_STATUS & IRQ_ENABLE is set
 
-``irq_o`` is registered. It reflects IRQ_STATUS & IRQ_ENABLE as they were at
-the previous rising edge.
+``irq_o`` is registered. It changes at the rising edge after the one at
+which IRQ_STATUS & IRQ_ENABLE changes, whether by an event or by a register
+write (see Register port).
 
 Register port (AXI4-Lite subordinate)
 -------------------------------------
@@ -422,15 +425,14 @@ Use of the AXI ports
 Rules common to the managers
 ----------------------------
 
-Out of reset, every RREADY and BREADY output is high in every cycle. Space
-for a returning beat is reserved before its request is issued, so the block
-never applies backpressure to R or B. A response other than OKAY (SLVERR,
-DECERR, and EXOKAY, which is never expected because ARLOCK and AWLOCK are 0)
-is treated as an error. Every outstanding read uses an ID that no other
-outstanding read of the same port uses, so read data may return in any
-order across requests. The beats of one request must return in order with
-RLAST on the last one. The block never issues a transfer that crosses a
-4 KB boundary.
+From edge 4 after a reset, every RREADY and BREADY output is high in every
+cycle. Space for a returning beat is reserved before its request is issued, so
+the block never applies backpressure to R or B. A response other than OKAY
+(SLVERR, DECERR, and EXOKAY, which is never expected because ARLOCK and AWLOCK
+are 0) is treated as an error. Every outstanding read uses an ID that no other
+outstanding read of the same port uses, so read data may return in any order
+across requests. The beats of one request must return in order with RLAST on
+the last one. The block never issues a transfer that crosses a 4 KB boundary.
 
 Every read that the block issues returns exactly once and is consumed,
 including reads of jobs that fail or are aborted. A job's completion record
@@ -614,13 +616,13 @@ issued after the last write response of the job's rows.
 Register port
 -------------
 
-Offsets use address bits 11:2, and bits 1:0 are ignored. The port handles
-one read and one write at a time. A write takes effect in the cycle after
-both its AW and W handshakes have completed. Only byte lanes with their
-strobe set are written. For write-1-to-clear and write-1-to-set fields a lane
-with its strobe clear counts as zeros. Reads of unmapped offsets return 0,
-writes to unmapped offsets or read-only fields are ignored, and every
-response is OKAY.
+Offsets use address bits 11:2, and bits 1:0 are ignored. The port handles one
+read and one write at a time. A write is applied at the rising edge after the
+one at which the later of its AW and W handshakes completes. Only byte lanes
+with their strobe set are written. For write-1-to-clear and write-1-to-set
+fields a lane with its strobe clear counts as zeros. Reads of unmapped offsets
+return 0, writes to unmapped offsets or read-only fields are ignored, and
+every response is OKAY.
 
 
 Memory formats
@@ -864,20 +866,21 @@ evaluated on the field values as they are.
      - feat_base bits 5:0 are not 0
    * - 5
      - BAD_FEAT_FIT
-     - feat_rows is 0, or ``(feat_rows - 1) * feat_stride + row_bytes`` is
-       above ``64 * feat_lines``, or ``feat_base + 64 * feat_lines`` is above
-       2^48 (all computed without overflow), not evaluated when in_fmt is 3
+     - in_fmt is not 3 and any of these holds: feat_rows is 0,
+       ``(feat_rows - 1) * feat_stride + row_bytes`` is above
+       ``64 * feat_lines``, or ``feat_base + 64 * feat_lines`` is above 2^48
+       (all computed without overflow)
    * - 6
      - BAD_FEAT_STRIDE
-     - feat_stride is not a multiple of elem or is below row_bytes, not
-       evaluated when in_fmt is 3
+     - in_fmt is not 3, and feat_stride is not a multiple of elem or is
+       below row_bytes
    * - 7
      - BAD_OUT_STRIDE
-     - out_stride is not a multiple of out_elem or is below out_row_bytes,
-       not evaluated when out_fmt is 3
+     - out_fmt is not 3, and out_stride is not a multiple of out_elem or is
+       below out_row_bytes
    * - 8
      - BAD_OUT_ALIGN
-     - out_base is not a multiple of out_elem, not evaluated when out_fmt is 3
+     - out_fmt is not 3, and out_base is not a multiple of out_elem
    * - 9
      - BAD_STREAM_ALIGN
      - rowptr_base or col_base bits 1:0 are not 0, or op is weighted sum and
@@ -1177,8 +1180,9 @@ STATUS
      - feature port 1 in use (the setting in force), reset as CTRL bit 0
    * - 1
      - idle
-     - no job in flight, no enabled ring with HEAD != TAIL, no invalidate
-       pending, reset 1
+     - no job in flight, no enabled ring of valid RING_SIZE with
+       HEAD != TAIL, no invalidate pending or in progress, and no read
+       outstanding on the descriptor port or a feature port, reset 1
    * - 2
      - inval_busy
      - a cache invalidate is pending or in progress
@@ -1390,7 +1394,9 @@ is still in flight is therefore passed over, and a lower-priority ring whose
 descriptor is present is dispatched in its place. A ring whose descriptor at
 RING_HEAD has arrived always wins over every ring of lower priority. Clearing
 RING_CTRL.enable or aborting the ring discards the descriptors it has read
-ahead, and they are read again once the ring is enabled.
+ahead, and they are read again once the ring is enabled. Slot reads
+requested before then can still be issued afterwards, and their data is
+discarded.
 
 Dispatch reserves the next completion slot, loads the job and advances
 RING_HEAD by one, or by two for a pair. Jobs receive completion slots and
@@ -2004,9 +2010,9 @@ meets any of these:
   (ERR_INDEX_RANGE), or a feature line whose read failed (ERR_FEAT_READ).
 
 Within the failing node the error of the lowest failing edge is reported,
-with that edge in err_edge. If both the index and the weight line of that
-edge failed, the code is ERR_INDEX_READ. Row-pointer errors report err_edge
-0.
+with that edge in err_edge. If that edge fails in more than one way, the
+code is the first of ERR_INDEX_READ, ERR_WEIGHT_READ, ERR_INDEX_RANGE and
+ERR_FEAT_READ. Row-pointer errors report err_edge 0.
 
 For a sampled job the edges of a node are its picks, and an index or weight
 line has failed for a pick when the read that its lookup used returned an
@@ -2014,7 +2020,8 @@ error. Within the failing node the error of the first failing pick in pick
 order is reported, with ``b + p_i`` in err_edge, for range and read errors
 alike. This need not be the lowest failing edge number. With
 ``p_0 = 57`` and ``p_1 = 12`` both naming rows not below feat_rows, err_edge is
-``b + 57``. If both lines of that pick failed, the code is ERR_INDEX_READ.
+``b + 57``. A pick that fails in more than one way takes its code in the
+same order.
 
 Every node before the failing node is written in full. The failing node and
 every later node of the job write nothing. The job may still issue reads for
@@ -2053,21 +2060,24 @@ held for a fence is not dispatched, and RING_HEAD(r) does not move for it,
 nor for its extension. RING_HEAD and RING_TAIL are otherwise unchanged, so
 the descriptors left in the ring run when the ring is enabled again.
 
-An aborted job stops where it is. The CSR walker reads no further row
-pointers and ends any open node, every further item of the job is dropped,
-and no further row of the job is normalized. No write burst holding a row of
-the job starts later than 64 cycles after the cycle in which the abort took
-effect. Reads already issued return and are consumed, after which the record
-is written with status ABORTED, code ERR_ABORT, err_node 0, err_edge 0 and
-rows_written counting the rows every byte of which lies in bursts answered
-OKAY. The rows in memory are a prefix of the job's rows in node order. The
-last row of that prefix can be partly written when a burst boundary falls
-inside it, and rows_written does not count such a row.
+An aborted job stops where it is. The CSR walker reads no further row pointers
+and ends any open node, every further item of the job is dropped, and no
+further row of the job is normalized. Row-pointer lines requested before the
+abort takes effect can still be issued on the descriptor port. No write burst
+holding a row of the job starts later than 64 cycles after the cycle in which
+the abort took effect. Reads already issued return and are consumed, after
+which the record is written with status ABORTED, code ERR_ABORT, err_node 0,
+err_edge 0 and rows_written counting the rows every byte of which lies in
+bursts answered OKAY. The rows in memory are a prefix of the job's rows in
+node order. The last row of that prefix can be partly written when a burst
+boundary falls inside it, and rows_written does not count such a row.
 
 Abort and completion can meet. A job whose last row has already reached the
 writeback when the abort takes effect completes with the status it would
 have had, and a job that has already failed can report either ERROR or
-ABORTED. The order is free in both cases. Tests must accept either status,
+ABORTED. With either status its rows are a prefix as for an abort, counted
+in rows_written, and an ERROR record keeps its code, err_node and err_edge.
+The order is free in both cases. Tests must accept either status,
 and rows_written and the rows in memory must agree with the record.
 
 Jobs of other rings are not affected. A write to ABORT bit r when ring r has
@@ -2290,6 +2300,9 @@ PICK_REPLACE by the node's Floyd replacements and PICK_LOOKUP by d', or by
 like any other. For an aborted job these counts stop at the abort, which
 depends on timing, and tests check the three exactly only on jobs that are
 not aborted. EDGES grows by the same amount as PICKS for a sampled job.
+For a valid unsampled job that is not aborted, EDGES grows by the degrees
+of the nodes before the failing node of a row-pointer error, or of every
+node if there is none.
 A SAMPLE job counts here as a sampled job that is not a weighted sum, and
 it adds nothing to the feature and cache counters (1, 2 and 7 to 11). Its
 rows count in ROWS like any other rows.
@@ -2431,8 +2444,10 @@ outcome listed.
        flight
      - those bursts complete, and no new burst of the job starts
    * - a job's record write and row writes of later jobs
-     - issued in dispatch order on one AWID, and the record is published
-       only on its own OKAY response
+     - records are issued in dispatch order on one AWID, each after the last
+       write response of its own rows, and row bursts of later jobs can be
+       issued before it. A record is published only on its own OKAY
+       response
    * - a register read and a register write outstanding together
      - the order is free. Software that needs order waits for the write
        response
