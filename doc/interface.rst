@@ -1182,7 +1182,8 @@ STATUS
      - idle
      - no job in flight, no enabled ring of valid RING_SIZE with
        HEAD != TAIL, no invalidate pending or in progress, and no read
-       outstanding on the descriptor port or a feature port, reset 1
+       waiting for or outstanding on the descriptor port or a feature port,
+       reset 1
    * - 2
      - inval_busy
      - a cache invalidate is pending or in progress
@@ -1373,14 +1374,16 @@ last selected at that priority, in the order 0, 1, 2, 3, 0. After reset the
 rotation of every priority starts at ring 0.
 
 If the selected ring's descriptor read returned an error, a descriptor fetch
-error job is dispatched. Otherwise the descriptor is checked. A valid descriptor with
-fence or invalidate set is held inside the block while any earlier job of its
-ring is in flight. Its ring is not eligible meanwhile, and other rings are
-selected. When the wait is over, a held descriptor with invalidate set starts
-a cache invalidate, which must complete before it is dispatched, and a held
-descriptor with only fence set is dispatched. All other descriptors are
-dispatched at once. A slot is read once, unless its ring is disabled
-or aborted before it is dispatched (see Descriptor read-ahead).
+error job is dispatched. Otherwise the descriptor is checked, and selection
+already uses the result, so the fence and invalidate flags of an INVALID
+descriptor never hold its ring. A valid descriptor with fence or invalidate
+set is held inside the block while any earlier job of its ring is in flight.
+Its ring is not eligible meanwhile, and other rings are selected. When the
+wait is over, a held descriptor with invalidate set starts a cache invalidate,
+which must complete before it is dispatched, and a held descriptor with only
+fence set is dispatched. All other descriptors are dispatched at once. A slot
+is read once, unless its ring is disabled or aborted before it is dispatched
+(see Descriptor read-ahead).
 
 Descriptor read-ahead
 ---------------------
