@@ -1374,16 +1374,18 @@ last selected at that priority, in the order 0, 1, 2, 3, 0. After reset the
 rotation of every priority starts at ring 0.
 
 If the selected ring's descriptor read returned an error, a descriptor fetch
-error job is dispatched. Otherwise the descriptor is checked, and selection
-already uses the result, so the fence and invalidate flags of an INVALID
-descriptor never hold its ring. A valid descriptor with fence or invalidate
-set is held inside the block while any earlier job of its ring is in flight.
-Its ring is not eligible meanwhile, and other rings are selected. When the
-wait is over, a held descriptor with invalidate set starts a cache invalidate,
-which must complete before it is dispatched, and a held descriptor with only
-fence set is dispatched. All other descriptors are dispatched at once. A slot
-is read once, unless its ring is disabled or aborted before it is dispatched
-(see Descriptor read-ahead).
+error job is dispatched. Otherwise the descriptor is checked. The fence and
+invalidate flags of an INVALID descriptor are ignored, so it never holds its
+ring. A descriptor at RING_HEAD with invalidate set, or with fence set while
+an earlier job of its ring is in flight, is checked before its ring can be
+selected, and nothing is dispatched from any ring during that check. A valid
+descriptor with fence or invalidate set is held inside the block while any
+earlier job of its ring is in flight. Its ring is not eligible meanwhile, and
+other rings are selected. When the wait is over, a held descriptor with
+invalidate set starts a cache invalidate, which must complete before it is
+dispatched, and a held descriptor with only fence set is dispatched. All other
+descriptors are dispatched at once. A slot is read once, unless its ring is
+disabled or aborted before it is dispatched (see Descriptor read-ahead).
 
 Descriptor read-ahead
 ---------------------
@@ -1421,8 +1423,8 @@ stale data.
 Cache invalidate
 ----------------
 
-An invalidate is requested by writing CTRL.invalidate or by a descriptor with
-invalidate set (after its fence wait). While it is pending, nothing is
+An invalidate is requested by writing CTRL.invalidate or by a valid
+descriptor with invalidate set (after its fence wait). While it is pending, nothing is
 dispatched from any ring. It completes once no job that uses the cache is in
 flight and every tag has been cleared. Jobs in flight complete with the
 cache contents they started with. Requests that are pending at the same
