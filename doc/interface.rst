@@ -1423,13 +1423,13 @@ stale data.
 Cache invalidate
 ----------------
 
-An invalidate is requested by writing CTRL.invalidate or by a valid
-descriptor with invalidate set (after its fence wait). While it is pending, nothing is
+An invalidate is requested by writing CTRL.invalidate or by a valid descriptor
+with invalidate set (after its fence wait). While it is pending, nothing is
 dispatched from any ring. It completes once no job that uses the cache is in
-flight and every tag has been cleared. Jobs in flight complete with the
-cache contents they started with. Requests that are pending at the same
-time are served by one clear. When ``CACHE_KB`` is 0 there is nothing to
-clear, and an invalidate completes once its wait is over.
+flight and every tag has been cleared. Jobs in flight complete with the cache
+contents they started with. Requests that are pending at the same time are
+served by one clear. When ``CACHE_KB`` is 0 there is nothing to clear, and an
+invalidate completes once its wait is over.
 
 Completion ring
 ---------------
