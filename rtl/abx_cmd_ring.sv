@@ -171,9 +171,9 @@ module abx_cmd_ring
     end else begin
       if (wr_en_i) begin
         case (wr_off_i)
-          RingBaseLo[4:0]: base_lo_q <= wr_word[31:6];
-          RingBaseHi[4:0]: base_hi_q <= wr_word[15:0];
-          RingSize[4:0]: size_q <= wr_word[4:0];
+          RingBaseLo[4:0]: if (!enable_q) base_lo_q <= wr_word[31:6];
+          RingBaseHi[4:0]: if (!enable_q) base_hi_q <= wr_word[15:0];
+          RingSize[4:0]: if (!enable_q) size_q <= wr_word[4:0];
           RingCtrl[4:0]: begin
             enable_q <= wr_word[0];
             prio_q   <= wr_word[5:4];
