@@ -37,6 +37,10 @@ module abx_cmd
     input  logic      desc_rsp_valid_i,
     input  desc_rsp_t desc_rsp_i,
 
+    // read managers with nothing outstanding
+    input logic       desc_idle_i,
+    input logic [1:0] feat_idle_i,
+
     // job contexts and starts
     output job_ctx_t [NumJobs-1:0] job_ctx_o,
     output logic     [NumJobs-1:0] job_abort_o,
@@ -521,8 +525,10 @@ module abx_cmd
     end
   end
 
+  // a ring disabled or aborted with its read-ahead in flight has no work left, so
+  // idle also waits for every read on the descriptor and feature ports
   assign idle = in_use_q == '0 && !busy_q && ring_work == '0 && inval_state_q == INV_IDLE
-      && !inval_reg;
+      && !inval_reg && !req_valid_q && desc_idle_i && &feat_idle_i;
 
   abx_cmd_regs #(
       .FeatPorts(FeatPorts)

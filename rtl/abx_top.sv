@@ -305,6 +305,8 @@ module abx_top
       .desc_req_o       (desc_req[ClientDesc]),
       .desc_rsp_valid_i (desc_rsp_valid[ClientDesc]),
       .desc_rsp_i       (desc_rsp),
+      .desc_idle_i      (desc_idle),
+      .feat_idle_i      (feat_idle),
       .job_ctx_o        (job_ctx),
       .job_abort_o      (job_abort),
       .job_start_valid_o(job_start_valid),
@@ -794,7 +796,7 @@ module abx_top
 
   // idle signals without the cache
   logic unused_top;
-  assign unused_top = ^{desc_idle, desc_beat, cache_req_valid, cache_req, fill_req_ready,
+  assign unused_top = ^{desc_beat, cache_req_valid, cache_req, fill_req_ready,
                         fill_rsp_valid, fill_rsp, cache_wr_ready, inval_req, feat_rsp_valid,
                         feat_rsp_client, port1_drain};
 

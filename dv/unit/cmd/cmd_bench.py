@@ -42,6 +42,9 @@ class Bench:
         self.fetch_errors = set()
         self.requests = []
         self.pending_beats = []
+        self.outstanding = 0
+        self.feat_idle = 0x3
+        self.latency = (2, 40)
         self.counters = {}
         self.starts = []
         self.start_ready_rate = 0.7
@@ -63,9 +66,12 @@ class Bench:
             "s_axil_arprot_i", "s_axil_arvalid_i", "s_axil_rready_i", "desc_req_ready_i",
             "desc_rsp_valid_i", "desc_rsp_i", "job_start_ready_i", "port1_active_i",
             "inval_done_i", "cpl_done_valid_i", "cpl_done_i", "cnt_rd_data_i",
+            "desc_idle_i", "feat_idle_i",
         ]:
             getattr(dut, name).value = 0
         dut.inval_done_i.value = 1
+        dut.desc_idle_i.value = 1
+        dut.feat_idle_i.value = 0x3
         dut.rst_ni.value = 0
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         await ClockCycles(dut.clk_i, 3)
@@ -89,6 +95,10 @@ class Bench:
             # counter read port, one cycle of latency
             dut.cnt_rd_data_i.value = self.counters.get(counter_index, 0)
 
+            # a read is outstanding from its acceptance until its last beat is delivered
+            dut.desc_idle_i.value = int(self.outstanding == 0)
+            dut.feat_idle_i.value = self.feat_idle
+
             # descriptor port
             dut.desc_req_ready_i.value = int(rng.random() >= self.desc_pause)
             dut.desc_rsp_valid_i.value = 0
@@ -102,6 +112,8 @@ class Bench:
                 dut.desc_rsp_valid_i.value = 1
                 dut.desc_rsp_i.value = pack(
                     DESC_RSP, dict(dest=dest, beat=index, data=data, err=err))
+                if index == 1:
+                    self.outstanding -= 1
 
             # job start
             dut.job_start_ready_i.value = int(rng.random() < self.start_ready_rate)
@@ -131,7 +143,8 @@ class Bench:
                 line = self.memory.get(req["addr"], bytes(64))
                 err = int(req["addr"] in self.fetch_errors)
                 tag = len(self.requests)
-                due = self.cycle + rng.randint(2, 40)
+                due = self.cycle + rng.randint(*self.latency)
+                self.outstanding += 1
                 for index in range(2):
                     data = int.from_bytes(line[32 * index:32 * index + 32], "little")
                     self.pending_beats.append((due + index, req["dest"], tag, index, data, err))

@@ -970,3 +970,68 @@ async def abort_and_disable_with_pairs_in_flight(dut):
     await check_images(bench, [image], 6, reread=True)
     # the restarts discarded lines that had been read
     assert len(bench.requests) > sum(image.consumed.values())
+
+
+@cocotb.test()
+async def ring_setup_locked_while_enabled(dut):
+    bench = Bench(dut, seed=32)
+    await bench.start()
+    base = 0x12_0004_0000
+    await bench.write(ring_reg(2, RING_BASE_LO), base & 0xFFFFFFFF)
+    await bench.write(ring_reg(2, RING_BASE_HI), base >> 32)
+    await bench.write(ring_reg(2, RING_SIZE), 3)
+    await bench.write(ring_reg(2, RING_CTRL), 1)
+    await bench.write(ring_reg(2, RING_SIZE), 5)
+    await bench.write(ring_reg(2, RING_BASE_LO), 0x0008_0000)
+    await bench.write(ring_reg(2, RING_BASE_HI), 0x77)
+    assert await bench.read(ring_reg(2, RING_SIZE)) == 3
+    assert await bench.read(ring_reg(2, RING_BASE_LO)) == 0x0004_0000
+    assert await bench.read(ring_reg(2, RING_BASE_HI)) == 0x12
+    # the descriptors are read from the base in force
+    bench.latency = (2, 4)
+    await bench.write(ring_reg(2, RING_TAIL), 2)
+    await ClockCycles(dut.clk_i, 40)
+    assert [r["addr"] for r in bench.requests] == [base, base + 64]
+    # once disabled the ring takes the writes again
+    await bench.write(ring_reg(2, RING_CTRL), 0)
+    await bench.write(ring_reg(2, RING_SIZE), 5)
+    await bench.write(ring_reg(2, RING_BASE_HI), 0x77)
+    assert await bench.read(ring_reg(2, RING_SIZE)) == 5
+    assert await bench.read(ring_reg(2, RING_BASE_HI)) == 0x77
+    assert await bench.read(ring_reg(2, RING_TAIL)) == 0
+
+
+async def status_idle(bench):
+    return (await bench.read(REG["STATUS"]) >> 1) & 1
+
+
+@cocotb.test()
+async def idle_waits_for_reads(dut):
+    bench = Bench(dut, seed=33, desc_pause=0.0)
+    await bench.start()
+    bench.latency = (400, 400)
+    for stop in ("disable", "abort"):
+        image = RingImage(bench, 0, 0x13_0000, 3, 1)
+        image.fill(0, [default_desc(job_id=0xE40 + i) for i in range(3)])
+        await image.program()
+        await bench.write(ring_reg(0, RING_TAIL), 3)
+        await bench.wait_until(lambda: bench.outstanding == 3, limit=40)
+        if stop == "disable":
+            await bench.write(ring_reg(0, RING_CTRL), 0x10)
+        else:
+            await bench.write(REG["ABORT"], 1)
+        # no completion ring is set up, so no job runs: only the reads keep it busy
+        while bench.outstanding:
+            assert await status_idle(bench) == 0, (stop, bench.outstanding)
+            await ClockCycles(dut.clk_i, 50)
+        await ClockCycles(dut.clk_i, 2)
+        assert await status_idle(bench) == 1, stop
+        # restart the ring at slot 0 for the next round
+        await bench.write(ring_reg(0, RING_SIZE), 3)
+        bench.requests.clear()
+
+    # a read outstanding on either feature port
+    for feat_idle in (0x1, 0x2, 0x3):
+        bench.feat_idle = feat_idle
+        await ClockCycles(dut.clk_i, 2)
+        assert await status_idle(bench) == int(feat_idle == 0x3), feat_idle
