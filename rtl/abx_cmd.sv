@@ -123,6 +123,16 @@ module abx_cmd
   logic [NumRings-1:0] head_fence;
   logic [NumRings-1:0] head_inval;
   logic [NumRings-1:0] head_bypass;
+  logic [NumRings-1:0] head_checked;
+  logic [NumRings-1:0] head_invalid;
+  logic [NumRings-1:0] fence_held;
+  logic [NumRings-1:0] inval_held;
+  logic [NumRings-1:0] need_probe;
+  logic [NumRings-1:0] ring_probe;
+  logic [NumRings-1:0] ring_probe_done;
+  logic probe_go;
+  logic [1:0] probe_pick;
+  logic probe_q;
   logic [NumRings-1:0] ring_dispatch;
   logic [NumRings-1:0][DescDataW*2-1:0] ring_desc;
   logic [NumRings-1:0] ring_abort;
@@ -265,6 +275,11 @@ module abx_cmd
         .head_bypass_o(head_bypass[r]),
         .dispatch_i   (ring_dispatch[r]),
         .desc_o       (ring_desc[r]),
+        .probe_i      (ring_probe[r]),
+        .probe_done_i (ring_probe_done[r]),
+        .probe_invalid_i(check_ctx.invalid),
+        .head_checked_o(head_checked[r]),
+        .head_invalid_o(head_invalid[r]),
         .ext_pair_o   (ext_pair[r]),
         .ext_mark_o   (ext_mark[r]),
         .ext_rsvd_o   (ext_rsvd[r]),
@@ -315,13 +330,43 @@ module abx_cmd
   assign desc_req_valid_o = req_valid_q;
   assign desc_req_o = req_q;
 
+  // an INVALID descriptor ignores its fence and invalidate flags. a flagged head
+  // whose validity would change the selection is probed through the check first,
+  // and nothing is dispatched until every such head is known.
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      need_probe[r] = head_ready[r] && !head_checked[r]
+          && (head_inval[r] || (head_fence[r] && ring_busy_q[r] != '0));
+      fence_held[r] = head_fence[r] && !(head_checked[r] && head_invalid[r]);
+      inval_held[r] = head_inval[r] && !(head_checked[r] && head_invalid[r]);
+    end
+  end
+
+  always_comb begin
+    probe_pick = '0;
+    for (int r = NumRings - 1; r >= 0; r--) begin
+      if (need_probe[r]) begin
+        probe_pick = 2'(r);
+      end
+    end
+  end
+
+  assign probe_go = |need_probe && !busy_q && !wr_en;
+
+  always_comb begin
+    ring_probe = '0;
+    ring_probe[probe_pick] = probe_go;
+    ring_probe_done = '0;
+    ring_probe_done[disp_ring_q] = check_valid && probe_q;
+  end
+
   // priority dispatch selection
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       eligible[r] = head_ready[r] && (head_err[r]
-          || (((!head_fence[r] && !head_inval[r]) || ring_busy_q[r] == '0)
-              && (!head_inval[r] || inval_granted_q[r])
-              && (!inval_block || head_bypass[r] || head_inval[r])));
+          || (((!fence_held[r] && !inval_held[r]) || ring_busy_q[r] == '0)
+              && (!inval_held[r] || inval_granted_q[r])
+              && (!inval_block || head_bypass[r] || inval_held[r])));
     end
   end
 
@@ -355,7 +400,8 @@ module abx_cmd
 
   // dispatch waits out a register write so that an abort or a ring write
   // never meets a dispatch in the same cycle
-  assign dispatch_go = any_eligible && tag_free && cpl_room && !cpl_hold && !busy_q && !wr_en;
+  assign dispatch_go = any_eligible && tag_free && cpl_room && !cpl_hold && !busy_q && !wr_en
+      && need_probe == '0;
 
   always_comb begin
     ring_dispatch = '0;
@@ -389,6 +435,7 @@ module abx_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= 1'b0;
+      probe_q       <= 1'b0;
       sel_valid_q   <= 1'b0;
       start_valid_q <= 1'b0;
       disp_ring_q   <= '0;
@@ -405,7 +452,14 @@ module abx_cmd
       rr_last_q     <= '{default: 2'(NumRings - 1)};
       cpl_alloc_q   <= '0;
     end else begin
-      sel_valid_q <= dispatch_go;
+      sel_valid_q <= dispatch_go || probe_go;
+
+      if (probe_go) begin
+        busy_q <= 1'b1;
+        probe_q <= 1'b1;
+        disp_ring_q <= probe_pick;
+        disp_err_q <= 1'b0;
+      end
 
       if (dispatch_go) begin
         busy_q <= 1'b1;
@@ -420,7 +474,10 @@ module abx_cmd
         cpl_alloc_q <= '0;
       end
 
-      if (check_valid) begin
+      if (check_valid && probe_q) begin
+        busy_q  <= 1'b0;
+        probe_q <= 1'b0;
+      end else if (check_valid) begin
         job_ctx_q[disp_tag_q] <= check_ctx;
         start_valid_q <= 1'b1;
       end else if (job_start_ready_i) begin
@@ -462,8 +519,8 @@ module abx_cmd
   // cache invalidate sequence
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
-      ring_inval_req[r] = head_ready[r] && head_inval[r] && ring_busy_q[r] == '0
-          && !inval_granted_q[r];
+      ring_inval_req[r] = head_ready[r] && inval_held[r] && head_checked[r]
+          && ring_busy_q[r] == '0 && !inval_granted_q[r];
     end
   end
 
@@ -593,6 +650,11 @@ module abx_cmd
   `ABX_ASSERT_HANDSHAKE(JobStartHeld, job_start_valid_o, job_start_ready_i, job_start_tag_o)
   `ABX_ASSERT_NEVER(DoneForFreeTag, cpl_done_valid_i && !in_use_q[done_tag])
   `ABX_ASSERT_NEVER(DispatchWithoutTag, dispatch_go && !tag_free)
+  `ABX_ASSERT_NEVER(ProbeMeetsDispatch, probe_go && dispatch_go)
+  `ABX_ASSERT_NEVER(StartOfProbe, start_valid_q && probe_q)
+  `ABX_ASSERT_NEVER(FlaggedDispatchUnchecked,
+                    dispatch_go && (head_fence[pick] || head_inval[pick]) && ring_busy_q[pick] != '0
+                    && !(head_checked[pick] && head_invalid[pick]))
   `ABX_ASSERT_NEVER(DoneMeetsDispatch, dispatch_go && cpl_done_valid_i && free_tag == done_tag)
   `ABX_ASSERT_NEVER(RspDestUnknown,
                     desc_rsp_valid_i && desc_rsp_i.dest[DescDestW-1:RingSlotW+2] != '0)

@@ -46,6 +46,13 @@ module abx_cmd_ring
     input  logic                   dispatch_i,
     output logic [DescDataW*2-1:0] desc_o,
 
+    // check of the head ahead of selection
+    input  logic probe_i,
+    input  logic probe_done_i,
+    input  logic probe_invalid_i,
+    output logic head_checked_o,
+    output logic head_invalid_o,
+
     // extension of the head
     output logic        ext_pair_o,
     output logic        ext_mark_o,
@@ -128,6 +135,12 @@ module abx_cmd_ring
   logic ext_pair_q;
   logic ext_mark_q;
   logic ext_rsvd_q;
+
+  // head probe result
+  logic head_read;
+  logic probing_q;
+  logic checked_q;
+  logic invalid_q;
 
   assign size_ok = size_q != 5'd0 && size_q <= 5'd16;
   assign index_mask = size_ok ? 16'(~(17'h1ffff << size_q)) : 16'h0000;
@@ -302,13 +315,37 @@ module abx_cmd_ring
   assign head_inval_o = inval_q[slot_rd_q] && !head_err_o;
   assign head_bypass_o = bypass_q[slot_rd_q] && !head_err_o;
 
-  // extension flags at dispatch
+  // the result of a probe belongs to the head it read, so it is dropped
+  // whenever the head moves or the ring is flushed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probing_q <= 1'b0;
+      checked_q <= 1'b0;
+      invalid_q <= 1'b0;
+    end else if (pops != '0 || flush || reset_pointers) begin
+      probing_q <= 1'b0;
+      checked_q <= 1'b0;
+    end else if (probe_i) begin
+      probing_q <= 1'b1;
+    end else if (probe_done_i && probing_q) begin
+      probing_q <= 1'b0;
+      checked_q <= 1'b1;
+      invalid_q <= probe_invalid_i;
+    end
+  end
+
+  assign head_checked_o = checked_q;
+  assign head_invalid_o = invalid_q;
+
+  // extension flags at dispatch or probe
+  assign head_read = dispatch_i || probe_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ext_pair_q <= 1'b0;
       ext_mark_q <= 1'b0;
       ext_rsvd_q <= 1'b0;
-    end else if (dispatch_i) begin
+    end else if (head_read) begin
       ext_pair_q <= head_pair;
       ext_mark_q <= mark_q[slot_next];
       ext_rsvd_q <= rsvd_q[slot_next];
@@ -323,7 +360,7 @@ module abx_cmd_ring
       .wr_en_i  (rsp_valid_i && !rsp_beat_i),
       .wr_addr_i(rsp_slot_i),
       .wr_data_i(rsp_fields),
-      .rd_en_i  (dispatch_i),
+      .rd_en_i  (head_read),
       .rd_addr_i(slot_next),
       .rd_data_o(ext_fields)
   );
@@ -346,20 +383,23 @@ module abx_cmd_ring
         .wr_en_i  (rsp_valid_i && rsp_beat_i == 1'(b)),
         .wr_addr_i(rsp_slot_i),
         .wr_data_i(rsp_data_i),
-        .rd_en_i  (dispatch_i),
+        .rd_en_i  (head_read),
         .rd_addr_i(slot_rd_q),
         .rd_data_o(desc_o[b*DescDataW+:DescDataW])
     );
   end
 
   `ABX_ASSERT_NEVER(DispatchNotReady, dispatch_i && !head_ready_o)
+  `ABX_ASSERT_NEVER(ProbeNotReady, probe_i && !head_ready_o)
+  `ABX_ASSERT_NEVER(ProbeMeetsDispatch, probe_i && dispatch_i)
+  `ABX_ASSERT_NEVER(ProbeTwice, probe_i && (probing_q || checked_q))
   `ABX_ASSERT_NEVER(PopPastCount, CountW'(pops) > slot_count_q)
   `ABX_ASSERT_NEVER(PairWithoutExtension, dispatch_i && head_pair && !next_complete)
   `ABX_ASSERT_NEVER(PairExtensionStale, dispatch_i && head_pair && stale_q[slot_next])
   `ABX_ASSERT_NEVER(MarkMeetsDispatch, dispatch_i && mark_drop)
   `ABX_ASSERT_NEVER(MarkReady, head_ready_o && head_mark)
   `ABX_ASSERT_NEVER(DropBoth, head_drop && mark_drop)
-  `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(dispatch_i),
+  `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(head_read),
                       $stable({ext_pair_q, ext_mark_q, ext_rsvd_q}))
   `ABX_ASSERT_IMPLIES(SingleExtOnlyInSmallRing, head_ready_o && head_ext && !head_pair,
                       size_q == 5'd1)

@@ -1035,3 +1035,51 @@ async def idle_waits_for_reads(dut):
         bench.feat_idle = feat_idle
         await ClockCycles(dut.clk_i, 2)
         assert await status_idle(bench) == int(feat_idle == 0x3), feat_idle
+
+
+@cocotb.test()
+async def invalid_descriptor_ignores_flags(dut):
+    bench = Bench(dut, seed=34)
+    bench.auto_complete = False
+    await bench.start()
+    await setup_completion(bench, 4)
+    # per round: the flags of the second job of ring 0, and whether the check rejects it
+    rounds = [(dict(fence=1), True), (dict(fence=1), False), (dict(invalidate=1), True),
+              (dict(invalidate=1, fence=1, bypass=0), True), (dict(invalidate=1), False)]
+    for n, (flags, invalid) in enumerate(rounds):
+        bench.starts.clear()
+        top = RingImage(bench, 0, 0x14_0000 + 0x1000 * n, 3, 3)
+        top.fill(0, [default_desc(job_id=0xE60 + n), default_desc(job_id=0xE70 + n,
+                                                                    rsvd=int(invalid), **flags)])
+        low = RingImage(bench, 1, 0x15_0000 + 0x1000 * n, 3, 0)
+        low.fill(0, [default_desc(job_id=0xE80 + n)])
+        await top.program()
+        await top.post(2)
+        await bench.wait_until(lambda: len(bench.starts) >= 1)
+        await ClockCycles(dut.clk_i, 60)
+        await low.program()
+        await low.post(1)
+        pulses = bench.inval_pulses
+        await ClockCycles(dut.clk_i, 100)
+        # the first job stays in flight: only an INVALID second job runs beside it,
+        # ahead of the lower ring, and without an invalidate
+        ids = [j["ctx"]["job_id"] for j in bench.starts]
+        if invalid:
+            assert ids == [0xE60 + n, 0xE70 + n, 0xE80 + n], (n, ids)
+            assert bench.starts[1]["ctx"]["invalid"] == 1
+        else:
+            assert ids == [0xE60 + n, 0xE80 + n], (n, ids)
+        assert bench.inval_pulses == pulses, n
+        for job in list(bench.starts):
+            bench.done_queue.append((0, job["tag"]))
+        await bench.wait_until(lambda: len(bench.starts) == 3)
+        for job in bench.starts[len(ids):]:
+            bench.done_queue.append((0, job["tag"]))
+        await bench.wait_until(lambda: not bench.in_flight and not bench.done_queue)
+        ids = [j["ctx"]["job_id"] for j in bench.starts]
+        assert sorted(ids) == sorted([0xE60 + n, 0xE70 + n, 0xE80 + n]), (n, ids)
+        want_pulses = int("invalidate" in flags and not invalid)
+        assert bench.inval_pulses == pulses + want_pulses, (n, bench.inval_pulses - pulses)
+        await bench.write(ring_reg(0, RING_CTRL), 0)
+        await bench.write(ring_reg(1, RING_CTRL), 0)
+        await bench.write(REG["CPL_CONS"], await bench.read(REG["CPL_PROD"]))
