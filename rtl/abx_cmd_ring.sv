@@ -399,8 +399,8 @@ module abx_cmd_ring
   `ABX_ASSERT_NEVER(MarkMeetsDispatch, dispatch_i && mark_drop)
   `ABX_ASSERT_NEVER(MarkReady, head_ready_o && head_mark)
   `ABX_ASSERT_NEVER(DropBoth, head_drop && mark_drop)
-  `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(head_read),
-                      $stable({ext_pair_q, ext_mark_q, ext_rsvd_q}))
+  `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(head_read), $stable({ext_pair_q, ext_mark_q,
+                                                                            ext_rsvd_q}))
   `ABX_ASSERT_IMPLIES(SingleExtOnlyInSmallRing, head_ready_o && head_ext && !head_pair,
                       size_q == 5'd1)
   `ABX_COVER(PairDispatched, dispatch_i && head_pair)
