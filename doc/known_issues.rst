@@ -4,12 +4,36 @@ Known Issues
 
 Each line names a feature not built, a rate limit, a check not run, a target
 not met or a weakness found by review or probing, with its figure and reason. None of
-them fails CI, and ``dv/known_failures.txt`` lists no test.
+them fails CI. ``dv/known_failures.txt`` lists the failing tests below, each
+with the message that it is expected to fail with.
 
 Failing runs
 ============
 
-No run is known to fail from a fault of the design. The runs that wrote
+Five tests of ``make test-top_ring_rules`` fail on both simulators, and the
+same tests but the cache test fail in ``make test-top_ring_rules_nocache``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Fault of the design
+   * - ``test_idle_waits_for_slot_reads_after_disable``
+     - STATUS.idle reads 1 while slot reads of a ring whose enable was
+       cleared are still outstanding
+   * - ``test_idle_waits_for_slot_reads_after_abort``
+     - the same after ABORT
+   * - ``test_invalid_descriptor_ignores_fence``
+     - an INVALID descriptor with fence set is held behind the earlier job
+       of its ring, so a lower-priority ring is dispatched first
+   * - ``test_invalid_descriptor_ignores_invalidate``
+     - an INVALID descriptor with invalidate set clears the feature cache
+   * - ``test_ring_registers_held_while_enabled``
+     - RING_BASE_LO, RING_BASE_HI and RING_SIZE take writes while their ring
+       is enabled
+
+No other run is known to fail from a fault of the design. The runs that wrote
 mean rows wrong after an abort cut an INT8 mean job (``make
 test-top_random_mix_abort_mean``, and ``make soak`` with seeds 3015 and 3026
 of the default build and 3201 of ``cache32`` and ``slots128``) pass since
