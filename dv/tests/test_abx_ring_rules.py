@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 
 from abx_model.desc import BAD_RESERVED, DESC_BYTES, STATUS_INVALID
 from abx_tb import TestFailure, bring_up, graphs
-from abx_tb.control import ReadArrivals, read_from, record_answer
+from abx_tb.control import ReadArrivals, poll, read_from, record_answer
 from abx_tb.env import (REG_ABORT, REG_RING, REG_STATUS, RING_BASE_HI, RING_BASE_LO, RING_CTRL,
                         RING_HEAD, RING_SIZE, RING_STRIDE, RING_TAIL)
 from abx_tb.jobs import degrees, make_job
@@ -157,8 +157,12 @@ async def test_invalid_descriptor_ignores_fence(dut):
     if record.status != STATUS_INVALID or record.bad != 1 << BAD_RESERVED:
         raise TestFailure(f"stimulus: model record of the INVALID job {record}")
     await env.doorbell(0)
-    fenced_slot = env.slot_addr(0, fenced.index)
-    await wait_until(env, lambda: fenced_slot in arrivals.arrived, 2000, "the INVALID job's slot")
+
+    # slot reads return out of order, so B must be at RING_HEAD with its slot inside
+    slots = [env.slot_addr(0, job.index) for job in (first, fenced)]
+    await wait_until(env, lambda: all(a in arrivals.arrived for a in slots), 2000, "ring 0's slots")
+    await poll(env, ring_reg(0, RING_HEAD), lambda head: head != first.index, 2000,
+               "the dispatch of job A")
 
     later = env.post(1, small_job(env))
     await env.doorbell(1)
