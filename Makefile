@@ -28,9 +28,10 @@ include dv/formal/formal.mk
 LONG_RUNS := top_control_slots16_part1 top_perf top_perf_nocache unit_reduce_norm unit_norm \
   top_usecase_4 top_ops_part2 top_review_long_row_hub_slots16 top_control_part1 \
   top_main_one_port_part3 top_counters_at_completion_nocache top_ops_part1 \
-  top_usecase_3 top_usecase_1_cached top_short_row_rates_part1 top_usecase_1_bypass \
-  top_usecase_6 top_sampling_s1 top_short_row_rates_part2 top_sampling_s2 top_usecase_2 \
-  top_short_row_rate_part2 top_short_row_rate_part1 top_review_rmat_cold top_review_next_stream
+  top_usecase_3 top_usecase_3_cached top_usecase_1_cached top_short_row_rates_part1 \
+  top_usecase_1_bypass top_usecase_6 top_sampling_s1 top_short_row_rates_part2 top_sampling_s2 \
+  top_usecase_2 top_usecase_2_degree_5 top_usecase_2_degree_8 top_short_row_rate_part2 \
+  top_short_row_rate_part1 top_review_rmat_cold top_review_next_stream
 $(foreach name,$(LONG_RUNS),$(if $(filter $(name),$(TEST_NAMES)),,$(error LONG_RUNS names $(name), which is no run)))
 
 # $(call unique,words): each word once, where it first stands

@@ -4,12 +4,15 @@ Known Issues
 
 Each line names a feature not built, a rate limit, a check not run, a target
 not met or a weakness found by review or probing, with its figure and reason. None of
-them fails CI, and ``dv/known_failures.txt`` lists no test.
+them fails CI. The two runs that miss a target stay in the suite and are listed
+in ``dv/known_failures.txt`` with the message that each must fail with.
 
 Failing runs
 ============
 
-No run is known to fail from a fault of the design. The runs that wrote
+No run is known to fail from wrong results or a hang. ``make
+test-top_usecase_3_cached`` and ``make test-top_usecase_2_degree_5`` fail
+because they miss a rate target (see Targets not met). The runs that wrote
 mean rows wrong after an abort cut an INT8 mean job (``make
 test-top_random_mix_abort_mean``, and ``make soak`` with seeds 3015 and 3026
 of the default build and 3201 of ``cache32`` and ``slots128``) pass since
@@ -112,8 +115,43 @@ already reach that bound.
 Targets not met
 ===============
 
-Every target of the specification is met on the RTL of release 1.1: both
-builds meet 400 MHz on the layout estimate and with ideal clocks
+Two rate targets are missed on the RTL of release 1.1. Neither is fixed in
+the RTL, because the design is laid out once for the release and each fix
+would need a change outside the scope of that layout's mends. Each figure is
+taken over a 20,000-cycle window at a fixed 150-cycle latency, at seeds 1, 2
+and 3 (``ABX_SEED`` and ``SEED``), on Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Figure and reason
+   * - use case 3 with cached jobs
+     - Sum jobs of 80 nodes drawn at random from one R-MAT graph (a, b, c =
+       0.57, 0.19, 0.19, 16,384 nodes, 262,144 edges) on 128-element BF16
+       rows, cached, with port 1 disabled, keep the reduction tree busy on
+       62.8%, 63.8% and 62.5% of cycles against the required 85%
+       (``make test-top_usecase_3_cached``). Port 0 returns 0.99 lines and
+       the cache 0.19 to 0.22 hits per cycle, and the jobs run at 0.31 edges
+       per cycle. The tree is busy for 2.0 cycles per edge of four lines,
+       because a cached job's two half chunks of a row often enter the tree
+       in one cycle, and port 0 sets the rate. Bypassed jobs
+       bring one line per cycle, and ``make test-top_usecase_3`` gives 94.8%.
+   * - use case 2 at degree 5
+     - Max pooling on 16-element BF16 rows with BF16 output, over a 64 KB
+       table read into the cache first, in jobs of 300 nodes of degree 5,
+       reaches 3.31, 3.31 and 3.30 edges per cycle against the required 3.5
+       (``make test-top_usecase_2_degree_5``). INDEX_STALL counts 0.00%,
+       0.17% and 0.04% of cycles, so the index streams keep up within a job,
+       while the tree is busy on 83% of cycles and the cache still counts
+       0.011 misses per cycle. This places the loss at the job boundaries,
+       about 44 in a window (see index streams at job boundaries of
+       low-degree jobs under Rate limits). At Poisson degree 8 the same jobs
+       reach 3.63, 3.63 and 3.64 (``make test-top_usecase_2_degree_8``).
+
+Every other target of the specification is met on the RTL of release 1.1:
+both builds meet 400 MHz on the layout estimate and with ideal clocks
 (``make synth``), every unit passes every layout criterion (``make pnr``),
 and a clean ``.ci/run`` took 24 min 48 s against the half-hour aim.
 
@@ -127,14 +165,16 @@ Checks not run
    * - Item
      - Reason and effect
    * - simulator runs of the runs moved to Verilator
-     - CI makes twenty-three long runs of the default build on Verilator
+     - CI makes twenty-six long runs of the default build on Verilator
        alone to save processor time, so their tests are not run in four states there
        and an X reaching their checks would go unseen. ``make
        test-sim-extra`` makes their simulator runs. On the RTL of release
-       1.1 (``0fbb58e``) all twenty-three passed on the
+       1.1 (``0fbb58e``) the twenty-three runs of that time passed on the
        simulator (``make test-sim-extra``) and on Verilator (``make
        test-NAME SIM=verilator``), 26 tests on each, with the same figures
-       and the same simulated end time of every test.
+       and the same simulated end time of every test. The three runs added
+       since (``top_usecase_3_cached``, ``top_usecase_2_degree_5`` and
+       ``top_usecase_2_degree_8``) were not run on the simulator.
    * - synthesis runs before the timing fixes
      - The first synthesis of the default build with the sampler
        (``make synth-default``, on an RTL with four-entry cache bank queues)

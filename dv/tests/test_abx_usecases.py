@@ -139,22 +139,22 @@ def signed_zero_rows(rows, rng):
 
 
 class PoolingTable:
-    """One shared table of 1,024 16-element BF16 rows (32 KB), a quarter of it rich in zeros
-    and NaNs, and jobs of 300 nodes that max-pool over it through the cache."""
+    """One shared table of 16-element BF16 rows (1,024 rows, 32 KB, unless given), its first
+    256 rows rich in zeros and NaNs, and jobs of 300 nodes that max-pool over it through the
+    cache."""
 
-    rows = 1_024
-
-    def __init__(self, env):
+    def __init__(self, env, rows=1_024):
         self.env = env
+        self.rows = rows
         self.codes = graphs.random_features(self.rows, 16, IN_BF16, env.rng, special=0.03)
         self.codes[:256] = signed_zero_rows(256, env.rng)
         self.table = make_job(env, degrees([1]), 16, indices=[0], rows=self.rows, codes=self.codes,
                               in_fmt=IN_BF16, out_fmt=OUT_BF16, op=OP_MAX, bypass=0)
         self.graphs_of = {}
 
-    def job(self, indptr, indices):
+    def job(self, indptr, indices, zeros=True):
         env = self.env
-        zero_nodes = env.rng.random(len(indptr) - 1) < 0.15
+        zero_nodes = env.rng.random(len(indptr) - 1) < (0.15 if zeros else 0.0)
         for node in np.flatnonzero(zero_nodes):
             indices[indptr[node]:indptr[node + 1]] %= 256
         spec = make_job(env, indptr, 16, indices=indices, rows=self.rows, codes=self.codes[:8],
@@ -255,6 +255,116 @@ async def test_max_pooling_low_degrees(dut):
         jobs = await feeder.finish()
         await finish_checks(env, jobs)
         pool.check(jobs, name)
+
+
+async def max_pooling_rate(dut, name, draw):
+    """Use case 2's traffic over a 64 KB table whose every row is read into the cache before
+    the feeder starts, held to 3.5 edges per cycle over a 20,000-cycle window."""
+    env = await start(dut, budget=400_000)
+    pool = PoolingTable(env, rows=2_048)
+
+    # warm-up job reading every row once
+    order = env.rng.permutation(pool.rows)
+    warm = await env.run_jobs([pool.job(degrees(np.full(pool.rows // 8, 8)), order, zeros=False)])
+    await clear_counters(env)
+
+    feeder = JobFeeder.from_descriptors(env, lambda _: pool.job(*draw(env, pool)), depth=3)
+    await feeder.first_done(50_000)
+    names = ("EDGES", "TREE_BUSY", "INDEX_STALL", "CACHE_MISS")
+    first = {c: await sample(env, c) for c in names}
+    await ClockCycles(dut.clk, WINDOW)
+    last = {c: await sample(env, c) for c in names}
+    value, window = rate(first["EDGES"], last["EDGES"])
+    dut._log.info("%s: tree busy %.3f, index stalls %.4f and misses %.4f of cycles", name,
+                  *(rate(first[c], last[c])[0] for c in names[1:]))
+    print(f"MEASURE {name} index_stall={rate(first['INDEX_STALL'], last['INDEX_STALL'])[0]:.4f} "
+          f"window={window}")
+    met = report(dut, name, "edges_per_cycle", value, window, 3.5)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+    pool.check(warm + jobs, name)
+    got = await env.counters()
+    edges = sum(j.result.edges for j in jobs)
+    if got["EDGES"] != edges:
+        raise TestFailure(f"EDGES {got['EDGES']}, model {edges}")
+    if not met:
+        raise TestFailure(f"{name}: {value:.4f} edges per cycle, requirement at least 3.5")
+
+
+@cocotb.test()
+async def test_max_pooling_degree_5(dut):
+    await max_pooling_rate(dut, "max_pooling_degree_5",
+                           lambda env, pool: graphs.from_degrees(np.full(300, 5), pool.rows, env.rng))
+
+
+@cocotb.test()
+async def test_max_pooling_degree_8(dut):
+    """Poisson degrees of mean 8."""
+    await max_pooling_rate(dut, "max_pooling_degree_8",
+                           lambda env, pool: graphs.uniform(300, 8, pool.rows, env.rng))
+
+
+async def disable_port1(env):
+    await env.write(REG_CTRL, 0)
+    while (await env.read(REG_STATUS)) & 1:
+        await env.wait_cycles(10)
+
+
+@cocotb.test()
+async def test_use_case_3_rmat_cached(dut):
+    """Cached sum jobs of 80 nodes drawn at random from one R-MAT graph of 2^14 nodes and
+    16 edges per node, over one table of 128-element BF16 rows (4 MB), on port 0 alone."""
+    env = await start(dut, budget=400_000)
+    await disable_port1(env)
+    await clear_counters(env)
+
+    nodes = 1 << 14
+    indptr, indices = graphs.rmat(14, 16 * nodes, env.rng)
+    codes = graphs.random_features(nodes, 128, IN_BF16, env.rng)
+    table = make_job(env, degrees([1]), 128, indices=[0], rows=nodes, codes=codes,
+                     in_fmt=IN_BF16, bypass=0)
+    degree = np.diff(indptr)
+
+    def make(_):
+        picked = env.rng.choice(nodes, 80, replace=False)
+        neighbors = np.concatenate([indices[indptr[n]:indptr[n + 1]] for n in picked])
+        spec = make_job(env, degrees(degree[picked]), 128, indices=neighbors, rows=nodes,
+                        codes=codes[:8], in_fmt=IN_BF16, out_fmt=OUT_FP32, bypass=0)
+        return spec.copy(feat_base=table.feat_base, feat_rows=table.feat_rows,
+                         feat_lines=table.feat_lines)
+
+    feeder = JobFeeder.from_descriptors(env, make, depth=2)
+    while env.feat_mem[0].r_bursts < 2_000:
+        await env.wait_cycles(100)
+        feeder.raise_failure()
+        if env.cycles.now > 50_000:
+            raise TestFailure("feature reads did not start")
+    names = ("TREE_BUSY", "EDGES", "FEAT_BEATS0", "CACHE_HIT")
+    first = {c: await sample(env, c) for c in names}
+    await ClockCycles(dut.clk, WINDOW)
+    last = {c: await sample(env, c) for c in names}
+    value, window = rate(first["TREE_BUSY"], last["TREE_BUSY"])
+    edges, beats, hits = (rate(first[c], last[c])[0] for c in names[1:])
+    dut._log.info("use_case_3_rmat_cached: %.4f edges, %.4f feature beats and %.4f hits per "
+                  "cycle", edges, beats, hits)
+    print(f"MEASURE use_case_3_rmat_cached edges_per_cycle={edges:.4f} beats_per_cycle="
+          f"{beats:.4f} hits_per_cycle={hits:.4f} window={window}")
+    met = report(dut, "use_case_3_rmat_cached", "tree_busy", value, window, 0.85)
+
+    jobs = await feeder.finish()
+    await finish_checks(env, jobs)
+    if env.feat_mem[1].ar_count:
+        raise TestFailure(f"{env.feat_mem[1].ar_count} reads on feature port 1 while it was disabled")
+    got = await env.counters()
+    lines = sum(len(j.result.feature_lines) for j in jobs)
+    if got["CACHE_LOOKUP"] != lines:
+        raise TestFailure(f"CACHE_LOOKUP {got['CACHE_LOOKUP']}, model {lines} line requests")
+    dut._log.info("use_case_3_rmat_cached: %d jobs, %d edges, largest degree of the graph %d",
+                  len(jobs), sum(j.result.edges for j in jobs), int(degree.max()))
+    if not met:
+        raise TestFailure(f"use case 3 cached: tree busy {value:.4f} of cycles, requirement at "
+                          f"least 0.85")
 
 
 @cocotb.test()
