@@ -143,12 +143,16 @@ and 3 (``ABX_SEED`` and ``SEED``), on Verilator.
        table read into the cache first, in jobs of 300 nodes of degree 5,
        reaches 3.31, 3.31 and 3.30 edges per cycle against the required 3.5
        (``make test-top_usecase_2_degree_5``). INDEX_STALL counts 0.00%,
-       0.17% and 0.04% of cycles, so the index streams keep up within a job,
-       while the tree is busy on 83% of cycles and the cache still counts
-       0.011 misses per cycle. This places the loss at the job boundaries,
-       about 44 in a window (see index streams at job boundaries of
-       low-degree jobs under Rate limits). At Poisson degree 8 the same jobs
-       reach 3.63, 3.63 and 3.64 (``make test-top_usecase_2_degree_8``).
+       0.17% and 0.04% of cycles, so the loss is not in the index streams,
+       and the tree is busy on 83% of cycles. The loss lies at the job
+       boundaries, about 44 in a window (see index streams at job boundaries
+       of low-degree jobs under Rate limits), and in the 0.011 misses per
+       cycle that the cache still counts after every row was read in. The
+       same degree-5 jobs over use case 2's 32 KB table reach 3.63 edges per
+       cycle over a 6,000-cycle window
+       (``make test-top_max_pooling_low_degrees``). At Poisson degree 8 the
+       64 KB table gives 3.63, 3.63 and 3.64
+       (``make test-top_usecase_2_degree_8``).
 
 Every other target of the specification is met on the RTL of release 1.1:
 both builds meet 400 MHz on the layout estimate and with ideal clocks

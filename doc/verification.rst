@@ -584,7 +584,7 @@ Every run of a build other than the default goes on the simulator only, as
 do ``top_random_start`` (the simulator's random start),
 ``unit_sampler_random_start`` and ``top_node_rate``, which follows internal
 slot nets of the top that the Verilator builds do not make public.
-Twenty-three long runs of the default build go on Verilator only in CI, to
+Twenty-six long runs of the default build go on Verilator only in CI, to
 save processor time: the use-case runs other than ``top_usecase_2_cache32``,
 the rate runs ``top_perf``, ``top_max_pooling_low_degrees``,
 ``top_short_row_rate``,
@@ -596,8 +596,11 @@ The sampling rate limits (``top_sampling_limits``) and the soak cases
 ``top_random_mix_start1006``, ``_start1007`` and ``_abort_mean`` go on
 Verilator only. Their entries name ``ci-verilator`` as their simulators. ``SIM_ALL=1`` adds
 their simulator runs and ``make test-sim-extra`` makes those alone. On the
-RTL of release 1.1 all twenty-three passed on the simulator (``make
-test-sim-extra``) and on Verilator (``make test-NAME SIM=verilator``). Every
+RTL of release 1.1 the twenty-three runs of that time passed on the
+simulator (``make test-sim-extra``) and on Verilator (``make test-NAME
+SIM=verilator``). ``top_usecase_3_cached``, ``top_usecase_2_degree_5`` and
+``top_usecase_2_degree_8``, added since, have run on Verilator alone, in 36,
+34 and 39 s of processor time. Every
 ``USECASE``, ``MEASURE`` and ``THROUGHPUT`` line and the simulated end time
 of every test were the same on both, because the testbench counts cycles and
 draws from fixed seeds. The rest of their logs differed only in the
@@ -2147,8 +2150,22 @@ Counters and performance
      - written, 3.70 and 3.79
    * - use case 3: tree busy 85% on R-MAT with one port
      - ``test_use_case_3_rmat_one_port``
-     - port 1 disabled, a hub split and unsplit with the same bits
+     - port 1 disabled, bypassed jobs, a hub split and unsplit with the same
+       bits
      - written, 94.8% (``make test-top_usecase_3``)
+   * - use case 3 with cached jobs
+     - ``test_use_case_3_rmat_cached``
+     - port 1 disabled, cached sum jobs of 80 nodes drawn at random from one
+       R-MAT graph of 16,384 nodes and 262,144 edges, rows and CACHE_LOOKUP
+       against the model
+     - written, 62.8%, target missed (``make test-top_usecase_3_cached``)
+   * - use case 2 at degree 5 and at Poisson degree 8
+     - ``test_max_pooling_degree_5``, ``test_max_pooling_degree_8``
+     - 64 KB table read into the cache by a job that reads every row once,
+       jobs of 300 nodes, 3.5 edges per cycle required, results against the
+       model and ``maximum.reduceat``
+     - written, 3.31, target missed (``make test-top_usecase_2_degree_5``),
+       and 3.63 (``make test-top_usecase_2_degree_8``)
    * - use case 4: GCN-normalized weighted sum, INT8 features, FP32 weights
      - ``test_use_case_4_gcn_int8``
      - R-MAT graphs made undirected with a self loop on every node,

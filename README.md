@@ -126,23 +126,27 @@ make target.
 | 1, FP32 rows of 64 elements, bypass | 2.000 | at least 1.8 | `make test-top_perf` |
 | 2, max pooling on 16-element BF16 rows, edges per cycle | 3.85 | at least 3.5 | `make test-top_usecase_2` |
 | 2, the same on the 32 KB cache build | 3.85 | at least 3.5 | `make test-top_usecase_2_cache32` |
-| 2 at average degree 8, max pooling edges per cycle (6,000-cycle window, reported) | 3.60 | none | `make test-top_max_pooling_low_degrees` |
-| 2 at degree 5, max pooling edges per cycle (6,000-cycle window, reported) | 3.63 | none | `make test-top_max_pooling_low_degrees` |
+| 2 at Poisson degree 8 in jobs of 300 nodes, max pooling on 16-element BF16 rows over a 64 KB table read into the cache first, edges per cycle | 3.63 | at least 3.5 | `make test-top_usecase_2_degree_8` |
+| 2 at degree 5, the same | 3.31 (missed) | at least 3.5 | `make test-top_usecase_2_degree_5` |
 | sum and mean on 16-element BF16 rows at Poisson degree 8 and 16, edges per cycle (4,000-cycle window, reported) | 3.37 and 3.36, 3.68 and 3.79 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, sum, mean and max, rows per cycle (6,000-cycle window, cached, reported) | 0.96, 0.96 and 0.74 | none | `make test-top_short_row_rates` |
 | degree-1 nodes on 8-element FP32 rows, rows per cycle with every row missing and with every row hitting (reported) | 0.36 and 0.82 | none | `make test-top_node_rate` |
-| 3, tree busy cycles on R-MAT with one feature port | 94.8% | at least 85% | `make test-top_usecase_3` |
+| 3, tree busy cycles with port 1 disabled, sum jobs of one R-MAT graph each (a, b, c = 0.57, 0.19, 0.19, 512 nodes, 1,500 edges), 128-element BF16 rows, bypassed | 94.8% | at least 85% | `make test-top_usecase_3` |
+| 3, the same with cached jobs of 80 nodes drawn at random from one R-MAT graph (a, b, c = 0.57, 0.19, 0.19, 16,384 nodes, 262,144 edges), 128-element BF16 rows | 62.8% (missed) | at least 85% | `make test-top_usecase_3_cached` |
 | 6, index demand stall cycles over back-to-back jobs | 0.77% | under 1% | `make test-top_usecase_6` |
-| S1, GraphSAGE mean at fanout 10 without replacement on R-MAT, feature read beats per cycle, BF16 rows of 128 elements, bypass | 1.8953 (0.4772 picks per cycle) | at least 1.8 | `make test-top_sampling_s1` |
+| S1, GraphSAGE mean at fanout 10 without replacement on one R-MAT graph per job (a, b, c = 0.57, 0.19, 0.19, 512 nodes, 8,192 edges), 128-element BF16 rows, bypassed, feature read beats per cycle | 1.8953 (0.4772 picks per cycle) | at least 1.8 | `make test-top_sampling_s1` |
 | S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.9953 (1.9994 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
 | S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4116 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
 
-Every figure of the table was printed by the runs of the clean `.ci/run`
-of release 1.1, on Verilator except those of `make test-top_node_rate` and
-`make test-top_usecase_2_cache32`, which run on the simulator. On the RTL
-before the last timing fixes the simulator's runs of twenty of the
-Verilator-only targets (`SIM_ALL=1`) printed the same figures and ended at
-the same simulated time. S1's rows are within the float64 bound
+The rows of use case 3, S1 and use case 2 at degrees 8 and 5 were printed
+by runs of `make test-NAME SIM=verilator` on the RTL of `dcc8201` at seed 1,
+and doc/known_issues.rst gives the two missed targets with the figures of
+seeds 2 and 3. Every other figure of the table was printed by the runs of
+the clean `.ci/run` of release 1.1, on Verilator except those of
+`make test-top_node_rate` and `make test-top_usecase_2_cache32`, which run
+on the simulator. On the RTL before the last timing fixes the simulator's
+runs of twenty of the Verilator-only targets (`SIM_ALL=1`) printed the same
+figures and ended at the same simulated time. S1's rows are within the float64 bound
 of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
 NumPy `maximum.reduceat` on the sampled lists. S4, SAMPLE jobs, runs in
 `make test-top_sample_jobs`, `make test-top_sample_jobs_long` and
@@ -390,7 +394,8 @@ error is logged.
 `make test-NAME` runs one entry, and `SIM=verilator` (or the simulator named
 in `tools/tools.mk`) limits it to one simulator. Most entries of the default
 build run on both simulators, and those of the other builds on the simulator
-alone. Twenty-three long runs of the default build (use cases 1 to 4 and 6,
+alone. Twenty-six long runs of the default build (use cases 1 to 4 and 6,
+use case 3 with cached jobs, use case 2 at degrees 5 and 8,
 `top_perf`, `top_max_pooling_low_degrees`, the sampling rates S1 to S3, the
 short-row rates, `top_review_rmat_cold`,
 `top_review_next_stream`, `top_review_partial_row`, `top_random_mix_four` and
