@@ -96,6 +96,7 @@ module abx_cmd_ring
   logic reset_pointers;
   logic flush;
   logic [15:0] head_next;
+  logic [15:0] head_kept;
   logic [31:0] cur_word;
   logic [31:0] wr_word;
 
@@ -164,6 +165,9 @@ module abx_cmd_ring
       && (wr_off_i == RingBaseLo[4:0] || wr_off_i == RingBaseHi[4:0]
           || wr_off_i == RingSize[4:0]);
   assign flush = enable_q && (abort_i || (wr_en_i && wr_off_i == RingCtrl[4:0] && !wr_word[0]));
+  // a flush comes from a register write, which no dispatch meets, so the
+  // read-ahead restarts from the head without waiting for the dispatch decision
+  assign head_kept = mark_drop ? (head_q + 16'd1) & index_mask : head_q;
   always_comb begin
     head_next = head_q;
     if (dispatch_i || mark_drop) begin
@@ -206,7 +210,7 @@ module abx_cmd_ring
       end else begin
         head_q <= head_next;
         if (flush) begin
-          fetch_q <= head_next;
+          fetch_q <= head_kept;
         end else if (fetch_grant_i) begin
           fetch_q <= (fetch_q + 16'd1) & index_mask;
         end
@@ -397,6 +401,7 @@ module abx_cmd_ring
   `ABX_ASSERT_NEVER(PairWithoutExtension, dispatch_i && head_pair && !next_complete)
   `ABX_ASSERT_NEVER(PairExtensionStale, dispatch_i && head_pair && stale_q[slot_next])
   `ABX_ASSERT_NEVER(MarkMeetsDispatch, dispatch_i && mark_drop)
+  `ABX_ASSERT_NEVER(FlushMeetsDispatch, dispatch_i && flush)
   `ABX_ASSERT_NEVER(MarkReady, head_ready_o && head_mark)
   `ABX_ASSERT_NEVER(DropBoth, head_drop && mark_drop)
   `ABX_ASSERT_IMPLIES(ExtHeldBetweenDispatches, !$past(head_read), $stable({ext_pair_q, ext_mark_q,
