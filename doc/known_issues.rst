@@ -318,7 +318,10 @@ Weaknesses
        with ideal clocks from +57.1 to +25.6 ps (+93.0 to +96.0 ps on the
        estimate), so these margins may not survive an unrelated change
        (``make synth``). A fix in the sampler alone moved the cache-less
-       build's command processor path from +18.5 to -16.8 ps.
+       build's command processor path from +18.5 to -16.8 ps. With the
+       same sampler RTL, the cache-less build's sampler lookup path missed
+       the estimate by 11 ps in one run and met it by 74 ps in the next,
+       whose margin with ideal clocks is only +3.1 ps on that path.
    * - reset timing exception
      - The constraints do not time asynchronous clear pins, because the reset
        net is unbuffered before placement. Layout must drop this exception

@@ -183,53 +183,46 @@ ASAP7 (RVT cells, slow corner) against a 2,500 ps clock and prints a summary
 to `build/syn/BUILD/summary.txt`. The constraints and exceptions are
 described in [doc/implementation.rst](doc/implementation.rst). The estimate
 is the synthesis tool's layout estimate with a 5% derate. Both rows come
-from one run each of `make synth-default` and `make synth-nocache` on the
-RTL of release 1.1, made side by side in about 4 minutes each. Both builds
-meet 400 MHz on the estimate and with ideal clocks, with no failing
-endpoint. The default build's worst path with ideal clocks runs from the
-reduction core's skid buffer to its issue stage, and the cache-less build's
-from gather issue's walk to a port queue.
+from one `make synth` run on the RTL of commit `5c3502d`, which built the two
+side by side in 6.5 minutes. Both builds meet 400 MHz on the estimate and
+with ideal clocks, with no failing endpoint. The default build's worst path
+with ideal clocks runs from the reorder buffer's head selection to its
+count, and the cache-less build's through the sampler's line lookup.
 
-The synthesis, layout and netlist figures come from the RTL of commit
-`0fbb58e`. Later commits change only comments, whitespace and assertions in
-`rtl/`: every changed file, preprocessed by Verilator with `SYNTHESIS`
-defined (`verilator -E -P -DSYNTHESIS +incdir+rtl/prim`), gives the same
-tokens as at `0fbb58e`. None of these runs was made again.
-
-Runs of nearly the same RTL differ by some tens of ps. The runs before the
-last sampler fix missed with ideal clocks by 18.6 ps (default) and 6.3 ps
-(cache-less) on the key selection of the sampler's Threefry injection
-stages, which the RTL now makes a stage ahead. Earlier runs of this release
-missed in gather issue's address stage, the sampler's first multiply stage
-and its pick queue head, which were also fixed in the RTL (see
-doc/known_issues.rst).
+Runs of nearly the same RTL differ by some tens of ps. The run before the
+last command processor fix missed with ideal clocks by 10.2 ps (default) on
+a path from a ring's head slot through the dispatch decision to the
+read-ahead pointer of a flushed ring, which the RTL now restarts off that
+decision. Its cache-less build missed the estimate by 11 ps on the
+sampler's line lookup address, a ripple adder that the run above builds
+faster (see doc/known_issues.rst).
 
 | Build | WNS, estimate | Period reached | WNS, ideal clocks | TNS | Cells | Flops | Std-cell area | With macros |
 |---|---|---|---|---|---|---|---|---|
-| default | +97.0 ps | 2,500 ps (400 MHz) | +27.6 ps | 0 | 2,478,548 | 503,136 | 359,766 um2 | 460,555 um2 |
-| nocache | +30.0 ps | 2,500 ps (400 MHz) | +26.3 ps | 0 | 1,824,504 | 338,183 | 262,698 um2 | 319,456 um2 |
+| default | +107.0 ps | 2,500 ps (400 MHz) | +49.3 ps | 0 | 2,476,842 | 503,198 | 359,698 um2 | 460,486 um2 |
+| nocache | +74.0 ps | 2,500 ps (400 MHz) | +3.1 ps | 0 | 1,825,757 | 338,245 | 262,691 um2 | 319,449 um2 |
 
 Standard-cell area, flops and macros per unit of the default build, from the
-summary of the same `make synth-default` run. The read managers' row is the
-sum of the three copies (descriptor port and two feature ports). The macro
-counts per unit are those of release 1.0's run, and the 22 macros that the
-build gained (346 against 324) are given to the sampler.
+summary of the same run. The read managers' row is the sum of the three
+copies (descriptor port and two feature ports). The macro counts per unit
+are those of release 1.0's run, and the 22 macros that the build gained (346
+against 324) are given to the sampler.
 
 | Unit | Std-cell area | Flops | Macros |
 |---|---|---|---|
-| feature cache | 96,859 um2 | 163,823 | 16 fakeram7_256x256 |
-| reduction | 89,567 um2 | 108,853 | 64 fakeregfile_64x64 |
-| normalization | 68,186 um2 | 82,823 | 27 fakeregfile_32x46 |
-| unpack | 26,039 um2 | 26,716 | none |
-| neighbor reorder | 21,472 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
-| neighbor sampler | 15,988 um2 | 22,202 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| writeback | 9,885 um2 | 16,106 | 9 fakeregfile_64x64 |
-| command processor | 8,518 um2 | 15,391 | none |
-| CSR walker | 6,969 um2 | 11,545 | none |
-| gather issue | 6,433 um2 | 9,996 | none |
-| AXI read managers (3) | 5,582 um2 | 10,229 | none |
-| index streamer | 4,220 um2 | 6,047 | 16 fakeregfile_64x64 |
-| top-level glue | 47 um2 | 2 | none |
+| feature cache | 97,010 um2 | 163,823 | 16 fakeram7_256x256 |
+| reduction | 89,122 um2 | 108,853 | 64 fakeregfile_64x64 |
+| normalization | 68,168 um2 | 82,823 | 27 fakeregfile_32x46 |
+| unpack | 26,009 um2 | 26,716 | none |
+| neighbor reorder | 21,465 um2 | 29,403 | 64 fakeregfile_128x64, 128 fakeregfile_32x46 |
+| neighbor sampler | 16,104 um2 | 22,202 | 20 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| writeback | 9,890 um2 | 16,106 | 9 fakeregfile_64x64 |
+| command processor | 8,597 um2 | 15,453 | none |
+| CSR walker | 7,001 um2 | 11,545 | none |
+| gather issue | 6,485 um2 | 9,996 | none |
+| AXI read managers (3) | 5,584 um2 | 10,229 | none |
+| index streamer | 4,218 um2 | 6,047 | 16 fakeregfile_64x64 |
+| top-level glue | 45 um2 | 2 | none |
 
 ## Place and route
 
