@@ -1893,6 +1893,25 @@ Rings, completion and reset
      - ``test_degree_zero_rings``
      - zero runs interleaved between rings
      - written
+   * - STATUS.idle over outstanding slot reads
+     - ``test_idle_waits_for_slot_reads_after_disable``,
+       ``test_idle_waits_for_slot_reads_after_abort``
+       (``make test-top_ring_rules``)
+     - slot reads answered 400 cycles late, ring disabled or aborted with
+       all three outstanding, idle polled until the last beat
+     - written
+   * - fence and invalidate of an INVALID descriptor
+     - ``test_invalid_descriptor_ignores_fence``,
+       ``test_invalid_descriptor_ignores_invalidate``
+     - INVALID fenced job behind a long job against a lower-priority ring,
+       hits of a cached job after an INVALID invalidate, and a valid
+       invalidate as control
+     - written
+   * - ring setup registers of an enabled ring
+     - ``test_ring_registers_held_while_enabled``
+     - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while enabled, read
+       back and a job posted from the old ring
+     - written
 
 Operations and formats
 ----------------------
@@ -2012,6 +2031,26 @@ Errors and abort
    * - index out of range
      - ``test_index_out_of_range``
      - failing node in mid-job, other ring clean, ERR_INFO
+     - written
+   * - feature table past 2^48, and unused formats
+     - ``test_feat_fit_past_top``, ``test_unused_format_checks``
+       (``make test-top_desc_rules``)
+     - tables ending past and exactly at 2^48, in_fmt or out_fmt 3 with the
+       checks that they skip, each record against the model
+     - written
+   * - EXOKAY write responses
+     - ``test_row_write_exokay``, ``test_record_write_exokay``
+     - first row burst and a completion record answered EXOKAY
+     - written
+   * - AXI attributes
+     - ``test_axi_attributes``
+     - every AR and AW field of a bypassed and a cached job against the
+       Ports tables
+     - written
+   * - feature table ending at 2^48
+     - ``test_table_end_at_top_bypassed``, ``test_table_end_at_top_cached``
+       (``make test-top_table_end``, ``make test-top_table_end_nocache``)
+     - rows 7 and 6 of an 8-row table whose last line ends at 2^48
      - written
    * - SLVERR on a gather
      - ``test_feature_slverr``
