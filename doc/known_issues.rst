@@ -306,6 +306,23 @@ Weaknesses
        cycle more when its client was not valid then or the grant is with
        another client. A lone client gets 1.00 requests per cycle and two
        clients 0.50 each (``make test-unit_rd_mgr_feat192``).
+   * - INVALID descriptors during an invalidate
+     - While a cache invalidate is pending or running, only bypassed jobs
+       are dispatched. The command processor takes an INVALID descriptor's
+       raw bypass flag for this, so an INVALID descriptor without bypass
+       waits for the invalidate to end although it reads no feature. The
+       specification leaves the case open.
+   * - STATUS.idle and requests not yet accepted
+     - STATUS.idle waits for the descriptor request held in the command
+       processor and for every read accepted by a read manager. A request
+       that the walker, the index streamer or the sampler holds valid but
+       not yet accepted belongs to a job in flight by their design, but no
+       assertion checks that none is held once every job has completed.
+   * - flagged descriptors checked before selection
+     - A descriptor at RING_HEAD with invalidate set, or with fence set
+       while a job of its ring is in flight, is passed through the
+       descriptor check once before its ring can be selected, and no ring
+       dispatches during that check (about six cycles per such head).
    * - slot table write registered twice
      - The walker registers its slot table write, and the reorder registers
        it again at its border. One of the two registers could go.
