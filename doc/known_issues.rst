@@ -322,7 +322,8 @@ Weaknesses
      - A descriptor at RING_HEAD with invalidate set, or with fence set
        while a job of its ring is in flight, is passed through the
        descriptor check once before its ring can be selected, and no ring
-       dispatches during that check (about six cycles per such head).
+       dispatches while the head is read and passes through the check's
+       pipeline.
    * - slot table write registered twice
      - The walker registers its slot table write, and the reorder registers
        it again at its border. One of the two registers could go.
