@@ -8,8 +8,12 @@ set output_budget 900
 set wire_budget 200
 set input_max [expr {$output_budget + $wire_budget}]
 set output_max [expr {$clk_period - $output_budget}]
+
+# outputs hold 40 ps past this unit's clock and inputs are assumed stable for
+# 20 ps past it, which leaves 20 ps of skew between the trees of neighbouring
+# units that the top's clock tree must meet
 set input_min 20
-set output_min 0
+set output_min -40
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
