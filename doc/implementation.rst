@@ -402,12 +402,15 @@ the uncertainty and the reset exceptions of `Constraints`_) and in layout
    * - receiving unit, input port to register, setup included
      - 1,400
      - maximum input delay 1,100
-   * - fastest launch of a neighbour and shortest wire
+   * - driving unit, output held after its own clock
+     - 40
+     - minimum output delay -40
+   * - receiving unit, input stable after its own clock
      - 20
-     - minimum input delay
-   * - hold time of a neighbour, less its shortest wire
-     - 0
-     - minimum output delay
+     - minimum input delay 20
+   * - skew between the clock trees of neighbouring units
+     - 20
+     - met by the clock tree of the top
 
 The driving side gets less than the receiving side because outputs leave
 registers through at most a select and a buffer, while inputs are often
