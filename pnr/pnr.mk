@@ -35,7 +35,7 @@ PNR_CLOCK_LATENCY_index_streamer ?= 300
 PNR_CLOCK_LATENCY_writeback ?= 150
 
 # the sampler keeps the default figure, which lies inside its tree's spread
-# of 172 to 458 ps at WC from the macro clock pins to the latest flop
+# of 136 to 443 ps at WC from the macro clock pins to the latest flop
 PNR_CLOCK_LATENCY_sampler ?= 400
 
 # copies of each unit in the default top, one unless given
