@@ -271,9 +271,8 @@ The cache core also repairs hold to a margin of 10 ps rather than 0
 after global routing, but not after detailed routing, which moves the hold
 slack of the core's input paths by a few picoseconds. Without the margin,
 repair after global routing left no violation, and detailed routing then
-took 76 endpoints to -1.1 ps at ``BC``. With it, repair after global routing
-ends at +10.0 ps and the routed unit holds by 5.0 ps at ``BC``, with 11,335
-hold buffers against 6,153.
+took 76 endpoints to -1.1 ps at ``BC``. With it, the routed unit holds by
+2.6 ps at ``BC`` with 11,507 hold buffers.
 
 The sampler takes the reorder's macro pin access and its 4 um macro halo
 (see `Neighbor reorder settings`_) and otherwise the common settings. Its 20
@@ -291,8 +290,10 @@ margin of 50 ps. The job context's sampling fields brought its ports to
 track. Detailed routing takes up to about 40 ps of hold slack from its input
 paths from the reduction tree (``tree_lanes_i`` and ``tree_level1_i`` to the
 exit registers of the accumulate stage), the worst of which pass through an
-input buffer alone between port and flop. The three runs at 40% on this RTL
-(``make pnr-reduce_core``) gave the figures below.
+input buffer alone between port and flop. Three runs at 40% on this RTL
+(``make pnr-reduce_core``) gave the figures below. The runs without a margin
+and at 30 ps were made with a minimum output delay of 0, which does not
+bear on these input paths.
 
 .. list-table::
    :header-rows: 1
@@ -314,14 +315,14 @@ input buffer alone between port and flop. The three runs at 40% on this RTL
      - -0.2
      - 14
    * - 50 ps
-     - 70,046 (17.1%)
-     - 7.6
-     - 12.8
+     - 72,021 (17.5%)
+     - 14.2
+     - 18.1
      - none
 
 In each run, hold repair after global routing ended at its margin (+8.3 ps
 in the run without one), so the shortfall comes from detailed routing alone.
-The margin holds the unit at the cost of 60,066 more hold buffers than the
+The margin holds the unit at the cost of 62,041 more hold buffers than the
 run without one.
 
 Neighbor reorder settings
@@ -337,8 +338,8 @@ sat at a corner of the die and the tree came out unbalanced, with 428 to
 own in this unit.
 
 With these settings and the ports timed from a flop (see `Layout
-constraints`_), the unit passes every criterion with 8,696 hold buffers
-(3.6% of its cells) and a tree of 319.0 to 383.9 ps at WC
+constraints`_), the unit passes every criterion with 8,653 hold buffers
+(3.6% of its cells) and a tree of 317.2 to 384.1 ps at WC
 (``make pnr-neighbor_reorder``). Under the earlier constraints, which timed
 the ports from the ideal clock, hold repair added 43,827 to 68,185 buffers.
 
@@ -448,9 +449,11 @@ Units synthesized alone under the port budgets
 ``make pnr-syn-UNIT`` synthesizes a unit alone against ``syn/abx_unit.sdc``.
 Every path that ran from an input straight to an output has been registered
 on one side, and every job-context input reaches registers only, so no unit
-needs a timing exception. One run of each unit on the RTL of this main gave
-the slacks below, with ideal clocks. The worst endpoint is given where no
-path fails. The reduction core and normalization miss on internal paths.
+needs a timing exception. The synthesis of each unit in the runs of
+`Results`_ gave the slacks below, with ideal clocks. The worst endpoint is
+given where no path fails. The index streamer, the sampler, gather issue and
+writeback miss on paths from input ports, and each of them meets setup after
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -460,37 +463,40 @@ path fails. The reduction core and normalization miss on internal paths.
      - Slack (ps)
      - Worst path
    * - ``cmd``
-     - +62.3
-     - internal
+     - +22.1
+     - ring 1's slot read register (``slot_rd_q``) to ring 2's fetch register
    * - ``csr_walker``
-     - +26.6
-     - ``cons_ptr_q`` to the item queue
+     - +82.3
+     - ``c_prev_q`` to ``c_left_q``
    * - ``index_streamer``
-     - +53.9
-     - ``item_i`` to the beat generator's edge register
+     - -26.3
+     - ``item_i`` to the beat generator's ``bg_left_q`` (7 endpoints)
+   * - ``sampler``
+     - -140.2
+     - ``job_ctx_i`` to the lookup stage's ``b_q`` (29 endpoints)
    * - ``gather_issue``
-     - +32.4
-     - walk cursor to the allocation metadata register
+     - -87.4
+     - ``job_ctx_i`` to the node list's ``node_q`` (4 endpoints)
    * - ``rd_mgr_desc``
-     - +311.8
-     - ``rid_q`` to ``rsp_beat_o``
+     - +314.0
+     - ``rid_q`` to ``rsp_err_o``
    * - ``rd_mgr_feat``
      - +136.9
      - ``m_axi_rid_i`` to the ID table read register
    * - ``feature_cache_bank``
-     - +324
-     - ``push_i`` to the request queue
+     - +254.4
+     - ``rd_ready_i`` to the MSHR target register
    * - ``feature_cache_core``
-     - +78.1
+     - +120.0
      - read slot register to ``fill_req_o``
    * - ``neighbor_reorder``
      - +179.1
-     - internal
+     - ``alloc_meta_i`` to a bank's byte register
    * - ``unpack``
-     - +162.8
-     - ``queue_rd_q`` to ``out_q``, the group logic after the queue
+     - +160.3
+     - ``start_lane_q`` to ``out_q``
    * - ``reduce_core``
-     - -16.1
+     - +47.6
      - skid register through the issue stage's result forming to the node
        queue's push register
    * - ``reduce_tree``
@@ -498,12 +504,12 @@ path fails. The reduction core and normalization miss on internal paths.
      - sum and carry words of a multiplier through its carry-select add to
        the product register
    * - ``norm_pack``
-     - -11.6
+     - +49.3
      - level-2 pairing index (``in_index_q``) through the operand select into
        the first stage of a combine adder
    * - ``writeback``
-     - +24.9
-     - ``m_axi_wready_i`` to the line RAM count
+     - -67.7
+     - ``m_axi_bresp_i`` to the job table's row count (8 endpoints)
 
 Pass criteria
 -------------
@@ -538,16 +544,14 @@ some power-up state of the RTL. The macros are compared at their pins. Only
 Results
 -------
 
-Figures from ``make pnr-UNIT``, each run on the commit in the last column,
-whose RTL of that unit is that of release 1.1 (the README says which rows
-were proved equal to the final RTL again after the FIFO primitive changed).
-The rows were run two at a time on 4 threads each, beside simulations and
-syntheses. Cells
-are standard cells after routing, tap cells included and fill cells left
-out. Area and utilization include the macros. Slacks are in picoseconds.
-Run times are the flow from
-floorplan to
-final report and the equivalence check, and vary with the machine's load.
+Figures from ``make pnr-UNIT``, one run of each unit under the constraints
+of `Layout constraints`_. The last column names the main commit whose RTL of
+the unit was laid out. The RTL of every unit laid out from ``dcc8201`` is the
+same at ``1104834``. The rows were run two at a time on 4 threads each, beside
+simulations and syntheses. Cells are standard cells after routing, tap cells
+included and fill cells left out. Area and utilization include the macros.
+Slacks are in picoseconds. Run times are the flow from floorplan to final
+report and the equivalence check, and vary with the machine's load.
 
 .. list-table::
    :header-rows: 1
@@ -569,256 +573,234 @@ final report and the equivalence check, and vary with the machine's load.
      - Flow (s)
      - RTL
    * - ``cmd``
-     - 63,816
-     - 2 (0.0%)
+     - 64,603
+     - 558 (0.9%)
      - 0
-     - 9,199
-     - 48.7%
-     - 457.7
-     - 13.0
-     - 733.5
-     - 14.6
+     - 9,295
+     - 48.9%
+     - 448.7
+     - 8.2
+     - 722.0
+     - 10.4
      - 0
      - 0
      - proved (14 s)
-     - 90
-     - ``2bc81bc``
+     - 122
+     - ``1104834``
    * - ``csr_walker``
-     - 56,816
-     - 4 (0.0%)
+     - 57,067
+     - 210 (0.4%)
      - 0
-     - 7,926
-     - 48.5%
-     - 393.9
-     - 22.9
-     - 650.5
-     - 14.9
+     - 7,939
+     - 48.6%
+     - 392.9
+     - 28.8
+     - 651.0
+     - 18.0
      - 0
      - 0
-     - proved (19 s)
-     - 89
-     - ``426f69f``
+     - proved (17 s)
+     - 77
+     - ``dcc8201``
    * - ``index_streamer``
-     - 33,459
-     - 26 (0.1%)
+     - 33,604
+     - 165 (0.5%)
      - 16
-     - 8,435
+     - 8,446
      - 47.4%
-     - 235.9
-     - 24.5
-     - 594.9
-     - 20.0
-     - 0
-     - 0
-     - proved (7 s)
-     - 79
-     - ``426f69f``
-   * - ``sampler``
-     - 126,085
-     - 2,229 (1.8%)
-     - 22
-     - 23,525
-     - 48.0%
-     - 236.9
-     - 13.6
-     - 654.8
-     - 12.8
-     - 0
-     - 0
-     - proved (356 s)
-     - 755
-     - ``0fbb58e``
-   * - ``gather_issue``
-     - 45,056
-     - 88 (0.2%)
-     - 0
-     - 6,943
-     - 48.7%
-     - 105.0
-     - 15.4
-     - 642.0
-     - 14.4
-     - 0
-     - 0
-     - proved (30 s)
-     - 158
-     - ``9e7b569``
-   * - ``rd_mgr_desc``
-     - 7,925
-     - 2 (0.0%)
-     - 0
-     - 1,023
-     - 50.2%
-     - 469.5
+     - 231.3
      - 24.7
-     - 692.3
-     - 15.5
+     - 591.9
+     - 19.8
+     - 0
+     - 0
+     - proved (8 s)
+     - 59
+     - ``dcc8201``
+   * - ``sampler``
+     - 125,978
+     - 2,207 (1.8%)
+     - 22
+     - 23,512
+     - 47.9%
+     - 187.5
+     - 14.3
+     - 646.3
+     - 12.6
+     - 0
+     - 0
+     - proved (85 s)
+     - 164
+     - ``dcc8201``
+   * - ``gather_issue``
+     - 45,367
+     - 395 (0.9%)
+     - 0
+     - 6,976
+     - 48.9%
+     - 104.8
+     - 10.4
+     - 633.5
+     - 11.1
+     - 0
+     - 0
+     - proved (17 s)
+     - 112
+     - ``1104834``
+   * - ``rd_mgr_desc``
+     - 7,991
+     - 85 (1.1%)
+     - 0
+     - 1,028
+     - 50.4%
+     - 460.8
+     - 27.5
+     - 690.2
+     - 10.4
      - 0
      - 0
      - proved (2 s)
-     - 44
-     - ``426f69f``
+     - 39
+     - ``1104834``
    * - ``rd_mgr_feat``
-     - 19,444
-     - 2 (0.0%)
+     - 19,694
+     - 217 (1.1%)
      - 0
-     - 2,630
-     - 48.6%
-     - 613.8
-     - 24.2
-     - 758.8
-     - 16.4
+     - 2,645
+     - 48.9%
+     - 498.0
+     - 3.8
+     - 751.1
+     - 7.9
      - 0
      - 0
-     - proved (46 s)
-     - 62
-     - ``6883352``
+     - proved (3 s)
+     - 48
+     - ``1104834``
    * - ``feature_cache_bank``
-     - 75,856
-     - 59 (0.1%)
+     - 76,662
+     - 874 (1.1%)
      - 2
-     - 16,252
-     - 46.9%
-     - 336.7
-     - 34.1
-     - 618.3
-     - 15.4
+     - 16,326
+     - 47.1%
+     - 328.5
+     - 35.8
+     - 618.0
+     - 15.5
      - 0
      - 0
-     - proved (15 s)
-     - 102
-     - ``426f69f``
+     - proved (19 s)
+     - 123
+     - ``dcc8201``
    * - ``feature_cache_core``
-     - 178,817
-     - 11,335 (6.3%)
+     - 178,985
+     - 11,507 (6.4%)
      - 0
-     - 22,036
-     - 23.7%
-     - 142.3
-     - 8.1
-     - 526.2
-     - 5.0
+     - 22,099
+     - 23.8%
+     - 133.3
+     - 3.8
+     - 523.5
+     - 2.6
      - 0
      - 0
-     - proved (21 s)
-     - 190
-     - ``2bc81bc``
+     - proved (22 s)
+     - 351
+     - ``dcc8201``
    * - ``neighbor_reorder``
-     - 238,796
-     - 8,696 (3.6%)
+     - 238,233
+     - 8,653 (3.6%)
      - 192
-     - 57,377
+     - 57,303
      - 54.4%
-     - 257.0
-     - 24.3
-     - 556.1
-     - 20.5
+     - 192.1
+     - 24.8
+     - 534.5
+     - 17.5
      - 0
      - 0
-     - proved (120 s)
-     - 678
-     - ``438f63d``
+     - proved (40 s)
+     - 416
+     - ``dcc8201``
    * - ``unpack``
-     - 241,217
-     - 7,449 (3.1%)
+     - 242,660
+     - 8,819 (3.6%)
      - 0
-     - 29,171
-     - 33.8%
-     - 405.2
-     - 22.5
-     - 712.9
-     - 12.5
+     - 29,280
+     - 33.9%
+     - 473.5
+     - 22.0
+     - 714.0
+     - 10.6
      - 0
      - 0
-     - proved (207 s)
-     - 529
-     - ``2bc81bc``
+     - proved (85 s)
+     - 347
+     - ``dcc8201``
    * - ``reduce_tree``
-     - 415,428
-     - 2,018 (0.5%)
+     - 415,229
+     - 2,775 (0.7%)
      - 0
-     - 53,088
+     - 53,073
      - 47.7%
-     - 193.0
-     - 22.9
-     - 534.2
-     - 16.3
+     - 223.9
+     - 28.1
+     - 542.4
+     - 14.3
      - 0
      - 0
-     - proved (143 s)
-     - 427
-     - ``ba5ac4b``
+     - proved (108 s)
+     - 420
+     - ``dcc8201``
    * - ``reduce_core``
-     - 409,262
-     - 70,046 (17.1%)
+     - 411,571
+     - 72,021 (17.5%)
      - 64
-     - 64,986
-     - 46.4%
-     - 215.3
-     - 7.6
-     - 553.3
-     - 12.8
+     - 65,286
+     - 46.6%
+     - 231.7
+     - 14.2
+     - 558.6
+     - 18.1
      - 0
      - 0
-     - proved (114 s)
-     - 363
-     - ``47a27a9``
+     - proved (101 s)
+     - 338
+     - ``dcc8201``
    * - ``norm_pack``
-     - 542,778
-     - 12,473 (2.3%)
+     - 541,052
+     - 12,834 (2.4%)
      - 27
-     - 76,446
-     - 47.7%
-     - 333.4
-     - 14.2
-     - 618.2
-     - 10.3
+     - 76,359
+     - 47.6%
+     - 336.3
+     - 16.8
+     - 622.8
+     - 9.6
      - 0
      - 0
-     - proved (209 s)
-     - 428
-     - ``33a7641``
+     - proved (186 s)
+     - 350
+     - ``dcc8201``
    * - ``writeback``
-     - 76,108
-     - 570 (0.7%)
+     - 76,020
+     - 916 (1.2%)
      - 9
-     - 12,850
-     - 47.7%
-     - 164.8
-     - 14.6
-     - 573.0
-     - 14.2
+     - 12,858
+     - 47.8%
+     - 211.1
+     - 13.7
+     - 579.2
+     - 12.7
      - 0
      - 0
-     - proved (26 s)
-     - 106
-     - ``426f69f``
+     - proved (23 s)
+     - 94
+     - ``1104834``
 
-
-Every unit in the table passes every criterion of `Pass criteria`_. The
-hold buffers are 0 to 6.3% of the cells in every unit but the reduction
-core, against 8 to 23% when the ports were timed from the ideal clock. The
-reduction core's 70,046 (17.1%) come from its 50 ps hold margin (see
-`Reduction core settings`_). The worst hold slacks of the cache core, the
-reduction core, the sampler, normalization and writeback, 5.0 to 10.8 ps,
-are thin.
-
-The sampler's row is its second run. The first, with the common settings,
-left 1,394 router violations at its macro pins (see `Layout`_). The first
-writeback run, on ``c45180b``, missed setup by 468.2 ps at ``WC`` and
-334.3 ps at ``BC`` on a path from ``job_ctx_i`` through the job-end check
-to ``out_ready_o``, which the port budgets do not allow. ``438f63d`` parks
-such a job end in flops, so the ready no longer depends on the piece
-offered, and the row is from that RTL.
-
-During these runs the FIFO primitive gained an option that keeps the head in a fixed
-register, which only the sampler's pick queue sets. The sampler's row is
-from the RTL with it. Every other FIFO keeps the same logic, and the routed
-netlists of ``cmd``, ``gather_issue``, ``rd_mgr_feat`` and
-``feature_cache_core`` were proved equal to the final RTL again
-(``make pnr-equiv-UNIT``).
-
-The feature read manager and the reduction tree gave exactly the figures of
-their release 1.0 rows. Neither unit's logic has changed since, because the
-read manager's padding of its client inputs to a power of two is the same
-logic at two clients.
+Every unit in the table passes every criterion of `Pass criteria`_, each at
+its first run. The hold buffers are 0.4 to 6.4% of the cells in every unit
+but the reduction core, whose 72,021 (17.5%) come from its 50 ps hold margin
+(see `Reduction core settings`_). The worst hold slacks of the feature read
+manager (3.8 ps at ``WC``), the cache core (2.6 ps at ``BC``) and the
+command processor (8.2 ps at ``WC``) are thin.

@@ -304,19 +304,12 @@ Weaknesses
        net is unbuffered before placement. Layout must drop this exception
        once the reset net is buffered.
    * - unit port paths
-     - Synthesized alone (``make pnr-syn-UNIT``), every unit meets its port
-       budgets, and no path runs from an input straight to an output. The
-       reduction core misses by 16.1 ps on an internal path from its skid
-       register through the issue stage's result forming to the node
-       queue's push register. The identity select ahead of the accumulate
-       adders (``acc_first_q``) is still in the adders' first stage and is
-       no longer among the ten worst paths. A copy of that select for every
-       lane, in place of one for every eight lanes, made the unit miss by
-       214.9 ps, so it was not kept. Normalization misses by 11.6 ps on the
-       same kind of path, from the level-2 pairing index through the operand
-       select into a combine adder's first stage. It met by 48.4 ps before
-       the lanes' integer adders were split and the multipliers' final add
-       was made selectable, changes that leave this path's logic as it was.
+     - Synthesized alone (``make pnr-syn-UNIT``), no unit has a path from an
+       input straight to an output. With ideal clocks, four units miss on
+       paths from input ports to registers: the sampler by 140.2 ps
+       (``job_ctx_i``), gather issue by 87.4 ps (``job_ctx_i``), writeback by
+       67.7 ps (``m_axi_bresp_i``) and the index streamer by 26.3 ps
+       (``item_i``). Each of them meets setup after layout.
    * - timing by structure
      - Several adders are written as prefix or carry-select adders in the RTL
        (the split multipliers of normalization and the reduction tree, the
@@ -518,7 +511,8 @@ Weaknesses
        both corners (a 50 ps hold time at the fakeregfile write pins). The
        flow repairs hold after global routing but not after detailed
        routing. Units are laid out alone, so paths between units are checked
-       only through the port budgets.
+       only through the port budgets, and the 20 ps allowed for skew between
+       the clock trees of neighbouring units is not checked.
    * - layout flow settings
      - The reorder keeps its clock pin, tree settings, macro fence and macro
        pin access, and its 12,137 ports fill about 90% of the pin slots of
@@ -530,29 +524,27 @@ Weaknesses
        fakeregfile_128x64 macros left 1,394 router violations under the
        common settings. The cache core and the reduction core repair hold to
        margins of 10 ps and 50 ps, because detailed routing takes hold slack
-       from their input paths after the last hold repair, and the margins
-       cost them 5,182 and 60,066 more hold buffers than repair to 0. The
-       reduction core's 70,046 hold buffers are 17.1% of its cells, because
+       from their input paths after the last hold repair. The
+       reduction core's 72,021 hold buffers are 17.5% of its cells, because
        its input paths from the reduction tree lose up to about 40 ps of
        hold slack in detailed routing, and the flow repairs hold only
        before it.
    * - pre-tree clock latency of the units
      - ``PNR_CLOCK_LATENCY`` in ``pnr/pnr.mk`` was set from earlier layout
        runs and now differs from the built trees by up to about 300 ps (the
-       descriptor read manager's 400 ps against a tree of 87 to 111 ps at
+       descriptor read manager's 400 ps against a tree of 86 to 113 ps at
        WC). The sampler starts from the default 400 ps, and its tree
-       reached 209 to 499 ps at WC. The figure shapes placement only, but
+       reached 136 to 443 ps at WC. The figure shapes placement only, but
        placement times such a unit's input paths less exactly than it
        could.
    * - hold margins at the ports
-     - The worst hold slacks of several units are thin: 5.0 ps in the cache
-       core at BC, 7.6 ps in the reduction core at WC, and 9.7 ps in the sampler at WC and 12.5 ps
-       in unpack at BC, each on an input-port path. Normalization and
-       writeback hold by 10.5 and 10.8 ps at BC, normalization at the write
-       pins of a register-file macro.
-       The clock tree of most units spreads by 23 to 65 ps. In the index
-       streamer, the sampler and writeback it spreads by 200 to 305 ps, from
-       the clock pins of register-file macros near the root to the latest
+     - The worst hold slacks of several units are thin: 2.6 ps in the cache
+       core at BC, 3.8 ps in the feature read manager and 8.2 ps in the
+       command processor at WC, and 7.9 ps in the feature read manager and
+       9.6 ps in normalization at BC (``make pnr-UNIT``).
+       The clock tree of most units spreads by 23 to 72 ps at WC. In the
+       index streamer, the sampler and normalization it spreads by 200 to
+       303 ps, from the clock pins of macros near the root to the latest
        flop. The ports are timed from one flop, so these margins depend on
        the flop that the timer takes as reference.
    * - unit synthesis summary

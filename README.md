@@ -186,7 +186,7 @@ endpoint. The default build's worst path with ideal clocks runs from the
 reduction core's skid buffer to its issue stage, and the cache-less build's
 from gather issue's walk to a port queue.
 
-The synthesis, layout and netlist figures come from the RTL of commit
+The synthesis and netlist figures come from the RTL of commit
 `0fbb58e`. Later commits change only comments, whitespace and assertions in
 `rtl/`: every changed file, preprocessed by Verilator with `SYNTHESIS`
 defined (`verilator -E -P -DSYNTHESIS +incdir+rtl/prim`), gives the same
@@ -236,67 +236,55 @@ routed netlist is proved equal to its RTL by the equivalence checker.
 `make pnr-UNIT` runs one unit and `make pnr-report` prints the table below
 from the runs already made. Units, settings, port budgets and pass criteria
 are in [doc/implementation.rst](doc/implementation.rst). Every port is timed
-from the clock's arrival at one of the unit's own flops, so hold repair no
-longer pads the ports.
+from the clock's arrival at one of the unit's own flops. A unit's outputs
+are held 40 ps after its own clock and its inputs are taken to change no
+sooner than 20 ps after it, which leaves 20 ps for skew between the clock
+trees of neighbouring units. The top is not laid out whole, so that skew
+allowance is not checked.
 
-Each row below comes from one `make pnr-UNIT` run under these constraints,
-on the main commit in its last column, whose RTL of that unit is the RTL of
-release 1.1. The rows of `cmd`, `gather_issue`, `feature_cache_core` and
-`rd_mgr_feat` were made before the FIFO primitive gained the option that
-keeps the head in a fixed register, which only the sampler's pick queue
-sets, so their routed netlists were proved equal to the final RTL again
-(`make pnr-equiv-UNIT`). The rows of `unpack`, `reduce_tree`, `reduce_core`
-and `neighbor_reorder` hold no FIFO. The rows were made two at a time
-on 4 threads each, on a machine shared with simulations and syntheses.
-Slacks are in ps. Every row passes every criterion.
+Each row below comes from one `make pnr-UNIT` run under these constraints.
+The last column names the main commit whose RTL of the unit was laid out.
+Between `dcc8201` and `1104834` only the RTL of `cmd`, `gather_issue`, the
+two read managers and `writeback` changed, so every row is of the RTL of
+`1104834`. The runs were made two at a time on 4 threads each, on a machine
+shared with simulations and syntheses. Slacks are in ps. Every row passes
+every criterion, each at its first run.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `cmd` | 63,816 | 2 (0.0%) | 9,199 um2 | 457.7 / 13.0 | 733.5 / 14.6 | 0 | 0 | proved | `2bc81bc` |
-| `csr_walker` | 56,816 | 4 (0.0%) | 7,926 um2 | 393.9 / 22.9 | 650.5 / 14.9 | 0 | 0 | proved | `426f69f` |
-| `index_streamer` | 33,459 | 26 (0.1%) | 8,435 um2 | 235.9 / 24.5 | 594.9 / 20.0 | 0 | 0 | proved | `426f69f` |
-| `sampler` | 126,085 | 2,229 (1.8%) | 23,525 um2 | 236.9 / 13.6 | 654.8 / 12.8 | 0 | 0 | proved | `0fbb58e` |
-| `gather_issue` | 45,056 | 88 (0.2%) | 6,943 um2 | 105.0 / 15.4 | 642.0 / 14.4 | 0 | 0 | proved | `9e7b569` |
-| `rd_mgr_desc` | 7,925 | 2 (0.0%) | 1,023 um2 | 469.5 / 24.7 | 692.3 / 15.5 | 0 | 0 | proved | `426f69f` |
-| `rd_mgr_feat` | 19,444 | 2 (0.0%) | 2,630 um2 | 613.8 / 24.2 | 758.8 / 16.4 | 0 | 0 | proved | `6883352` |
-| `feature_cache_bank` | 75,856 | 59 (0.1%) | 16,252 um2 | 336.7 / 34.1 | 618.3 / 15.4 | 0 | 0 | proved | `426f69f` |
-| `feature_cache_core` | 178,817 | 11,335 (6.3%) | 22,036 um2 | 142.3 / 8.1 | 526.2 / 5.0 | 0 | 0 | proved | `2bc81bc` |
-| `neighbor_reorder` | 238,796 | 8,696 (3.6%) | 57,377 um2 | 257.0 / 24.3 | 556.1 / 20.5 | 0 | 0 | proved | `438f63d` |
-| `unpack` | 241,217 | 7,449 (3.1%) | 29,171 um2 | 405.2 / 22.5 | 712.9 / 12.5 | 0 | 0 | proved | `2bc81bc` |
-| `reduce_tree` | 415,428 | 2,018 (0.5%) | 53,088 um2 | 193.0 / 22.9 | 534.2 / 16.3 | 0 | 0 | proved | `ba5ac4b` |
-| `reduce_core` | 409,262 | 70,046 (17.1%) | 64,986 um2 | 215.3 / 7.6 | 553.3 / 12.8 | 0 | 0 | proved | `47a27a9` |
-| `norm_pack` | 542,778 | 12,473 (2.3%) | 76,446 um2 | 333.4 / 14.2 | 618.2 / 10.3 | 0 | 0 | proved | `33a7641` |
-| `writeback` | 76,108 | 570 (0.7%) | 12,850 um2 | 164.8 / 14.6 | 573.0 / 14.2 | 0 | 0 | proved | `426f69f` |
+| `cmd` | 64,603 | 558 (0.9%) | 9,295 um2 | 448.7 / 8.2 | 722.0 / 10.4 | 0 | 0 | proved | `1104834` |
+| `csr_walker` | 57,067 | 210 (0.4%) | 7,939 um2 | 392.9 / 28.8 | 651.0 / 18.0 | 0 | 0 | proved | `dcc8201` |
+| `index_streamer` | 33,604 | 165 (0.5%) | 8,446 um2 | 231.3 / 24.7 | 591.9 / 19.8 | 0 | 0 | proved | `dcc8201` |
+| `sampler` | 125,978 | 2,207 (1.8%) | 23,512 um2 | 187.5 / 14.3 | 646.3 / 12.6 | 0 | 0 | proved | `dcc8201` |
+| `gather_issue` | 45,367 | 395 (0.9%) | 6,976 um2 | 104.8 / 10.4 | 633.5 / 11.1 | 0 | 0 | proved | `1104834` |
+| `rd_mgr_desc` | 7,991 | 85 (1.1%) | 1,028 um2 | 460.8 / 27.5 | 690.2 / 10.4 | 0 | 0 | proved | `1104834` |
+| `rd_mgr_feat` | 19,694 | 217 (1.1%) | 2,645 um2 | 498.0 / 3.8 | 751.1 / 7.9 | 0 | 0 | proved | `1104834` |
+| `feature_cache_bank` | 76,662 | 874 (1.1%) | 16,326 um2 | 328.5 / 35.8 | 618.0 / 15.5 | 0 | 0 | proved | `dcc8201` |
+| `feature_cache_core` | 178,985 | 11,507 (6.4%) | 22,099 um2 | 133.3 / 3.8 | 523.5 / 2.6 | 0 | 0 | proved | `dcc8201` |
+| `neighbor_reorder` | 238,233 | 8,653 (3.6%) | 57,303 um2 | 192.1 / 24.8 | 534.5 / 17.5 | 0 | 0 | proved | `dcc8201` |
+| `unpack` | 242,660 | 8,819 (3.6%) | 29,280 um2 | 473.5 / 22.0 | 714.0 / 10.6 | 0 | 0 | proved | `dcc8201` |
+| `reduce_tree` | 415,229 | 2,775 (0.7%) | 53,073 um2 | 223.9 / 28.1 | 542.4 / 14.3 | 0 | 0 | proved | `dcc8201` |
+| `reduce_core` | 411,571 | 72,021 (17.5%) | 65,286 um2 | 231.7 / 14.2 | 558.6 / 18.1 | 0 | 0 | proved | `dcc8201` |
+| `norm_pack` | 541,052 | 12,834 (2.4%) | 76,359 um2 | 336.3 / 16.8 | 622.8 / 9.6 | 0 | 0 | proved | `dcc8201` |
+| `writeback` | 76,020 | 916 (1.2%) | 12,858 um2 | 211.1 / 13.7 | 579.2 / 12.7 | 0 | 0 | proved | `1104834` |
 
-Every unit whose RTL changed since release 1.0 was laid out again, and so
-were the feature read manager, unpack and the reduction, whose ports
-changed with the job context's sampling fields or whose rows were from
-release 1.0. The read manager and the reduction tree gave exactly the
-figures of release 1.0, and the CSR walker, the index streamer and the
-cache bank those of their earlier rows.
+A whole `make pnr-UNIT` run, synthesis and equivalence included, took from
+45 s (`rd_mgr_desc`) to 10 minutes (`norm_pack`), and its largest process
+peaked at 10.3 GiB (`norm_pack`).
 
-The cache core now repairs hold to a 10 ps margin. Its earlier row, with no
-margin, missed hold at BC by 1.1 ps on 76 endpoints after detailed routing.
-The reduction core's ports no longer fit a die at 45% utilization, so it is
-laid out at 40%, and it repairs hold to a 50 ps margin. Its first run at 40%,
-with no margin, missed hold by 14.0 ps at WC on 148 endpoints, and a second
-run with a 30 ps margin missed by 7.8 ps on 14, all on input paths from the
-reduction tree. The margin costs the unit 60,066 hold buffers over the first
-run (see doc/known_issues.rst).
+The cache core repairs hold to a 10 ps margin, because detailed routing
+takes a few picoseconds of hold slack from its input paths after the last
+hold repair. The reduction core's ports do not fit a die at 45% utilization,
+so it is laid out at 40%, and it repairs hold to a 50 ps margin, which brings
+its hold buffers to 72,021. Without a margin it missed hold by 14.0 ps at WC on
+148 endpoints, all on input paths from the reduction tree (see
+doc/known_issues.rst). The sampler takes the reorder's macro pin access and
+halo, because with the common settings the router left 1,394 violations at
+the pins of its register-file macros.
 
-The sampler's layout takes the reorder's macro pin access and halo, because
-with the common settings its first run left 1,394 router violations at the
-pins of its register-file macros. The first writeback run, on `c45180b`,
-missed setup by 468.2 ps at WC on a path from the job context to
-`out_ready_o` through the unit, which `438f63d` removed by parking a job end
-in flops.
-
-`make pnr-cells`, run against the default build's synthesis of release
-1.1 with every unit synthesized alone on that RTL (`make pnr-syn-UNIT`),
-found the units' cells over every copy at 2,536,539, 2.3% above the top's
-2,478,548 and within the 10% allowed for the top's optimization across
-unit borders. The largest differences are in the reduction (+30,070) and
-normalization (+24,912).
+`make pnr-cells` was not run on the repaired RTL. Its last run, on the
+synthesis of release 1.1, found the units' cells over every copy at
+2,536,539, 2.3% above the top's 2,478,548 and within the 10% allowed.
 
 ## Netlist checks
 
