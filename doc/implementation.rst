@@ -546,9 +546,10 @@ Results
 
 Figures from ``make pnr-UNIT``, one run of each unit under the constraints
 of `Layout constraints`_. The last column names the main commit whose RTL of
-the unit was laid out. The RTL of every unit laid out from ``dcc8201`` is the
-same at ``1104834``. The rows were run two at a time on 4 threads each, beside
-simulations and syntheses. Cells are standard cells after routing, tap cells
+the unit was laid out. The RTL of every unit laid out from ``dcc8201`` or
+``1104834`` is the same at ``5c3502d``. The rows were run two at a time on 4
+threads each, beside simulations and syntheses, except ``cmd``, which ran on
+2 threads beside a netlist run. Cells are standard cells after routing, tap cells
 included and fill cells left out. Area and utilization include the macros.
 Slacks are in picoseconds. Run times are the flow from floorplan to final
 report and the equivalence check, and vary with the machine's load.
@@ -573,20 +574,20 @@ report and the equivalence check, and vary with the machine's load.
      - Flow (s)
      - RTL
    * - ``cmd``
-     - 64,603
-     - 558 (0.9%)
+     - 65,133
+     - 764 (1.2%)
      - 0
-     - 9,295
-     - 48.9%
-     - 448.7
+     - 9,327
+     - 49.0%
+     - 398.3
+     - 0.9
+     - 729.9
      - 8.2
-     - 722.0
-     - 10.4
      - 0
      - 0
-     - proved (14 s)
-     - 122
-     - ``1104834``
+     - proved (25 s)
+     - 131
+     - ``5c3502d``
    * - ``csr_walker``
      - 57,067
      - 210 (0.4%)

@@ -579,9 +579,9 @@ Weaknesses
        placement times such a unit's input paths less exactly than it
        could.
    * - hold margins at the ports
-     - The worst hold slacks of several units are thin: 2.6 ps in the cache
-       core at BC, 3.8 ps in the feature read manager and 8.2 ps in the
-       command processor at WC, and 7.9 ps in the feature read manager and
+     - The worst hold slacks of several units are thin: 0.9 ps in the
+       command processor and 3.8 ps in the feature read manager at WC, and
+       2.6 ps in the cache core, 7.9 ps in the feature read manager and
        9.6 ps in normalization at BC (``make pnr-UNIT``).
        The clock tree of most units spreads by 23 to 72 ps at WC. In the
        index streamer, the sampler and normalization it spreads by 200 to

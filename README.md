@@ -241,15 +241,16 @@ allowance is not checked.
 
 Each row below comes from one `make pnr-UNIT` run under these constraints.
 The last column names the main commit whose RTL of the unit was laid out.
-Between `dcc8201` and `1104834` only the RTL of `cmd`, `gather_issue`, the
-two read managers and `writeback` changed, so every row is of the RTL of
-`1104834`. The runs were made two at a time on 4 threads each, on a machine
+Between `dcc8201` and `5c3502d` only the RTL of `cmd`, `gather_issue`, the
+two read managers and `writeback` changed, and after `1104834` only that of
+`cmd`, so every row is of the RTL of `5c3502d`. The `cmd` row was run again
+on `5c3502d`, alone beside a netlist run, on 2 threads. The runs were made two at a time on 4 threads each, on a machine
 shared with simulations and syntheses. Slacks are in ps. Every row passes
 every criterion, each at its first run.
 
 | Unit | Cells | Hold buffers | Area with macros | WC setup / hold | BC setup / hold | DRC | Unrouted | Equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `cmd` | 64,603 | 558 (0.9%) | 9,295 um2 | 448.7 / 8.2 | 722.0 / 10.4 | 0 | 0 | proved | `1104834` |
+| `cmd` | 65,133 | 764 (1.2%) | 9,327 um2 | 398.3 / 0.9 | 729.9 / 8.2 | 0 | 0 | proved | `5c3502d` |
 | `csr_walker` | 57,067 | 210 (0.4%) | 7,939 um2 | 392.9 / 28.8 | 651.0 / 18.0 | 0 | 0 | proved | `dcc8201` |
 | `index_streamer` | 33,604 | 165 (0.5%) | 8,446 um2 | 231.3 / 24.7 | 591.9 / 19.8 | 0 | 0 | proved | `dcc8201` |
 | `sampler` | 125,978 | 2,207 (1.8%) | 23,512 um2 | 187.5 / 14.3 | 646.3 / 12.6 | 0 | 0 | proved | `dcc8201` |
@@ -279,9 +280,11 @@ doc/known_issues.rst). The sampler takes the reorder's macro pin access and
 halo, because with the common settings the router left 1,394 violations at
 the pins of its register-file macros.
 
-`make pnr-cells` was not run on the repaired RTL. Its last run, on the
-synthesis of release 1.1, found the units' cells over every copy at
-2,536,539, 2.3% above the top's 2,478,548 and within the 10% allowed.
+`make pnr-cells`, against the synthesis of `5c3502d` (`make synth`) and the
+units synthesized alone in the runs of the table, found the units' cells over
+every copy at 2,536,865, 2.4% above the top's 2,476,842 and within the 10%
+allowed. The largest differences are in the reduction (+35,456) and
+normalization (+24,821).
 
 ## Netlist checks
 
