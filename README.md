@@ -297,19 +297,21 @@ FP32 sum over 33 nodes (`test_node_first_offset`, 537 cycles on the RTL) and
 a sampled FP32 sum over six nodes at fanout 4 (`test_sampled_short_job`,
 508 cycles on the RTL). Both jobs read their features around the cache.
 
-Both builds were run one at a time on the netlists of `make synth` of the
-release RTL (`0fbb58e`), with no other heavy work beside them.
+Both builds were run one at a time on the netlists of `make synth` of
+`5c3502d`. The default build's run shared the machine with the command
+processor's layout (2 threads, 1.1 GiB) for its first 3 minutes, and the
+cache-less run had nothing else heavy beside it.
 `make netlist` ran the default build and `make netlist NETLIST_BUILD=nocache`
 the cache-less one. Wall time covers the whole run, compile included, and
 memory is the peak resident size of the run.
 
 | Build | Cells | Reset check | Register values | `test_node_first_offset` | `test_sampled_short_job` | Wall time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| default | 2,478,548 | pass | pass | pass | pass | 776 s | 16.4 GiB |
-| nocache | 1,824,504 | pass | pass | pass | pass | 562 s | 17.1 GiB |
+| default | 2,476,842 | pass | pass | pass | pass | 903 s | 16.4 GiB |
+| nocache | 1,825,757 | pass | pass | pass | pass | 551 s | 17.1 GiB |
 
-The four tests take 1,200 cycles, so the default netlist ran at about 1.5
-cycles a second over the whole run and the cache-less one at about 2.1.
+The four tests take 1,200 cycles, so the default netlist ran at about 1.3
+cycles a second over the whole run and the cache-less one at about 2.2.
 
 ## Checks not run
 
