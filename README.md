@@ -299,7 +299,7 @@ a sampled FP32 sum over six nodes at fanout 4 (`test_sampled_short_job`,
 
 Both builds were run one at a time on the netlists of `make synth` of
 `5c3502d`. The default build's run shared the machine with the command
-processor's layout (2 threads, 1.1 GiB) for its first 3 minutes, and the
+processor's layout (2 threads, 1.1 GiB) for about 3 minutes near its start, and the
 cache-less run had nothing else heavy beside it.
 `make netlist` ran the default build and `make netlist NETLIST_BUILD=nocache`
 the cache-less one. Wall time covers the whole run, compile included, and
