@@ -138,13 +138,12 @@ make target.
 | S2, max pooling at fanout 20 with replacement on 16-element BF16 rows, edges per cycle | 1.9953 (1.9994 picks per cycle) | at least 1.8 | `make test-top_sampling_s2` |
 | S3, hubs of degree 10,000 or more at fanout 25, picks per cycle (5,000-cycle window) | 0.4116 | at least 0.3556, 85% of 64 reads over the measured 153.0-cycle round trip | `make test-top_sampling_s3` |
 
-The rows of use case 3, S1 and use case 2 at degrees 8 and 5 were printed
-by runs of `make test-NAME SIM=verilator` on the RTL of `dcc8201` at seed 1,
-and doc/known_issues.rst gives the two missed targets with the figures of
-seeds 2 and 3. Every other figure of the table was printed by the runs of
-the clean `.ci/run` of release 1.1, on Verilator except those of
+Every figure of the table was printed by the runs of the clean `.ci/run`
+of `d34e599`, on Verilator except those of
 `make test-top_node_rate` and `make test-top_usecase_2_cache32`, which run
-on the simulator. On the RTL before the last timing fixes the simulator's
+on the simulator. The rows of use case 3, S1 and use case 2 at degrees 8 and
+5 gave the same figures on the RTL of `dcc8201`, and doc/known_issues.rst
+gives the two missed targets with the figures of seeds 2 and 3. On the RTL before the last timing fixes the simulator's
 runs of twenty of the Verilator-only targets (`SIM_ALL=1`) printed the same
 figures and ended at the same simulated time. S1's rows are within the float64 bound
 of SciPy on the sampled adjacency (worst 0.36 of the bound) and S2's equal
@@ -171,8 +170,8 @@ and that no read is left outstanding. Reset under traffic on all four rings
 runs in `make test-top_rings`.
 
 Coverage of `rtl/` from the Verilator runs of the clean `.ci/run` of
-release 1.1: 98.9% of lines (6,205 of 6,277) and 97.8% of branches (1,897
-of 1,940), and all 86 cover points and covergroup bins hit
+`d34e599`: 98.9% of lines (6,253 of 6,325) and 97.8% of branches (1,915
+of 1,958), and all 86 cover points and covergroup bins hit
 (`make coverage`). The sampler's own files reach 384 of 387 lines and 148
 of 148 branches.
 
@@ -403,13 +402,14 @@ for `build/`, and it deletes each Verilator build's precompiled headers and
 objects once the build is linked (`VERILATOR_PRUNE=1`), because they
 otherwise take about 4 GB in a run.
 
-A clean `.ci/run` of release 1.1's RTL and tests with an empty HOME, on 8
-cores, passed every step and 1,857 tests and checks in 24 min 48 s with
-8,433 s of processor time (4,582 s in 128 runs on the simulator, 1,580 s in
-106 Verilator runs and 1,303 s in 36 Verilator builds). A soak of three
-Verilator runs at a time shared the machine for its first 17 minutes. Its
-`build/` folder peaked at 2.3 GB (read every 20 s). Earlier runs varied
-with the machine's speed, as the table shows.
+A clean `.ci/run` of `d34e599` with an empty HOME, on 8 cores, passed every
+step in 19 min 5 s with 8,614 s of processor time (4,643 s in 133 runs on
+the simulator, 1,766 s in 112 Verilator runs and 1,262 s in 36 Verilator
+builds): 1,894 tests and checks passed, one was skipped (the cache test of
+the ring rules on the cache-less build) and the two known failures failed
+with their listed messages. Nothing else heavy shared the machine, and the
+size of `build/` was not measured in that run. Earlier runs varied with the
+machine's speed, as the table shows.
 
 | Run | Wall time | Processor time | Of it on the simulator |
 |---|---|---|---|
@@ -418,6 +418,7 @@ with the machine's speed, as the table shows.
 | SAMPLE jobs, before the move to Verilator | 51 min 47 s | 23,438 s | 16,274 s in 151 runs |
 | release 1.1, before the last tests and assertions | 19 min 43 s | 7,864 s | 4,110 s in 128 runs |
 | release 1.1 | 24 min 48 s | 8,433 s | 4,582 s in 128 runs |
+| release 1.1 with its repairs | 19 min 5 s | 8,614 s | 4,643 s in 133 runs |
 
 CI is bound by processor time, which it records for every step, run and
 build, and doc/verification.rst gives the processor time of its longest
